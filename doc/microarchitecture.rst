@@ -1,0 +1,127 @@
+Microarchitecture
+=================
+
+The block is built from the units below, connected in ``bt_top``. Every unit runs on
+``i_clk`` with the synchronous reset ``i_rst_n``. Types and widths come from ``bt_pkg``.
+Unless a row says otherwise, a stream is a valid/ready handshake in which data is held
+stable while valid is high and ready is low.
+
+::
+
+   APB ── bt_csr ──────────────────────────────────────────────────────── o_irq
+             │ rings, abort, slot commands           ▲ completions, head write
+   sys AR/R ─┼─ bt_ingest ◄── descriptor reads ── bt_jobq ── tasks ── bt_disp
+             │      │ 32 LLRs                                  │ blocks, in dispatch order
+             │   bt_rrec ── 64 sums ── bt_harq ── 64 values ── bt_core x4
+   HARQ port ────────────────────────────┘  ▲ write-back read-out ─┘   │ hard bits, done
+   sys AW/W/B ── bt_out ◄── reorder buffer ◄─────────────────────────────┘
+
+Units
+-----
+
+============ ===========================================================================
+Unit         Function
+============ ===========================================================================
+bt_csr       APB registers, ring pointers and doorbells, abort command, slot inspection,
+             head write-back requests, interrupt coalescing, per-core counters
+bt_jobq      descriptor fetch, parse, range check, segmentation with one sequential
+             divider, job identifiers, four priority queues with aging, code-block tasks
+bt_disp      in-order dispatch with reorder-slot, input-buffer and hazard-room checks,
+             completion routing, buffer release, short-circuit of error and aborted jobs
+bt_ingest    descriptor and soft-bit reads on the system read port, realignment,
+             32 LLRs per cycle
+bt_rrec      de-interleaving and circular-buffer placement into double-buffered staging,
+             read-out of 64 exact sums per cycle
+bt_harq      slot table, hazard table, in-order read stage, HARQ reads with landing
+             buffer, combining, write-back engine
+bt_core      one per core: bt_load, bt_dec (bt_dsched and bt_dpath) and bt_chk
+bt_load      two input buffers per core, 64-position to column assembly, write-back
+             read-out
+bt_dec       layered min-sum decoder: scheduler, datapath, iteration control
+bt_chk       hard-decision banks, code-block CRC, packing into the reorder buffer
+bt_bg_rom    base-graph ROM shared by the cores
+bt_out       reorder buffer, in-order drain, transport-block CRC, output, status and
+             header writes, job completion
+============ ===========================================================================
+
+Identifiers
+-----------
+
+A job receives a job identifier (``job_id_t``) when its descriptor is fetched and returns
+it when its header has completed. ``bt_jobq`` owns the free list, so at most
+``JOB_SLOTS`` jobs are in flight. Reorder slots (``rob_t``) are allocated by ``bt_disp``
+in a circular order and drained by ``bt_out`` in the same order, so the number in use is
+the difference of two counters. Hazard-table entries are allocated and freed inside
+``bt_harq``. An abort is resolved by ``bt_jobq`` from ring and descriptor index to a job
+identifier and broadcast as ``abort_valid`` with ``abort_job`` to every unit that holds
+blocks.
+
+Interfaces between units
+------------------------
+
+Job and block flow:
+
+==================== ================= ======================================================
+From, to             Signals           Content
+==================== ================= ======================================================
+bt_csr, bt_jobq      ring_base,        per ring: base address, size, tail, enable, halted;
+                     ring_size,        global enable and ``AGE_LIMIT``; ``desc_rd_err`` pulse
+                     ring_tail, ...    back per ring; ``abort_req`` (ring, index) and
+                                       ``abort_rsp`` (found)
+bt_jobq, bt_ingest   desc_req_*,       descriptor read request (address, valid/ready) and
+                     desc_rsp_*        response beats (256 bits, last, error), in order
+bt_jobq, bt_disp     task_*            ``task_t`` stream, one per code block, a descriptor-
+                                       error job as one task with ``desc_err`` set
+bt_out, bt_jobq      job_free_*        job identifier returned at job completion
+bt_disp, units       blk_*             ``blk_t`` pushed in the same cycle to bt_ingest,
+                                       bt_rrec, bt_harq, bt_out and the chosen bt_core, each
+                                       of which keeps its own command queue
+bt_ingest, bt_rrec   llr_*             ``llr_beat_t``, count of valid LLRs (1 to 32), last
+                                       beat of the block, error flag on the last beat
+bt_rrec, bt_harq     sum_*             ``acc_beat_t`` of positions ``64b .. 64b+63``, last,
+                                       soft-bit error flag on the last beat; positions at
+                                       or above ``Ncb`` are 0
+bt_harq, bt_core     fill_*            ``pos_beat_t`` of combined values, last, with the
+                                       target core; ready from that core
+bt_harq, bt_out      flags_*           ``blk_flags_t`` for a reorder slot
+==================== ================= ======================================================
+
+Completion and write-back:
+
+==================== ================= ======================================================
+From, to             Signals           Content
+==================== ================= ======================================================
+bt_core, bt_out      rob_*             reorder-buffer write: slot, word index, 256 data bits
+                                       (bit ``i`` of word ``w`` is hard bit ``256w + i``);
+                                       every word is written before the block's done
+bt_core, bt_disp     done_*            ``core_done_t``, per core
+bt_disp, bt_out      status_*          reorder slot and ``cb_status_t`` fields of the core
+bt_disp, bt_harq     wb_*              write-back request: reorder slot, core, buffer,
+                                       cancel, aborted; accepted in the same cycle as the
+                                       done, and bt_harq latches the slot's entry then
+bt_harq, bt_core     wbrd_*            start (buffer, beat count) and a ``pos_beat_t``
+                                       read-out stream of the buffer, last
+bt_harq, bt_disp     release_*         core and buffer free again
+bt_out, bt_harq      jobend_*          job identifier and transport-block pass at header
+bt_out, bt_csr       job_done_*        ``job_done_t`` after the header's write response
+bt_csr, bt_out       hwb_*             head write request (address, 32-bit value) and its
+                                       response (done, error)
+bt_core, bt_csr      busy, iter_pulse  counter inputs
+==================== ================= ======================================================
+
+Inside a core, ``bt_load`` holds the two input buffers (66 columns of ``LANES`` values
+each). ``bt_dec`` reads them one column per request with a read latency of two cycles, and
+reports hard decisions, CRC requests and the block end to ``bt_chk``, whose ports the
+decoder chapter lists.
+
+Ordering inside the front end
+-----------------------------
+
+``bt_ingest``, ``bt_rrec`` and ``bt_harq`` each process blocks strictly in dispatch order.
+``bt_rrec`` fills one staging buffer while ``bt_harq`` streams the other. A block's HARQ
+reads start when it passes the read stage, which can be while ``bt_rrec`` is still filling
+its staging buffer, and land in a 512-beat buffer whose space is reserved in dispatch
+order. ``bt_load`` writes the combined stream into the buffer that ``bt_disp`` assigned,
+and the core starts the block once the buffer is complete. A buffer belongs to its block
+from dispatch until its write-back has completed or been cancelled, so the write-back
+source is always present.
