@@ -166,7 +166,8 @@ updating and computes every check from the final hard decisions. The block passe
 every check is satisfied and the CRC matches. A block that does not pass fails.
 
 The decoded bits are the hard decisions of the final APP values: those after the
-iteration at which the block stopped. Iterations used is the number of update iterations
+iteration at which the block stopped. The block status reports whether the CRC of these
+final hard decisions matches, whatever decided the pass. Iterations used is the number of update iterations
 run, from 1 to ``T``. The check pass is not counted. An aborted block reports no pass.
 
 CRCs

@@ -155,7 +155,7 @@ Bits    Field         Meaning
 ======= ============= ==========================================================
 4:0     iterations    update iterations run, 0 for a block that was not decoded
 8       pass          the block passed (decoder arithmetic chapter)
-9       crc_ok        the block CRC matched in the last CRC check
+9       crc_ok        the CRC of the final hard decisions matched
 10      syndrome_ok   every check satisfied in the final hard decisions
 11      check_pass    the pass was decided by the check pass after the limit
 12      combined      stored soft bits were combined
@@ -191,8 +191,9 @@ Offset Bits   Field         Meaning
 0x10   12:8   generation    the slot generation the job ran under
 ====== ====== ============= ==========================================================
 
-``tb_crc_ok`` is the block's own CRC result when ``C = 1``. The remaining bytes of the
-header are written as 0.
+``tb_crc_ok`` is the block's own CRC result when ``C = 1``. A descriptor-error job reports
+``c`` and ``generation`` as 0, and a job without HARQ reports ``generation`` 0. The
+remaining bytes of the header are written as 0.
 
 HARQ soft buffer
 ----------------
@@ -229,7 +230,9 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   the generation rule.
 * An abort makes the slot INVALID once every dispatched block of the job has left the read
   stage and every write burst issued for the job has completed, under the generation
-  rule. No write-back is issued for an aborted block.
+  rule. A dispatched first block still takes its generation at the read stage first. A
+  job aborted before any of its blocks was dispatched leaves the slot untouched. No
+  write-back is issued for an aborted block.
 
 Because a new generation is taken at the read stage, in dispatch order, an older
 combining block always decides before a younger job can clear the bitmap, and an older
@@ -249,8 +252,9 @@ A write to ``ABORT`` names a ring and a descriptor index. A job that is not yet 
 already complete is not affected, and ``ABORT_STATUS.found`` reads 0. Otherwise every block
 of the job that is not yet written out is reported as aborted, a core decoding one of its
 blocks stops at the next layer boundary, no write-back is issued for it, and the job still
-completes in order with ``aborted`` set in its header. Output bytes from the first bit of
-the first aborted block onwards are not written.
+completes in order with ``aborted`` set in its header. Output bytes after the byte that
+holds the first bit of the first aborted block are not written, and that byte itself is
+unspecified.
 
 Errors
 ------

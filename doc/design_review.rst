@@ -1,0 +1,133 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it, working
+concrete cases through it step by step. A second reading of the plan added cases D1 to D4.
+Each row gives the failing case, its severity, the fix now in the specification, and the
+test or run that covers it. A test marked planned does not exist yet. The test plan lists
+every test by name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - HARQ reads granted out of dispatch order. A retransmission waits on an older
+       write-back while younger combining blocks fill the 512-beat landing buffer, so the
+       older block gets no space and the younger data cannot drain.
+     - hang
+     - Reads are issued, and landing space reserved, strictly in dispatch order at the
+       read stage.
+     - pipeline model in ``make model``; top-level ``test_harq_retx_behind_writeback``
+       (planned)
+   * - R2
+     - A slot reused with another block size. An older job's late write-back retires after
+       a younger new-data job and sets a bitmap bit for memory the younger block never
+       wrote, and a later retransmission combines foreign data. An older job's abort can
+       also clear a younger job's state.
+     - data corruption
+     - Per-slot generation, taken at the read stage. Entries carry it and stale results are
+       dropped.
+     - message model in ``make model``; top-level ``test_harq_slot_reuse`` (planned)
+   * - R3
+     - A combining job whose slot record does not match writes back under the old record,
+       so a later matching retransmission combines another code's soft bits.
+     - data corruption
+     - A mismatched or record-less combining job takes a new generation and writes the
+       record, and its status says it restarted.
+     - top-level ``test_harq_mismatch`` (planned)
+   * - R4
+     - Job end sets HELD after an abort or a bus error already made the slot INVALID, so
+       the final state depends on timing.
+     - wrong state
+     - INVALID holds until the next generation. Job end updates the state only under its
+       own generation and when the slot is not INVALID.
+     - top-level ``test_abort_stages`` and ``test_harq_write_error`` (planned)
+   * - R5
+     - A 32-value rate-recovery run can have three segments (A = 24, base graph 2, Zc = 7,
+       RV3, QPSK, E = 88: positions 345 to 349, 0 to 25, then 56). A two-segment writer
+       puts a value on a filler position.
+     - data corruption
+     - Runs are split at every discontinuity, up to three cycles.
+     - rate-recovery bench, three-segment cases and cover count
+   * - R6
+     - Two runs of one interleaver row touch the same staging word one or two cycles apart
+       (QPSK, E = 16,500, word 258). Without forwarding, the second write restores stale
+       data.
+     - data corruption
+     - The staging read-modify-write forwards and merges by word address over its whole
+       depth.
+     - rate-recovery bench, unaligned row starts at every Qm and repetition with a small
+       Ncb
+   * - R7
+     - A variable-to-check buffer for two layers stalls every short layer, so base graph 2
+       needs about 336 cycles per iteration against a target of 236.
+     - target missed
+     - A pool of 38 column entries freed at write, check-node state for five layers, and an
+       order generator that checks occupancy and models the single APP write port.
+     - decoder bench iteration-time measurement; order generator self-check
+   * - R8
+     - With C > 1, a block that passes at RV0 skips write-back while the transport block
+       fails on another block. At RV2 the passed block has only RV2 soft bits and fails,
+       and its RV0 soft bits are lost.
+     - data loss
+     - Write-back is skipped only when C = 1. Every block of a multi-block HARQ job is
+       written back.
+     - HARQ bench; top-level ``test_harq_multiblock`` (planned)
+   * - R9
+     - Throughput counted from the first doorbell cannot reach 90%, because the cores start
+       at least 590 cycles apart and fixed latencies add to that.
+     - target missed
+     - The target is measured over the sustained window, from the first decode start to the
+       last decode end. The doorbell-to-completion figure is reported too, and the first
+       soft-bit reads start as early as possible.
+     - top-level ``test_throughput`` (planned)
+   * - R10
+     - An error response on a HARQ write can arrive after the job's status was written, so
+       the status cannot carry it.
+     - minor
+     - Reported through ``HARQ_ERR`` and the interrupt, and the slot becomes INVALID.
+     - top-level ``test_harq_write_error`` (planned)
+   * - R11
+     - The core budget ignored the single APP write port, and the memory table missed the
+       hard-decision buffer, shift tables, base-graph ROM and job storage.
+     - minor
+     - Budget restated at about 2,950 cycles per block, arrays added, one shared base-graph
+       ROM.
+     - decoder bench iteration-time measurement; synthesis macro list (planned)
+   * - D1
+     - A new-data job dispatched behind a waiting retransmission of the same slot took its
+       generation at dispatch and cleared the bitmap, so the retransmission combined
+       nothing although the older write-back had completed. A younger job's abort or
+       soft-bit error could do the same.
+     - data loss
+     - Generations are taken, and INVALID from a soft-bit error applied, at the in-order
+       read stage, and an abort's INVALID waits until every dispatched block of the job has
+       passed it.
+     - message and pipeline models; top-level ``test_harq_newdata_behind_retx`` (planned)
+   * - D2
+     - A block whose last wrong hard decision is corrected in its final allowed iteration
+       reported fail, because that iteration is not clean.
+     - accuracy loss
+     - After a final iteration that was not clean, a read-only check pass decides the pass
+       from the final hard decisions.
+     - decoder bench, iteration limit 1 on a noise-free block
+   * - D3
+     - The interrupt could be raised before the ring head write reached memory, so software
+       found no new completion and the finished job went unnoticed.
+     - lost completion
+     - A completion counts towards the interrupt only after the head write's response.
+     - register bench interrupt ordering; top-level ``test_irq_after_head_write`` (planned)
+   * - D4
+     - The job header could be written before the decoded bits were visible, or claim a pass
+       for data whose write failed.
+     - data corruption
+     - The header waits for the write responses of the job's data and block words and
+       carries any error.
+     - output bench with delayed data responses; top-level ``test_header_after_data``
+       (planned)
