@@ -1,0 +1,376 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into mutants.csv, and run each against its test on a copy of the tree.
+
+draw: for every unit in SHARES whose RTL exists and that has no rows yet, shuf (with the committed
+random source) picks that unit's share of lines, half of them control lines, and one operator
+from OPERATORS for each. Existing rows are never redrawn or reordered.
+
+run: applies each selected row to a copy of the repository under the work folder and runs the
+row's test there. A failing test (the cycle watchdog included) kills the mutant. A mutant that
+does not build, or a test that runs past the wall-clock limit, is no kill.
+"""
+
+import argparse
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+TABLE = HERE / "mutants.csv"
+RANDOM_SOURCE = HERE / "random_source.txt"
+NOTE = (
+    "# deliberate test bugs: each row is a one-line fault that the named test must catch; "
+    "rows are only ever applied to a copy of rtl/"
+)
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
+
+# unit: (mutants, of which in control logic)
+SHARES = {
+    "bt_jobq": (3, 2),
+    "bt_ingest": (2, 1),
+    "bt_rrec": (3, 1),
+    "bt_harq": (4, 2),
+    "bt_load": (2, 1),
+    "bt_dsched": (3, 2),
+    "bt_dpath": (3, 1),
+    "bt_chk": (2, 1),
+    "bt_disp": (3, 2),
+    "bt_out": (3, 1),
+    "bt_csr": (2, 1),
+}
+
+# units whose bench is named after the block that holds them
+BENCHES = {"bt_dsched": "dv/unit/dec", "bt_dpath": "dv/unit/dec"}
+
+# units whose rows make mutants runs, added in the landing where the unit's own tests first pass
+LANDED = []
+
+MAX_WAIVED = 2
+TIMEOUT_S = 900
+
+CONTROL_NAMES = re.compile(
+    r"valid|ready|state|count|ptr|pointer|_en\b|enable|last|first|done|busy|full|empty|req|grant"
+    r"|accept|sel\b|stall|pending|flag|err|abort|credit|start|stop|hit|match|hazard|wait|step|phase"
+)
+SKIP_WORDS = re.compile(
+    r"^\s*(logic|localparam|parameter|typedef|input|output|inout|wire|reg|genvar|import|module"
+    r"|endmodule|function|endfunction|task|endtask|package|endpackage|`|end\b|begin\b|default:)"
+)
+
+
+def first_outside(pattern, code, depth_rule=None):
+    """First match of pattern outside string literals, optionally only at parenthesis depth > 0."""
+    for match in re.finditer(pattern, code):
+        before = code[: match.start()]
+        if before.count('"') % 2:
+            continue
+        if depth_rule and before.count("(") - before.count(")") <= 0:
+            continue
+        return match
+    return None
+
+
+def replace_at(code, match, text):
+    return code[: match.start()] + text + code[match.end():]
+
+
+def swap(pattern, text, depth_rule=None):
+    def apply(code):
+        match = first_outside(pattern, code, depth_rule)
+        return replace_at(code, match, text) if match else None
+
+    return apply
+
+
+def invert_if(code):
+    match = first_outside(r"\bif \(", code)
+    if not match:
+        return None
+    depth = 0
+    for position in range(match.end() - 1, len(code)):
+        depth += {"(": 1, ")": -1}.get(code[position], 0)
+        if depth == 0:
+            condition = code[match.end():position]
+            return code[: match.end()] + f"!({condition})" + code[position:]
+    return None
+
+
+def constant_swap(code):
+    match = first_outside(r"1'b[01]|'[01]\b", code)
+    if not match:
+        return None
+    flipped = match.group(0)[:-1] + ("1" if match.group(0)[-1] == "0" else "0")
+    return replace_at(code, match, flipped)
+
+
+def drop_term(code):
+    match = first_outside(r" (&&|\|\|) !?[A-Za-z_][\w.]*(\[[^\]\[]*\])?(?=\s*(\)|;|&&|\|\||$))", code)
+    return replace_at(code, match, "") if match else None
+
+
+OPERATORS = {
+    "eq_to_ne": swap(r" == ", " != "),
+    "ne_to_eq": swap(r" != ", " == "),
+    "lt_to_le": swap(r" < ", " <= "),
+    "le_to_lt": swap(r" <= ", " < ", depth_rule=True),
+    "gt_to_ge": swap(r" > ", " >= "),
+    "ge_to_gt": swap(r" >= ", " > "),
+    "plus_one_to_minus": swap(r" \+ 1(?=\b|'[bdh]1\b)", " - 1"),
+    "minus_one_to_plus": swap(r" - 1(?=\b|'[bdh]1\b)", " + 1"),
+    "and_to_or": swap(r" && ", " || "),
+    "or_to_and": swap(r" \|\| ", " && "),
+    "invert_condition": invert_if,
+    "constant_swap": constant_swap,
+    "drop_term": drop_term,
+}
+
+
+def read_table(path):
+    with open(path, newline="") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    rows = list(csv.DictReader(lines))
+    if lines and next(csv.reader(lines[:1])) != COLUMNS:
+        raise SystemExit(f"{path}: header is not {','.join(COLUMNS)}")
+    return rows
+
+
+def write_table(path, rows):
+    with open(path, "w", newline="") as handle:
+        handle.write(NOTE + "\n")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def unit_files(unit):
+    files = [
+        path for path in sorted((REPO / "rtl").rglob("*.sv"))
+        if (path.stem == unit or path.stem.startswith(unit + "_")) and not path.stem.endswith("_pkg")
+    ]
+    return [path.relative_to(REPO) for path in files]
+
+
+def candidate_lines(path):
+    """(line number, text, is control) for every line outside assertions that an operator fits."""
+    lines = (REPO / path).read_text().splitlines()
+    in_header = True
+    in_checks = False
+    found = []
+    for number, text in enumerate(lines, start=1):
+        code = text.split("//")[0]
+        if in_header:
+            in_header = not code.strip().startswith(");")
+            continue
+        if code.startswith("`ifndef SYNTHESIS"):
+            in_checks = True
+        if in_checks:
+            in_checks = not code.startswith("`endif")
+            continue
+        if not code.strip() or SKIP_WORDS.match(code) or re.search(r"begin\s*:\s*g_|\bgenvar\b", code):
+            continue
+        if not any(operator(code) for operator in OPERATORS.values()):
+            continue
+        target = code.split("<=")[0] if "<=" in code else code.split("=")[0]
+        control = bool(re.search(r"\b(if|case)\b|\?", code) or CONTROL_NAMES.search(target))
+        found.append((number, text, control))
+    return found
+
+
+def shuffled(items):
+    """shuf's permutation of the items, reproducible through the committed random source."""
+    result = subprocess.run(
+        ["shuf", f"--random-source={RANDOM_SOURCE}"],
+        input="".join(item + "\n" for item in items),
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return result.stdout.splitlines()
+
+
+def draw_unit(unit, total, control, test):
+    pairs = {True: [], False: []}
+    for path in unit_files(unit):
+        for number, text, is_control in candidate_lines(path):
+            code = text.split("//")[0]
+            for name, operator in OPERATORS.items():
+                if operator(code):
+                    pairs[is_control].append(f"{path}\t{number}\t{name}")
+    rows = []
+    for is_control, wanted in ((True, control), (False, total - control)):
+        if len(pairs[is_control]) < wanted and wanted:
+            raise SystemExit(f"{unit}: {len(pairs[is_control])} candidates for {wanted} mutants")
+        taken = set()
+        for item in shuffled(pairs[is_control]):
+            if len(taken) == wanted:
+                break
+            path, number, name = item.split("\t")
+            if (path, number) in taken:
+                continue
+            taken.add((path, number))
+            old = (REPO / path).read_text().splitlines()[int(number) - 1]
+            code, _, comment = old.partition("//")
+            new = OPERATORS[name](code) + (f"//{comment}" if comment else "")
+            rows.append({"unit": unit, "file": path, "line": number, "old": old, "new": new,
+                         "test": test, "status": "drawn"})
+    return rows
+
+
+def default_test(unit):
+    bench = REPO / BENCHES.get(unit, f"dv/unit/{unit.removeprefix('bt_')}")
+    return str(bench.relative_to(REPO)) if bench.is_dir() else "dv/top"
+
+
+def draw(args):
+    shares = dict(SHARES)
+    for text in args.share:
+        unit, counts = text.split("=")
+        total, control = counts.split(":")
+        shares[unit] = (int(total), int(control))
+    if args.share:
+        shares = {unit: shares[unit] for unit in (text.split("=")[0] for text in args.share)}
+    tests = dict(text.split("=", 1) for text in args.test)
+    rows = read_table(args.table) if args.table.is_file() else []
+    drawn_units = {row["unit"] for row in rows}
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for unit, (total, control) in shares.items():
+        if unit in drawn_units or (args.unit and unit not in args.unit):
+            continue
+        if not unit_files(unit):
+            print(f"{unit}: no RTL yet, drawn later")
+            continue
+        for row in draw_unit(unit, total, control, tests.get(unit, default_test(unit))):
+            row["id"] = f"M{next_id:02d}"
+            next_id += 1
+            rows.append(row)
+            print(f"{row['id']} {unit} {row['file']}:{row['line']}")
+    write_table(args.table, rows)
+    return 0
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    shutil.copytree(REPO, destination, ignore=shutil.ignore_patterns(".git", "build", "__pycache__", ".pytest_cache"))
+
+
+def build_check(tree, build, row):
+    """Whether the tree still elaborates with the build's file list, lint warnings left fatal."""
+    file_list, top = build.split(":")
+    top = Path(row["file"]).stem if top == "-" else top
+    result = subprocess.run(
+        ["verilator", "--lint-only", "--quiet", "-f", file_list, "--top-module", top],
+        cwd=tree, capture_output=True, text=True,
+    )
+    return result.returncode == 0, result.stdout + result.stderr
+
+
+def run_test(tree, test, timeout):
+    environment = {**__import__("os").environ, "PYTHONPATH": str(tree / "dv")}
+    try:
+        result = subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test],
+            cwd=tree, env=environment, capture_output=True, text=True, timeout=timeout,
+        )
+    except subprocess.TimeoutExpired:
+        return None, "wall-clock time-out"
+    return result.returncode, result.stdout[-2000:] + result.stderr[-2000:]
+
+
+def run(args):
+    rows = read_table(args.table)
+    units = args.unit or LANDED
+    selected = [row for row in rows if row["unit"] in units and (not args.id or row["id"] in args.id)]
+    if not selected:
+        print(f"mutants: no rows for {', '.join(units) if units else 'any landed unit'}; nothing was run")
+        return 1
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} may be")
+        return 1
+
+    work = args.work.resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    baseline = work / "baseline"
+    copy_tree(baseline)
+    build = args.build or ("rtl/bt_top.f:bt_top" if (REPO / "rtl" / "bt_top.f").is_file() else "rtl/common/common.f:-")
+    for row in selected:
+        built, log = build_check(baseline, build, row)
+        if not built:
+            print(f"mutants: {build} does not build without any mutant, so no mutant can be judged\n{log}")
+            return 1
+    for test in sorted({row["test"] for row in selected}):
+        code, output = run_test(baseline, test, args.timeout)
+        if code != 0:
+            print(f"mutants: {test} fails without any mutant, so no mutant can be judged\n{output}")
+            return 1
+
+    results = {}
+    for row in selected:
+        if row["status"].startswith("waived"):
+            results[row["id"]] = row["status"]
+            continue
+        tree = work / row["id"]
+        copy_tree(tree)
+        target = tree / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
+            results[row["id"]] = "no kill: line gone"
+        else:
+            lines[number - 1] = row["new"] + "\n"
+            target.write_text("".join(lines))
+            built, log = build_check(tree, build, row)
+            if not built:
+                results[row["id"]] = "no kill: build error"
+            else:
+                code, log = run_test(tree, row["test"], args.timeout)
+                if code is None:
+                    results[row["id"]] = "no kill: time-out"
+                elif code == 1:
+                    results[row["id"]] = "killed"
+                elif code == 0:
+                    results[row["id"]] = "survived"
+                else:
+                    results[row["id"]] = f"no kill: pytest exit {code}"
+            (work / f"{row['id']}.log").write_text(log)
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {results[row['id']]}")
+        if not args.keep:
+            shutil.rmtree(tree)
+
+    if args.record:
+        for row in rows:
+            if row["id"] in results:
+                row["status"] = results[row["id"]]
+        write_table(args.table, rows)
+    failed = [key for key, value in results.items() if not (value == "killed" or value.startswith("waived"))]
+    print(f"{len(results) - len(failed)} killed or waived, {len(failed)} not killed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--unit", action="append", default=[], help="draw only this unit")
+    draw_parser.add_argument("--share", action="append", default=[], help="UNIT=TOTAL:CONTROL in place of SHARES")
+    draw_parser.add_argument("--test", action="append", default=[], help="UNIT=TEST for the test column")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--unit", action="append", default=[], help="run this unit's rows, landed or not")
+    run_parser.add_argument("--id", action="append", default=[])
+    run_parser.add_argument("--work", type=Path, default=REPO / "build" / "mutants")
+    run_parser.add_argument("--build", help="FILE_LIST:TOP for the build check, TOP - for the mutated module")
+    run_parser.add_argument("--timeout", type=int, default=TIMEOUT_S, help="wall-clock seconds per test run")
+    run_parser.add_argument("--record", action="store_true", help="write each result into the status column")
+    run_parser.add_argument("--keep", action="store_true", help="keep each mutated copy")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,88 @@
+"""Benches of the common modules; each function builds one configuration in Verilator."""
+
+import pytest
+
+from common_tb import HERE, common_sources, run
+
+STREAM_TESTS = 3
+
+
+@pytest.mark.parametrize("depth", [1, 4, 5])
+def test_fifo(depth):
+    run(
+        f"fifo_d{depth}",
+        "bt_fifo",
+        common_sources("bt_fifo"),
+        "common_stream",
+        parameters={"WIDTH": 16, "DEPTH": depth},
+        settings={"kind": "fifo", "capacity": depth, "width": 16},
+        expect_tests=STREAM_TESTS,
+    )
+
+
+@pytest.mark.parametrize("depth", [1, 2, 7, 16])
+def test_fifo_ram(depth):
+    run(
+        f"fifo_ram_d{depth}",
+        "bt_fifo_ram",
+        common_sources("bt_fifo_ram", "bt_fifo", "bt_ram_1r1w"),
+        "common_stream",
+        parameters={"WIDTH": 16, "DEPTH": depth},
+        settings={"kind": "fifo_ram", "capacity": depth, "width": 16},
+        expect_tests=STREAM_TESTS,
+    )
+
+
+def test_reg_slice():
+    run(
+        "reg_slice",
+        "bt_reg_slice",
+        common_sources("bt_reg_slice"),
+        "common_stream",
+        parameters={"WIDTH": 16},
+        settings={"kind": "slice", "capacity": 2, "width": 16},
+        expect_tests=STREAM_TESTS,
+    )
+
+
+@pytest.mark.parametrize("size", [1, 5])
+def test_rr_arb(size):
+    run(
+        f"rr_arb_n{size}",
+        "bt_rr_arb",
+        common_sources("bt_rr_arb"),
+        "common_arb",
+        parameters={"N": size},
+        settings={"n": size},
+        expect_tests=3,
+    )
+
+
+@pytest.mark.parametrize("dividend_w, divisor_w", [(32, 16), (8, 12)])
+def test_divider(dividend_w, divisor_w):
+    run(
+        f"divider_{dividend_w}_{divisor_w}",
+        "bt_divider",
+        common_sources("bt_divider"),
+        "common_divider",
+        parameters={"DIVIDEND_W": dividend_w, "DIVISOR_W": divisor_w},
+        settings={"dividend_w": dividend_w, "divisor_w": divisor_w},
+        expect_tests=2,
+    )
+
+
+def test_crc():
+    run("crc", "tb_crc", common_sources("bt_crc") + [HERE / "tb_crc.sv"], "common_crc", expect_tests=2)
+
+
+@pytest.mark.parametrize("module, ports", [("bt_ram_1rw", 1), ("bt_ram_1r1w", 2)])
+def test_ram(module, ports):
+    run(
+        module,
+        module,
+        common_sources(module),
+        "common_ram",
+        parameters={"WIDTH": 12, "DEPTH": 10},
+        settings={"width": 12, "depth": 10, "ports": ports},
+        expect_tests=1,
+    )
