@@ -1,0 +1,155 @@
+bt_csr
+======
+
+``bt_csr`` is the APB4 subordinate that holds the register map of the interface chapter.
+It drives the ring configuration of ``bt_jobq``, keeps each ring's head, requests the head
+writes that ``bt_out`` performs, coalesces completions into interrupts, and counts the
+cores' activity.
+
+Submodules
+----------
+
+================= ==========================================================================
+Module            Function
+================= ==========================================================================
+``bt_csr``        APB decode, global registers, interrupt status, abort and slot commands
+``bt_csr_ring``   one per ring: ring registers, head pointer, halt, head write state,
+                  interrupt count and timer
+``bt_csr_hwb``    head-write request register shared by the rings, response routing
+``bt_csr_count``  busy, iteration and block counters per core
+================= ==========================================================================
+
+APB access
+----------
+
+Every access completes in its access phase. Read data and PSLVERR are decoded
+combinationally from PADDR. PREADY is a register that is low in reset and in the first
+cycle after reset is released, which is the earliest setup phase. An access is mapped when
+PADDR is word aligned and names a register of the map, and every other access completes
+with PSLVERR, reads 0 and has no effect. Writes merge PWDATA into the register by PSTRB,
+and a write to a read-only register has no effect. Unlisted bits read 0.
+
+Reset values are 0 except ``AGE_LIMIT`` (4096), ``ID`` and ``VERSION``. ``STATUS.idle``
+follows ``i_idle`` from ``bt_jobq``, and ``SLOT_INFO`` and ``SLOT_RECORD`` show the slot
+inputs of ``bt_harq``.
+
+Rings
+-----
+
+A doorbell write to ``RING_TAIL`` is taken when the merged value is below ``RING_SIZE``.
+Otherwise the tail is kept, ``RING_STATUS.tail_err`` is set and the ring's error bit of
+``IRQ_STATUS`` is raised. Setting ``RING_CTRL.enable`` from 0 to 1 sets the tail and head
+to 0, clears the halt, clears the pending completions of the ring, and pulses
+``o_ring_restart`` in the next cycle so that ``bt_jobq`` resets its fetch pointer. A
+descriptor read error, an error response on one of the ring's output writes, and an error
+response on its head write each set their ``RING_STATUS`` bit, halt the ring and raise the
+ring's error bit. The halt stays until the next enable.
+
+Each completion (``i_job_done_valid``, in ring order) advances ``RING_HEAD`` by one, to 0
+after ``RING_SIZE - 1``.
+
+Head write-back and interrupts
+------------------------------
+
+With ``RING_CTRL`` bit 1 set, a ring has at most one head write in flight. Completions
+that arrive meanwhile are counted as unwritten, and when the write returns one new write of
+the current head covers all of them. ``bt_csr_hwb`` loads one request at a time from the
+rings that have unwritten completions and no write in flight, in turn, and holds it stable
+until ``bt_out`` accepts it. The write is one 32-bit word, the head index, at ``RING_WB``.
+Responses return in request order.
+
+Completions count towards the ring's interrupt when the response of the head write that
+covers them arrives, an error response included, or at once when write-back is disabled.
+The ring's completion bit of ``IRQ_STATUS`` is set when the count reaches ``IRQ_COUNT``
+(0 and 1 both mean every completion), or when the count is nonzero and ``IRQ_TIMER``
+cycles have passed since it left 0. In the timer case the bit is set in the cycle
+``IRQ_TIMER`` cycles after the completion was counted and reads 1 from the next. Setting
+the bit clears the count and the timer. An ``IRQ_STATUS`` write that clears a bit in the
+cycle an event sets it leaves the bit set. ``o_irq`` is registered, one cycle after
+``IRQ_STATUS & IRQ_ENABLE`` becomes nonzero.
+
+Other registers
+---------------
+
+A write to ``ABORT`` with bit 31 set while ``ABORT_STATUS.busy`` is clear stores the ring
+and index, sets busy, clears found and done, and pulses ``o_abort_req_valid`` in the next
+cycle. A write while busy is ignored. ``i_abort_rsp_valid`` clears busy, sets done and
+loads found.
+
+``SLOT_SEL`` drives ``o_slot_sel``, and ``bt_harq`` must present the selected slot's state
+on ``i_slot_*`` within two cycles of a change, the shortest time to the next read. A write
+of 1 to ``SLOT_CMD`` bit 0 pulses ``o_slot_clear_valid`` for the selected slot in the
+next cycle. ``HARQ_ERR`` keeps the slot of the first HARQ write error until bit 0 is
+cleared, and every HARQ write error sets ``IRQ_STATUS`` bit 8.
+
+The counters wrap at 32 bits. ``BUSY_CYCLES`` counts the cycles with ``i_core_busy`` set,
+``ITERATIONS`` and ``BLOCKS`` count the pulses of the core. A write of 1 to ``CNT_CTRL``
+bit 0 clears every counter, and a count in that cycle is lost.
+
+The C header ``sw/bt_regs.h`` gives every offset with the shift and mask of every field.
+
+Ports
+-----
+
+====================== ====== ============= ===============================================
+Port                   Dir    Width         Description
+====================== ====== ============= ===============================================
+i_clk, i_rst_n         in     1             clock, synchronous reset (active low)
+i_apb_*                in                   APB4 request, ``i_apb_pprot`` ignored
+o_apb_pready           out    1
+o_apb_prdata           out    32
+o_apb_pslverr          out    1
+o_enable               out    1             ``CTRL.enable``
+o_age_limit            out    32
+o_ring_enable          out    4
+o_ring_restart         out    4             one-cycle pulse after an enable rises
+o_ring_base            out    4 x 40
+o_ring_size            out    4 x 16
+o_ring_tail            out    4 x 16
+o_ring_halted          out    4
+i_desc_rd_err_valid    in     1             descriptor read error
+i_desc_rd_err_ring     in     2
+i_idle                 in     1             no job in flight
+o_abort_req_valid      out    1             one-cycle pulse
+o_abort_req_ring       out    2
+o_abort_req_index      out    16
+i_abort_rsp_valid      in     1
+i_abort_rsp_found      in     1
+o_slot_sel             out    8
+i_slot_state           in     slot_state_e
+i_slot_gen             in     5
+i_slot_rec_valid       in     1
+i_slot_rec_c           in     8
+i_slot_rec_ncb         in     15
+o_slot_clear_valid     out    1             one-cycle pulse
+o_slot_clear_slot      out    8
+i_harq_err_valid       in     1             HARQ write error
+i_harq_err_slot        in     8
+i_job_done_valid       in     1             job completion, only the ring is used
+i_job_done             in     job_done_t
+i_wr_err_valid         in     1             error response on a job's write
+i_wr_err_ring          in     2
+o_hwb_valid            out    1             head write request
+i_hwb_ready            in     1
+o_hwb_addr             out    40
+o_hwb_data             out    32
+i_hwb_done_valid       in     1             its response
+i_hwb_done_err         in     1
+i_core_busy            in     4
+i_core_iter_pulse      in     4
+i_core_block_pulse     in     4
+o_irq                  out    1
+====================== ====== ============= ===============================================
+
+Verification
+------------
+
+The unit bench ``dv/unit/csr`` (``python3 -m pytest dv/unit/csr``) uses the
+``cocotbext-apb`` master and a testbench peer for every other port. It checks every
+register's reset value and access type, partial writes, PSLVERR on unaligned and unmapped
+addresses, the absence of wait states, the doorbell range error, coalescing by count and
+by timer, that each interrupt follows the response of the head write covering its last
+completion, a failing head write, ring enable and halt, the abort command, the counters
+with a clear under counting, and an access whose setup phase is the first cycle after
+reset. ``test_register_header`` compiles ``sw/bt_regs.h`` and compares its offsets, shifts
+and masks with the register map. Eleven cocotb tests and the header test pass.

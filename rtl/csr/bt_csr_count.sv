@@ -1,0 +1,46 @@
+module bt_csr_count
+  import bt_pkg::*;
+  import bt_csr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                 i_clear,
+    input logic [NUM_CORES-1:0] i_busy,
+    input logic [NUM_CORES-1:0] i_iter_pulse,
+    input logic [NUM_CORES-1:0] i_block_pulse,
+
+    input  core_t        i_core,
+    input  logic  [ 1:0] i_reg,
+    output logic  [31:0] o_rdata
+);
+
+  logic [NUM_CORES-1:0][31:0] busy_r;
+  logic [NUM_CORES-1:0][31:0] iter_r;
+  logic [NUM_CORES-1:0][31:0] block_r;
+
+  // a clear in the cycle of a count wins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      busy_r  <= '0;
+      iter_r  <= '0;
+      block_r <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (i_busy[core]) busy_r[core] <= busy_r[core] + 1'b1;
+        if (i_iter_pulse[core]) iter_r[core] <= iter_r[core] + 1'b1;
+        if (i_block_pulse[core]) block_r[core] <= block_r[core] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    case (i_reg)
+      2'd0: o_rdata = busy_r[i_core];
+      2'd1: o_rdata = iter_r[i_core];
+      2'd2: o_rdata = block_r[i_core];
+      default: o_rdata = '0;
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,236 @@
+module bt_csr_ring
+  import bt_pkg::*;
+  import bt_csr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // register access
+    input  logic             i_write,
+    input  ring_reg_e        i_reg,
+    input  logic      [31:0] i_wdata,
+    input  logic      [ 3:0] i_wstrb,
+    output logic      [31:0] o_rdata,
+
+    // to the job queue
+    output logic               o_enable,
+    output logic               o_restart,
+    output addr_t              o_base,
+    output logic  [RIDX_W-1:0] o_size,
+    output logic  [RIDX_W-1:0] o_tail,
+    output logic               o_halted,
+    input  logic               i_desc_rd_err,
+
+    // completions and write errors
+    input logic i_done,
+    input logic i_wr_err,
+
+    // head write-back
+    output logic               o_wb_req,
+    output addr_t              o_wb_addr,
+    output logic  [RIDX_W-1:0] o_wb_head,
+    input  logic               i_wb_take,
+    input  logic               i_wb_done,
+    input  logic               i_wb_err,
+
+    // interrupt events
+    output logic o_irq_done,
+    output logic o_irq_error
+);
+
+  logic [ADDR_W-1:6] base_r;
+  logic [RIDX_W-1:0] size_r;
+  logic [RIDX_W-1:0] tail_r;
+  logic [RIDX_W-1:0] head_r;
+  logic [ADDR_W-1:2] wb_addr_r;
+  logic enable_r;
+  logic wb_en_r;
+  logic halted_r;
+  logic tail_err_r;
+  logic desc_rd_err_r;
+  logic wr_err_r;
+  logic [7:0] irq_count_r;
+  logic [31:0] irq_timer_r;
+  logic restart_r;
+
+  logic [PENDING_W-1:0] unwritten_r;
+  logic [PENDING_W-1:0] covered_r;
+  logic in_flight_r;
+  logic [PENDING_W-1:0] pending_r;
+  logic [31:0] timer_r;
+
+  logic [31:0] current;
+  logic [31:0] merged;
+  logic [3:1] clear_mask;
+  logic write_tail;
+  logic tail_bad;
+  logic enable_rise;
+  logic wr_err;
+  logic [PENDING_W-1:0] counted;
+  logic [PENDING_W:0] pending_sum;
+  logic [PENDING_W-1:0] pending_new;
+  logic [PENDING_W-1:0] threshold;
+  logic fire_count;
+  logic fire_timer;
+
+  // register image
+  always_comb begin
+    current = '0;
+    case (i_reg)
+      RING_BASE_LO: current = {base_r[31:6], 6'd0};
+      RING_BASE_HI: current = 32'(base_r[ADDR_W-1:32]);
+      RING_SIZE: current = 32'(size_r);
+      RING_TAIL: current = 32'(tail_r);
+      RING_HEAD: current = 32'(head_r);
+      RING_WB_LO: current = {wb_addr_r[31:2], 2'd0};
+      RING_WB_HI: current = 32'(wb_addr_r[ADDR_W-1:32]);
+      RING_CTRL: current = {30'd0, wb_en_r, enable_r};
+      RING_STATUS: current = {28'd0, wr_err_r, desc_rd_err_r, tail_err_r, halted_r};
+      RING_IRQ_CNT: current = 32'(irq_count_r);
+      RING_IRQ_TMR: current = irq_timer_r;
+      default: current = '0;
+    endcase
+  end
+
+  assign o_rdata = current;
+  assign merged = merge(current, i_wdata, i_wstrb);
+  assign clear_mask = i_wdata[3:1] & {3{i_wstrb[0]}};
+  assign write_tail = i_write && i_reg == RING_TAIL;
+  assign tail_bad = merged[RIDX_W-1:0] >= size_r;
+  assign enable_rise = i_write && i_reg == RING_CTRL && merged[0] && !enable_r;
+  assign wr_err = i_wr_err || (i_wb_done && i_wb_err);
+
+  // configuration
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r <= '0;
+      size_r <= '0;
+      wb_addr_r <= '0;
+      enable_r <= 1'b0;
+      wb_en_r <= 1'b0;
+      irq_count_r <= '0;
+      irq_timer_r <= '0;
+    end else if (i_write) begin
+      case (i_reg)
+        RING_BASE_LO: base_r[31:6] <= merged[31:6];
+        RING_BASE_HI: base_r[ADDR_W-1:32] <= merged[ADDR_W-33:0];
+        RING_SIZE: size_r <= merged[RIDX_W-1:0];
+        RING_WB_LO: wb_addr_r[31:2] <= merged[31:2];
+        RING_WB_HI: wb_addr_r[ADDR_W-1:32] <= merged[ADDR_W-33:0];
+        RING_CTRL: begin
+          enable_r <= merged[0];
+          wb_en_r  <= merged[1];
+        end
+        RING_IRQ_CNT: irq_count_r <= merged[7:0];
+        RING_IRQ_TMR: irq_timer_r <= merged;
+        default: ;
+      endcase
+    end
+  end
+
+  // pointers, halt and error bits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+      head_r <= '0;
+      halted_r <= 1'b0;
+      tail_err_r <= 1'b0;
+      desc_rd_err_r <= 1'b0;
+      wr_err_r <= 1'b0;
+      restart_r <= 1'b0;
+    end else begin
+      restart_r <= enable_rise;
+
+      if (enable_rise) begin
+        tail_r <= '0;
+        head_r <= '0;
+      end else begin
+        if (write_tail && !tail_bad) tail_r <= merged[RIDX_W-1:0];
+        if (i_done) head_r <= (head_r + 1'b1 == size_r) ? '0 : head_r + 1'b1;
+      end
+
+      if (i_write && i_reg == RING_STATUS) begin
+        if (clear_mask[1]) tail_err_r <= 1'b0;
+        if (clear_mask[2]) desc_rd_err_r <= 1'b0;
+        if (clear_mask[3]) wr_err_r <= 1'b0;
+      end
+      if (write_tail && tail_bad) tail_err_r <= 1'b1;
+      if (i_desc_rd_err) desc_rd_err_r <= 1'b1;
+      if (wr_err) wr_err_r <= 1'b1;
+
+      if (enable_rise) halted_r <= 1'b0;
+      else if (i_desc_rd_err || wr_err) halted_r <= 1'b1;
+    end
+  end
+
+  // head write-back, one write in flight per ring
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unwritten_r <= '0;
+      covered_r   <= '0;
+      in_flight_r <= 1'b0;
+    end else begin
+      if (enable_rise || !wb_en_r) unwritten_r <= '0;
+      else if (i_wb_take) unwritten_r <= PENDING_W'(i_done);
+      else if (i_done && unwritten_r != '1) unwritten_r <= unwritten_r + 1'b1;
+
+      if (i_wb_take) begin
+        covered_r   <= unwritten_r;
+        in_flight_r <= 1'b1;
+      end else if (i_wb_done) begin
+        in_flight_r <= 1'b0;
+      end
+      if (enable_rise && !i_wb_take) covered_r <= '0;
+    end
+  end
+
+  assign o_wb_req  = wb_en_r && unwritten_r != '0 && !in_flight_r;
+  assign o_wb_addr = {wb_addr_r, 2'd0};
+  assign o_wb_head = head_r;
+
+  // completions count after their head write, or at once without write-back
+  always_comb begin
+    counted = '0;
+    if (i_wb_done) counted = covered_r;
+    if (!wb_en_r) counted = counted + unwritten_r + PENDING_W'(i_done);
+  end
+
+  assign pending_sum = (PENDING_W + 1)'(pending_r) + (PENDING_W + 1)'(counted);
+  assign pending_new = pending_sum[PENDING_W] ? '1 : pending_sum[PENDING_W-1:0];
+  assign threshold   = (irq_count_r > 8'd1) ? PENDING_W'(irq_count_r) : PENDING_W'(1);
+  assign fire_count  = counted != '0 && pending_new >= threshold;
+  assign fire_timer  = irq_timer_r != '0 && pending_r != '0 && timer_r + 1'b1 >= irq_timer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+      timer_r   <= '0;
+    end else if (enable_rise || fire_count || fire_timer) begin
+      pending_r <= '0;
+      timer_r   <= '0;
+    end else begin
+      pending_r <= pending_new;
+      timer_r   <= (pending_r == '0) ? '0 : timer_r + 1'b1;
+    end
+  end
+
+  assign o_irq_done = !enable_rise && (fire_count || fire_timer);
+  assign o_irq_error = (write_tail && tail_bad) || i_desc_rd_err || wr_err;
+
+  assign o_enable = enable_r;
+  assign o_restart = restart_r;
+  assign o_base = {base_r, 6'd0};
+  assign o_size = size_r;
+  assign o_tail = tail_r;
+  assign o_halted = halted_r;
+
+`ifndef SYNTHESIS
+  a_take_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> o_wb_req);
+  a_done_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_done |-> in_flight_r);
+  a_timer_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r == '0 |-> timer_r == '0);
+`endif
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/csr/bt_csr_pkg.sv
+rtl/csr/bt_csr_count.sv
+rtl/csr/bt_csr_ring.sv
+rtl/csr/bt_csr_hwb.sv
+rtl/csr/bt_csr.sv
