@@ -1,0 +1,202 @@
+bt_jobq
+=======
+
+``bt_jobq`` turns descriptors in the four rings into code-block tasks. A descriptor passes
+five stages in order: fetch, field check, segmentation, the priority queue of its ring, and
+task emission. Each stage holds one job at a time except fetch, which keeps up to four
+descriptor reads in flight. The unit also owns the job identifiers and resolves aborts.
+
+Submodules
+----------
+
+===================== ======================================================================
+Module                Function
+===================== ======================================================================
+``bt_jobq_fetch``     fetch pointers, ring choice, descriptor reads and their response slots
+``bt_jobq_ids``       free list of job identifiers, ring and index of every job, abort lookup
+``bt_jobq_parse``     descriptor fields and the checks that need no arithmetic
+``bt_jobq_segment``   segmentation and the remaining range checks, one shared divider
+``bt_jobq_sched``     four job queues, the job store and the aging choice
+``bt_jobq_emit``      one task per code block of the chosen job
+===================== ======================================================================
+
+Descriptor fetch
+----------------
+
+A ring can be fetched when ``i_enable``, its enable bit and work (fetch pointer not equal
+to the tail) are present, it is not halted, and a job identifier and one of the four
+response slots are free. A round-robin arbiter picks one such ring per cycle. The request
+(ring base plus 64 times the fetch pointer) is loaded into an output register, and in the
+same cycle the identifier is taken, a slot is reserved and the fetch pointer advances,
+wrapping at the ring size. Responses arrive in request order, two beats per descriptor,
+without a ready signal, because their slot is reserved. Every job has an identifier, so
+the queues never overflow.
+
+A descriptor counts as fetched when its slot is complete and the parser takes it. The
+parser then receives the ring, the index and the identifier with it, ``o_fetch_valid``
+reports them for one cycle, and from the next cycle the job can be found by an abort.
+
+A rising ring enable reaches the unit as ``i_ring_restart``, which sets the fetch pointer
+to 0, clears the local halt and drops every read of that ring still in flight.
+
+Descriptor read errors
+----------------------
+
+An error response on either beat of a descriptor read raises ``o_desc_rd_err_valid`` for
+one cycle with the ring. The job is not queued and its identifier is returned. In the same
+cycle the ring is halted inside the unit, and every younger read of that ring already
+issued is marked to be dropped when its response arrives, so no descriptor past the failed
+one is queued. No request is loaded in that cycle. Older descriptors of the ring, also those
+that arrived but still wait for the parser, and the other rings are not affected.
+
+The fetch pointer is left where it was, past the failed descriptor and the dropped ones.
+It is not used again: the ring stays halted until ``i_ring_restart``, which sets it to 0.
+The first descriptor not completed is the one at ``RING_HEAD``, because the failed
+descriptor never completes.
+
+Field checks and segmentation
+-----------------------------
+
+The parser checks the fields that need no arithmetic: ``A`` below 24 or not a multiple of
+8, ``Qm`` not 1, 2, 4, 6 or 8, layers outside 1 to 4, an iteration limit of 0, and the
+alignment of ``out_addr`` and ``status_addr`` (32 bytes) and ``harq_addr`` (64 bytes, also
+when HARQ is disabled). Address bits 63:40 and reserved fields are ignored.
+
+``bt_jobq_segment`` then computes the parameters of the decoder arithmetic chapter with one
+``bt_divider`` (26-bit dividend, 15-bit divisor, 28 cycles per division). The divisions,
+each skipped where the case allows, are:
+
+================================= ============================== ==========================
+Quantity                          Division                       Skipped when
+================================= ============================== ==========================
+``C``                             ``B / (Kcb - 24)``, rounded up ``B <= Kcb``
+``K'`` and the ``B mod C`` check  ``B / C``                      ``C = 1``
+``Nref``                          ``3 TBS_LBRM / (2 C)``         ``TBS_LBRM`` is 0 or at
+                                                                 least 2^24
+``k0``                            ``n Ncb / N``                  ``rv = 0``
+``G'`` and the ``G`` check        ``G / (NL Qm)``                ``NL Qm`` is a power of 2
+``E_r``                           ``G' / C``                     ``C = 1``
+================================= ============================== ==========================
+
+Two screens keep the operands within the divider. ``G`` at or above 2^26 is rejected
+without dividing, because then the largest ``E_r`` is at least ``G / 152``, above the
+largest ``16 (Ncb - F)`` of 405,504. ``C`` above 152 is recognised by comparing ``B``
+with ``152 (Kcb - 24)``. A ``TBS_LBRM`` at or above 2^24 always gives ``Nref > N``.
+
+``Zc`` is found by comparing ``K'`` with ``Kb`` times every entry of the lifting-size
+table at once. ``k0`` is the quotient times ``Zc``, formed from the set's odd base and a
+shift. ``E_r`` leaves as ``e_lo`` (blocks ``r < r_split``) and the larger length, which
+the queue keeps beside ``job_t``. ``r_split`` is ``C - (G' mod C)``, so it equals ``C``
+when every block has the same length. A job takes 15 cycles without divisions and about
+190 cycles with all six.
+
+A job that fails any check is queued with ``desc_err`` set. Its descriptor fields are
+kept, and every derived field (``crc16``, ``c``, ``kp``, ``zc``, ``ils``, ``kb``, ``f``,
+``ncb``, ``k0``, ``e_lo``, ``r_split``, ``harq_beats``) is 0.
+
+Queues and scheduling
+---------------------
+
+The parsed job is written into the job store (``bt_ram_1r1w``, one word per identifier),
+its identifier is pushed into the queue of its ring, and the cycle count is kept as its
+entry time. When the emitter is idle and a queue holds a job, the scheduler takes a
+snapshot of the four heads and decides in four cycles. It serves the highest non-empty
+ring unless the head of a lower ring has waited more than ``i_age_limit`` cycles, in which
+case the head that entered first among those goes first. A
+head enters the snapshot if it was queued at least one cycle before it, and its wait is
+counted up to the cycle after the snapshot. The first task appears five cycles after the
+snapshot, and six cycles after the job was queued when the queues were empty. Waits are
+measured modulo 2^32 cycles (about 10.7 s at 400 MHz).
+
+Task emission
+-------------
+
+The emitter sends the tasks of one job, ``r = 0`` to ``C - 1``, before it becomes idle.
+``e`` is ``E_r``, ``soft_addr`` starts at the job's soft-bit address and grows by each
+block's ``E``, and ``harq_addr`` starts at the job's HARQ address and grows by
+``64 harq_beats`` (``harq_beats = ceil(Ncb / 64)``). A descriptor-error job is one task
+with ``r = 0``, ``first = last = 1`` and ``e = 0``. Tasks of aborted jobs are emitted
+like any other.
+
+Abort lookup
+------------
+
+``i_abort_req_valid`` is registered, and the answer follows in the next cycle with
+``o_abort_rsp_valid``. The job is found when a job of that ring and index was handed to the
+parser before the request cycle and its identifier has not been returned by the end of the
+answer cycle, so a return in the answer cycle means not found. When found,
+``o_abort_valid`` and ``o_abort_job`` are raised in the answer cycle. Should two jobs in
+flight share a ring and index, which software prevents, the lower identifier is named.
+
+Ports
+-----
+
+========================= ====== ============ ==============================================
+Port                      Dir    Width        Description
+========================= ====== ============ ==============================================
+i_clk, i_rst_n            in     1            clock, synchronous reset (active low)
+i_enable                  in     1            global fetch enable
+i_ring_enable             in     4            per-ring enable
+i_ring_base               in     4 x 40       ring base addresses, 64-byte aligned
+i_ring_size               in     4 x 16       descriptors per ring
+i_ring_tail               in     4 x 16       tail indices (doorbells)
+i_ring_halted             in     4            halt bits from the registers
+i_ring_restart            in     4            one-cycle pulse when a ring enable rises
+i_age_limit               in     32           ``AGE_LIMIT``
+o_desc_rd_err_valid       out    1            error response on a descriptor read
+o_desc_rd_err_ring        out    2            its ring
+o_fetch_valid             out    1            a descriptor was fetched
+o_fetch_ring, _index      out    2, 16        its ring and index
+o_fetch_job               out    4            its job identifier
+o_idle                    out    1            every job identifier is free
+o_desc_req_valid          out    1            descriptor read request, 64 bytes
+i_desc_req_ready          in     1
+o_desc_req_addr           out    40
+i_desc_rsp_valid          in     1            response beat, no back-pressure
+i_desc_rsp_data           in     256
+i_desc_rsp_last           in     1
+i_desc_rsp_err            in     1            error response on this beat
+i_job_free_valid          in     1            job identifier returned by bt_out
+i_job_free_id             in     4
+o_task_valid              out    1            code-block task
+i_task_ready              in     1
+o_task                    out    task_t
+i_abort_req_valid         in     1            abort request
+i_abort_req_ring          in     2
+i_abort_req_index         in     16
+o_abort_rsp_valid         out    1            answer, one cycle after the request
+o_abort_rsp_found         out    1
+o_abort_valid             out    1            broadcast to the units holding blocks
+o_abort_job               out    4
+========================= ====== ============ ==============================================
+
+Verification
+------------
+
+The testbench ``dv/unit/jobq`` (run by ``make test``) connects ``bt_jobq`` through
+``bt_ingest`` to a cocotbext-axi read memory with a configurable latency and random
+stalls. Every task is compared with the job and block lengths of ``btmodel.segment``, and
+``C``, ``K'``, ``Zc``, ``F``, ``E_r`` and, without limited-buffer rate matching, ``k0`` are
+compared with py3gpp as well. A model of the queues checks every scheduling choice.
+
+============================== ==============================================================
+Test                           Content
+============================== ==============================================================
+test_segmentation_sweep        700 seeded descriptors over ``A``, base graph, ``G``, ``Qm``,
+                               layers, rv and ``TBS_LBRM``, a third of them out of range
+test_segmentation_edges        both ends of every lifting size of both base graphs, the
+                               ``Kb``, CRC-length and single-block thresholds
+test_range_errors              every range rule on both sides of its limit, and alignment
+test_fetch_four_rings          rings of 5, 7, 16 and 3 entries with doorbells, 300-cycle
+                               latency, 10% stalls, task back-pressure; at most four reads
+test_descriptor_read_error     error on a second beat, halt, other rings, restart
+test_error_on_first_beat       error on a first beat with younger reads in flight
+test_error_behind_waiting_jobs error while older descriptors of the ring wait for the parser
+test_priority, test_aging      queue order without and with aged heads
+test_aging_boundary            a head whose wait equals ``AGE_LIMIT``, and one cycle more
+test_random_scheduling         random traffic with ``AGE_LIMIT`` of 300
+test_abort_lookup              lookups of queued, emitting, emitted, returned and unfetched
+                               jobs, and answers in the cycle of the job's return
+test_first_task_latency        six cycles or fewer from queue entry to the first task
+test_reset_mid_traffic         reset with reads in flight, then traffic right after it
+============================== ==============================================================

@@ -1,0 +1,455 @@
+import random
+from collections import deque
+
+import cocotb
+
+from btmodel.segment import segment
+from env.desc import Descriptor
+from jobq_bench import JobqBench, random_descriptor
+
+
+def valid_descriptor(**fields):
+    desc = Descriptor(tbs=1000, g=3000, qm=2, layers=1, rv=0, iter_limit=8, tbs_lbrm=0,
+                      soft_addr=0x12345, out_addr=0x2000, status_addr=0x3000, harq_addr=0x4000)
+    for name, value in fields.items():
+        setattr(desc, name, value)
+    return desc
+
+
+async def run_sweep(dut, seed, count):
+    bench = JobqBench(dut, seed=seed, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      free_delay=(1, 4), sizes=(1024, 8, 8, 8))
+    await bench.reset()
+    bench.enable_ring(0)
+    rng = random.Random(seed + 1)
+    posted = 0
+    while posted < count:
+        if bench.rings[0].space() > 0 and bench.outstanding() < 40:
+            bench.post(0, random_descriptor(rng, posted))
+            posted += 1
+        else:
+            await bench.cycles(1)
+    await bench.drain(limit=2_000_000)
+    assert len(bench.emitted) == count
+    return bench
+
+
+@cocotb.test()
+async def test_segmentation_sweep(dut):
+    """Seeded sweep of A, base graph, G, Qm, layers, rv and TBS_LBRM against the model."""
+    bench = await run_sweep(dut, seed=101, count=700)
+    errors = sum(bench.error_reasons.values())
+    dut._log.info("%d jobs, %d checked against py3gpp as well, %d descriptor errors: %s",
+                  len(bench.emitted), bench.py3gpp_checked, errors, bench.error_reasons)
+    assert bench.py3gpp_checked >= 400, "too few valid jobs in the sweep"
+
+
+def edge_sizes():
+    """Transport-block sizes at every lifting size and every Kb and CRC threshold."""
+    sizes = set()
+    for bg2 in (0, 1):
+        first = {}
+        last = {}
+        for a in range(24, 8425, 8):
+            seg = segment(a, bg2, 1000, 2, 1, 0, 0)
+            if seg.c != 1:
+                continue
+            first.setdefault(seg.zc, a)
+            last[seg.zc] = a
+        for zc in first:
+            sizes.add((bg2, first[zc]))
+            sizes.add((bg2, last[zc]))
+    for b in (192, 200, 560, 568, 640, 648, 3840, 3848):
+        sizes.add((1, b - 16 if b - 16 <= 3824 else b - 24))
+    for a in (3816, 3824, 3832, 8424, 8432, 3816 * 2 - 24, 2 * 8424 - 24):
+        sizes.add((0, a))
+        sizes.add((1, a))
+    return sorted(sizes)
+
+
+@cocotb.test()
+async def test_segmentation_edges(dut):
+    """Every lifting size of both base graphs at its ends, and the Kb, CRC and C thresholds."""
+    bench = JobqBench(dut, seed=151, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      free_delay=(1, 4), sizes=(512, 8, 8, 8))
+    await bench.reset()
+    bench.enable_ring(0)
+    rng = random.Random(152)
+    sizes = edge_sizes()
+    for count, (bg2, a) in enumerate(sizes):
+        seg = segment(a, bg2, 1000, 2, 1, 0, 0)
+        step = rng.choice([(2, 1), (6, 3), (8, 4), (1, 1), (4, 2)])
+        g = step[0] * step[1] * max(seg.c, (seg.c * seg.kp * 2) // (step[0] * step[1]))
+        lbrm = rng.choice([0, 0, -(-seg.n * 2 * seg.c // 3), -(-seg.n * 2 * seg.c // 3) - 1])
+        desc = valid_descriptor(tag=count, bg2=bg2, tbs=a, g=g, qm=step[0], layers=step[1],
+                                rv=rng.randrange(4), tbs_lbrm=lbrm)
+        while bench.rings[0].space() == 0 or bench.outstanding() > 40:
+            await bench.cycles(1)
+        bench.post(0, desc)
+    await bench.drain(limit=1_000_000)
+    zcs = {(job["bg2"], job["zc"]) for job in (entry[4] for entry in bench.completed)
+           if not job["desc_err"]}
+    dut._log.info("%d edge cases, %d base-graph and lifting-size pairs, %d checked against "
+                  "py3gpp, errors %s", len(sizes), len(zcs), bench.py3gpp_checked,
+                  bench.error_reasons)
+    assert len(bench.emitted) == len(sizes)
+    reachable = {(bg2, seg.zc) for seg, bg2 in ((segment(a, bg2, 1000, 2, 1, 0, 0), bg2)
+                                                 for bg2, a in sizes) if not seg.errors}
+    assert zcs == reachable, "lifting sizes missed"
+
+
+@cocotb.test()
+async def test_range_errors(dut):
+    """Every descriptor range rule, on both sides of its limit where it has one."""
+    cases = []
+
+    def add(reason, desc):
+        seg = segment(desc.tbs, desc.bg2, desc.g, desc.qm, desc.layers, desc.rv,
+                      desc.tbs_lbrm, desc.iter_limit)
+        if reason is not None:
+            assert reason in " ".join(seg.errors) or reason == "alignment", \
+                f"case for '{reason}' does not break that rule: {seg.errors}"
+        cases.append((reason, desc))
+
+    add(None, valid_descriptor(tbs=24, g=200))
+    add("A below 24", valid_descriptor(tbs=16))
+    add("A not a multiple of 8", valid_descriptor(tbs=1004))
+    big = 152 * (8448 - 24) - 24
+    add(None, valid_descriptor(tbs=big, g=152 * 2 * 9000))
+    add("C above", valid_descriptor(tbs=big + 8, g=153 * 2 * 9000))
+    add("C above", valid_descriptor(tbs=(1 << 24) - 8, g=2 * 1000))
+    add("C above", valid_descriptor(bg2=1, tbs=152 * (3840 - 24) - 16, g=160 * 2 * 4000))
+    add(None, valid_descriptor(bg2=1, tbs=152 * (3840 - 24) - 24, g=152 * 2 * 4000))
+    add("B not a multiple of C", valid_descriptor(tbs=16880, g=3 * 2 * 9000))
+    for qm in (0, 3, 5, 7, 9, 15):
+        add("Qm", valid_descriptor(qm=qm))
+    for layers in (0, 5, 7):
+        add("layers", valid_descriptor(layers=layers))
+    add("iteration limit", valid_descriptor(iter_limit=0))
+    add(None, valid_descriptor(iter_limit=31))
+    add("G not a multiple", valid_descriptor(qm=6, layers=3, g=18 * 200 + 6))
+    add(None, valid_descriptor(qm=6, layers=3, g=18 * 200))
+    add(None, valid_descriptor(qm=6, layers=1, g=6 * 1001))
+    add("G not a multiple", valid_descriptor(qm=6, layers=1, g=6 * 1001 + 2))
+    add("G' below C", valid_descriptor(tbs=40000, g=2 * 4))
+    add(None, valid_descriptor(tbs=40000, g=2 * 5))
+    add("G' below C", valid_descriptor(g=0))
+    add("Ncb below", valid_descriptor(tbs_lbrm=1))
+    seg = segment(1000, 0, 3000, 2, 1, 0, 0)
+    lbrm_edge = -(-(seg.k - 2 * seg.zc) * 2 // 3)
+    add(None, valid_descriptor(tbs_lbrm=lbrm_edge))
+    add("Ncb below", valid_descriptor(tbs_lbrm=lbrm_edge - 1))
+    add(None, valid_descriptor(tbs_lbrm=1 << 24, rv=3))
+    add(None, valid_descriptor(tbs_lbrm=(1 << 32) - 1, rv=2))
+    add(None, valid_descriptor(tbs_lbrm=(1 << 24) - 1, rv=1))
+    limit = 16 * (seg.ncb - seg.f)
+    add(None, valid_descriptor(g=limit))
+    add("E above", valid_descriptor(g=limit + 2))
+    add("E above", valid_descriptor(g=1 << 26))
+    add("E above", valid_descriptor(g=(1 << 32) - 2))
+    add(None, valid_descriptor(tbs=big, g=152 * 16 * 25344))
+    add("E above", valid_descriptor(tbs=big, g=152 * (16 * 25344 + 2)))
+    add("alignment", valid_descriptor(out_addr=0x2010))
+    add("alignment", valid_descriptor(status_addr=0x3008))
+    add("alignment", valid_descriptor(harq_addr=0x4020))
+    add(None, valid_descriptor(out_addr=0xABC_0000002000, status_addr=0xFF_FFFF_0000003000,
+                               harq_addr=0x1_0000_0000_4000))
+    add(None, valid_descriptor(soft_addr=(1 << 40) - 3, g=3000, tbs=20000))
+
+    bench = JobqBench(dut, seed=201, latency=40, ready_rate=0.8, sizes=(64, 64, 64, 64))
+    await bench.reset()
+    bench.enable_ring(1)
+    for _, desc in cases:
+        while bench.rings[1].space() == 0:
+            await bench.cycles(1)
+        bench.post(1, desc)
+    await bench.drain()
+    assert len(bench.emitted) == len(cases)
+    dut._log.info("%d range cases, reasons %s", len(cases), bench.error_reasons)
+
+
+@cocotb.test()
+async def test_fetch_four_rings(dut):
+    """Doorbells on four small rings with wrap, 300-cycle latency, stalls and backpressure."""
+    bench = JobqBench(dut, seed=301, latency=300, ar_stall=0.1, r_stall=0.1, ready_rate=0.6,
+                      free_delay=(20, 300), age_limit=2000, sizes=(5, 7, 16, 3))
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(302)
+    posted = 0
+    target = 160
+    while posted < target:
+        number = rng.randrange(4)
+        burst = rng.randint(1, 4)
+        for _ in range(burst):
+            if bench.rings[number].space() > 0 and posted < target:
+                bench.post(number, random_descriptor(rng, posted))
+                posted += 1
+        await bench.cycles(rng.randint(1, 150))
+    await bench.drain()
+    assert len(bench.emitted) == target
+    assert bench.max_reads <= 4, f"{bench.max_reads} descriptor reads in flight"
+    dut._log.info("%d jobs over four rings, at most %d descriptor reads in flight",
+                  len(bench.emitted), bench.max_reads)
+
+
+@cocotb.test()
+async def test_descriptor_read_error(dut):
+    """An error response halts its ring and drops the job; other rings go on; restart."""
+    bench = JobqBench(dut, seed=401, latency=300, ar_stall=0.1, r_stall=0.1, ready_rate=0.9,
+                      sizes=(32, 32, 32, 32))
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(402)
+    failing = 5
+    ring = bench.rings[2]
+    bench.memory.read_errors = [(ring.base + 64 * failing + 32, ring.base + 64 * failing + 64)]
+    for index in range(12):
+        for number in range(4):
+            bench.post(number, random_descriptor(rng, 16 * number + index))
+    await bench.wait_for(lambda: bench.rd_errors, 20_000, "no descriptor read error")
+    await bench.drain()
+    assert bench.rd_errors == [(bench.rd_errors[0][0], 2)], f"errors {bench.rd_errors}"
+    done = {number: [index for _, ring_number, index, _ in bench.emitted if ring_number == number]
+            for number in range(4)}
+    assert done[2] == list(range(failing)), f"ring 2 emitted {done[2]}"
+    for number in (0, 1, 3):
+        assert done[number] == list(range(12)), f"ring {number} emitted {done[number]}"
+    await bench.cycles(2000)
+    assert len(bench.emitted) == 36 + failing, "a halted ring kept fetching"
+    assert bench.reads_in_flight() == 0
+
+    # software clears the error by disabling and enabling the ring
+    bench.memory.read_errors = []
+    bench.disable_ring(2)
+    await bench.cycles(5)
+    bench.enable_ring(2)
+    await bench.cycles(2)
+    for index in range(6):
+        bench.post(2, random_descriptor(rng, 100 + index))
+    await bench.drain()
+    done = [index for _, ring_number, index, _ in bench.emitted if ring_number == 2]
+    assert done == list(range(failing)) + list(range(6)), f"ring 2 after restart {done}"
+
+
+@cocotb.test()
+async def test_error_on_first_beat(dut):
+    """Error on the first beat of a descriptor, with younger reads of the ring in flight."""
+    bench = JobqBench(dut, seed=451, latency=200, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      sizes=(16, 16, 16, 16))
+    await bench.reset()
+    bench.enable_ring(0)
+    rng = random.Random(452)
+    ring = bench.rings[0]
+    bench.memory.read_errors = [(ring.base + 64 * 2, ring.base + 64 * 2 + 32)]
+    for index in range(8):
+        bench.post(0, random_descriptor(rng, index))
+    await bench.drain()
+    done = [index for _, _, index, _ in bench.emitted]
+    assert done == [0, 1], f"ring 0 emitted {done}"
+    assert [number for _, number in bench.rd_errors] == [0]
+    await bench.cycles(500)
+    assert bench.reads_in_flight() == 0
+    await bench.wait_for(lambda: int(dut.idle.value), 2000, "identifiers not all returned")
+
+
+@cocotb.test()
+async def test_error_behind_waiting_jobs(dut):
+    """A read error while older descriptors of its ring wait for the parser drops only itself."""
+    bench = JobqBench(dut, seed=471, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      sizes=(16, 16, 16, 16))
+    await bench.reset()
+    bench.enable_ring(0)
+    ring = bench.rings[0]
+    bench.memory.read_errors = [(ring.base + 64 * 3, ring.base + 64 * 3 + 64)]
+    for index in range(6):
+        # six divisions each, so the parser falls behind the responses
+        bench.post(0, valid_descriptor(tag=index, tbs=100_008, g=6 * 3 * 12 * 1000, qm=6,
+                                       layers=3, rv=2, tbs_lbrm=200_000))
+    await bench.drain()
+    done = [index for _, _, index, _ in bench.emitted]
+    assert done == [0, 1, 2], f"ring 0 emitted {done}"
+    assert [number for _, number in bench.rd_errors] == [0]
+
+
+@cocotb.test()
+async def test_priority(dut):
+    """Queued jobs leave highest ring first when no head has aged."""
+    bench = JobqBench(dut, seed=501, latency=50, ar_stall=0.0, r_stall=0.0, ready_rate=0.0,
+                      free_delay=(1, 3), age_limit=1 << 30, sizes=(8, 8, 8, 8))
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(502)
+    for index in range(3):
+        for number in range(4):
+            bench.post(number, random_descriptor(rng, 8 * number + index))
+    await bench.wait_for(lambda: len([1 for queue in bench.sched.queues for _ in queue]) >= 11,
+                         20_000, "jobs not queued")
+    await bench.cycles(100)
+    bench.ready_rate = 1.0
+    await bench.drain()
+    order = [number for _, number, _, _ in bench.emitted]
+    dut._log.info("ring order %s", order)
+    assert order[1:] == sorted(order[1:], reverse=True), f"priority order {order}"
+
+
+@cocotb.test()
+async def test_aging(dut):
+    """A lower ring's head that has waited past AGE_LIMIT goes first, the oldest first."""
+    bench = JobqBench(dut, seed=601, latency=50, ar_stall=0.0, r_stall=0.0, ready_rate=0.0,
+                      free_delay=(1, 3), age_limit=1500, sizes=(8, 8, 8, 8))
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(602)
+    bench.post(3, random_descriptor(rng, 0))
+    await bench.cycles(400)
+    bench.post(1, random_descriptor(rng, 1))
+    bench.post(1, random_descriptor(rng, 2))
+    await bench.cycles(300)
+    bench.post(0, random_descriptor(rng, 3))
+    await bench.cycles(300)
+    for index in range(3):
+        bench.post(3, random_descriptor(rng, 4 + index))
+        bench.post(2, random_descriptor(rng, 8 + index))
+    await bench.cycles(1800)
+    bench.ready_rate = 0.3
+    await bench.drain()
+    order = [(number, index) for _, number, index, _ in bench.emitted]
+    dut._log.info("aging order %s", order)
+    assert order[1][0] == 1 and order[2][0] == 1 and order[3][0] == 0, f"aged heads {order}"
+
+
+@cocotb.test()
+async def test_aging_boundary(dut):
+    """A head whose wait equals AGE_LIMIT has not aged; one cycle more and it has."""
+    limit = 700
+    bench = JobqBench(dut, seed=611, latency=30, ar_stall=0.0, r_stall=0.0,
+                      free_delay=(1, 3), age_limit=limit, sizes=(8, 8, 8, 8))
+    await bench.reset()
+    for number in (0, 3):
+        bench.enable_ring(number)
+    rng = random.Random(612)
+    order = []
+    for extra in (0, 1, 0, 1):
+        # the emitter holds a one-task job of ring 3 until the chosen cycle
+        bench.ready_plan = lambda cycle: False
+        bench.post(3, valid_descriptor(tag=1))
+        await bench.wait_for(lambda: bench.current is None and int(dut.task_valid.value),
+                             5000, "blocking job not shown")
+        lower = bench.post(0, valid_descriptor(tag=2))
+        await bench.wait_for(lambda: (0, lower) in bench.entered, 5000, "lower job not queued")
+        bench.post(3, valid_descriptor(tag=3))
+        await bench.wait_for(lambda: len(bench.sched.queues[3]) == 1, 5000, "top job not queued")
+        entered = bench.entered[(0, lower)]
+        # the last task leaves in cycle h, the snapshot is taken in h + 1 and the head's wait
+        # is counted to h + 2
+        release = entered + limit - 2 + extra
+        assert bench.cycle < release - 2, "setup too slow for the boundary"
+        bench.ready_plan = lambda cycle: cycle >= release
+        await bench.drain()
+        order.append([number for _, number, _, _ in bench.emitted[-3:]])
+    dut._log.info("orders at wait = limit and limit + 1: %s", order)
+    assert order == [[3, 3, 0], [3, 0, 3], [3, 3, 0], [3, 0, 3]], f"orders {order}"
+
+
+@cocotb.test()
+async def test_random_scheduling(dut):
+    """Random traffic on four rings with a short AGE_LIMIT; every choice checked."""
+    bench = JobqBench(dut, seed=651, latency=100, ar_stall=0.1, r_stall=0.1, ready_rate=0.15,
+                      free_delay=(1, 40), age_limit=300, sizes=(12, 12, 12, 12))
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(652)
+    for index in range(120):
+        number = rng.choice([0, 0, 1, 2, 3, 3])
+        while bench.rings[number].space() == 0:
+            await bench.cycles(5)
+        bench.post(number, random_descriptor(rng, index))
+        await bench.cycles(rng.randint(1, 60))
+    await bench.drain()
+    assert len(bench.emitted) == 120
+
+
+@cocotb.test()
+async def test_abort_lookup(dut):
+    """Abort lookup for queued, emitting, emitted, returned and unfetched jobs."""
+    bench = JobqBench(dut, seed=701, latency=60, ar_stall=0.0, r_stall=0.0, ready_rate=0.02,
+                      free_delay=(1500, 3000), sizes=(16, 16, 16, 16))
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(702)
+    for index in range(6):
+        bench.post(1, random_descriptor(rng, index))
+    bench.post(3, valid_descriptor(tbs=100_008, g=2 * 30_000))
+    bench.abort(1, 3)
+    bench.abort(2, 0)
+    for _ in range(250):
+        bench.abort(rng.choice([0, 1, 2, 3, 3]), rng.randrange(8))
+        await bench.cycles(rng.randint(0, 12))
+    bench.ready_rate = 0.8
+    while bench.outstanding():
+        bench.abort(rng.choice([1, 3]), rng.randrange(7))
+        await bench.cycles(rng.randint(0, 3))
+    await bench.drain()
+
+    # lookups answered in the cycle a job returns its identifier, and one cycle earlier
+    bench.abort_before_free = deque([0, 1])
+    bench.free_delay = (30, 60)
+    for index in range(12):
+        bench.post(2, random_descriptor(rng, 40 + index))
+        await bench.cycles(rng.randint(20, 80))
+    await bench.drain()
+    found = sum(answer[3] for answer in bench.abort_answers)
+    dut._log.info("%d abort lookups, %d found", len(bench.abort_answers), found)
+    assert found > 50 and len(bench.abort_answers) - found > 50
+
+
+@cocotb.test()
+async def test_first_task_latency(dut):
+    """The first task leaves a few cycles after its job is queued when the emitter is idle."""
+    bench = JobqBench(dut, seed=801, latency=30, ar_stall=0.0, r_stall=0.0, ready_rate=1.0)
+    await bench.reset()
+    bench.enable_ring(0)
+    enqueued = {}
+    original = bench.sched.enqueue
+
+    def record(ring, job, cycle):
+        enqueued[job] = cycle
+        original(ring, job, cycle)
+
+    bench.sched.enqueue = record
+    for index in range(5):
+        bench.post(0, valid_descriptor(tag=index))
+        await bench.drain()
+    gaps = [bench.first_task_cycles[job] - cycle for job, cycle in enqueued.items()]
+    dut._log.info("queue entry to first task: %s cycles", gaps)
+    assert max(gaps) <= 6
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with reads in flight and a job half emitted, then new traffic right after."""
+    bench = JobqBench(dut, seed=901, latency=150, ar_stall=0.1, r_stall=0.1, ready_rate=0.3)
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(902)
+    for index in range(10):
+        for number in range(4):
+            bench.post(number, random_descriptor(rng, index))
+    await bench.wait_for(lambda: len(bench.emitted) >= 5, 50_000, "no jobs before reset")
+    await bench.reset(cycles=2)
+    for number in range(4):
+        bench.enable_ring(number)
+    for index in range(6):
+        for number in range(4):
+            bench.post(number, random_descriptor(rng, 50 + index))
+    await bench.drain()
+    later = [entry for entry in bench.emitted if entry[0] > bench.released]
+    assert len(later) == 24

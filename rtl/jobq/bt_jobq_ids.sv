@@ -1,0 +1,161 @@
+module bt_jobq_ids
+  import bt_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // allocation at fetch
+    input  logic                 i_take,
+    input  ring_t                i_take_ring,
+    input  logic    [RIDX_W-1:0] i_take_index,
+    output logic                 o_avail,
+    output job_id_t              o_id,
+
+    // descriptor arrived and handed to the parser
+    input logic    i_live_valid,
+    input job_id_t i_live_job,
+
+    // returns
+    input logic    i_drop_valid,
+    input job_id_t i_drop_job,
+    input logic    i_job_free_valid,
+    input job_id_t i_job_free_id,
+
+    // abort lookup
+    input  logic                 i_abort_req_valid,
+    input  ring_t                i_abort_req_ring,
+    input  logic    [RIDX_W-1:0] i_abort_req_index,
+    output logic                 o_abort_rsp_valid,
+    output logic                 o_abort_rsp_found,
+    output logic                 o_abort_valid,
+    output job_id_t              o_abort_job,
+
+    output logic [JOB_SLOTS-1:0] o_live,
+    output logic                 o_idle
+);
+
+  logic    [JOB_SLOTS-1:0]             free_r;
+  logic    [JOB_SLOTS-1:0]             free_nxt;
+  logic    [JOB_SLOTS-1:0]             live_r;
+  logic    [JOB_SLOTS-1:0]             live_nxt;
+  ring_t   [JOB_SLOTS-1:0]             ring_r;
+  logic    [JOB_SLOTS-1:0][RIDX_W-1:0] index_r;
+
+  logic                                abort_valid_r;
+  ring_t                               abort_ring_r;
+  logic    [   RIDX_W-1:0]             abort_index_r;
+  logic    [JOB_SLOTS-1:0]             match;
+  logic    [JOB_SLOTS-1:0]             leaving;
+  job_id_t                             match_job;
+
+  // lowest free identifier
+  always_comb begin
+    o_id = '0;
+    for (int job = JOB_SLOTS - 1; job >= 0; job--) begin
+      if (free_r[job]) begin
+        o_id = job_id_t'(job);
+      end
+    end
+  end
+
+  assign o_avail = (free_r != '0);
+  assign o_idle  = (free_r == '1);
+  assign o_live  = live_r;
+
+  always_comb begin
+    free_nxt = free_r;
+    live_nxt = live_r;
+    if (i_take) begin
+      free_nxt[o_id] = 1'b0;
+    end
+    if (i_live_valid) begin
+      live_nxt[i_live_job] = 1'b1;
+    end
+    if (i_drop_valid) begin
+      free_nxt[i_drop_job] = 1'b1;
+    end
+    if (i_job_free_valid) begin
+      free_nxt[i_job_free_id] = 1'b1;
+      live_nxt[i_job_free_id] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '1;
+      live_r <= '0;
+      abort_valid_r <= 1'b0;
+    end else begin
+      free_r <= free_nxt;
+      live_r <= live_nxt;
+      abort_valid_r <= i_abort_req_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take) begin
+      ring_r[o_id]  <= i_take_ring;
+      index_r[o_id] <= i_take_index;
+    end
+    if (i_abort_req_valid) begin
+      abort_ring_r  <= i_abort_req_ring;
+      abort_index_r <= i_abort_req_index;
+    end
+  end
+
+  // abort lookup over the live jobs; a job returned in the answer cycle is not found, so the
+  // broadcast never names an identifier that is already free
+  always_comb begin
+    leaving = '0;
+    if (i_job_free_valid) begin
+      leaving[i_job_free_id] = 1'b1;
+    end
+    for (int job = 0; job < JOB_SLOTS; job++) begin
+      match[job] = live_r[job] && !leaving[job] && ring_r[job] == abort_ring_r
+          && index_r[job] == abort_index_r;
+    end
+    match_job = '0;
+    for (int job = JOB_SLOTS - 1; job >= 0; job--) begin
+      if (match[job]) begin
+        match_job = job_id_t'(job);
+      end
+    end
+  end
+
+  assign o_abort_rsp_valid = abort_valid_r;
+  assign o_abort_rsp_found = abort_valid_r && (match != '0);
+  assign o_abort_valid = abort_valid_r && (match != '0);
+  assign o_abort_job = match_job;
+
+`ifndef SYNTHESIS
+  take_free_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_avail)
+  else $error("job identifier taken with none free");
+
+  drop_double_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drop_valid |-> !free_r[i_drop_job] && !live_r[i_drop_job])
+  else $error("dropped job identifier %0d is already free or live", i_drop_job);
+
+  job_double_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_free_valid |-> !free_r[i_job_free_id] && live_r[i_job_free_id])
+  else $error("job identifier %0d returned while not in flight", i_job_free_id);
+
+  frees_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drop_valid && i_job_free_valid |-> i_drop_job != i_job_free_id)
+  else $error("job identifier returned twice in one cycle");
+
+  live_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_live_valid |-> !free_r[i_live_job] && !live_r[i_live_job])
+  else $error("job identifier %0d made live twice", i_live_job);
+
+  live_is_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & free_r) == '0)
+  else $error("a live job identifier is on the free list");
+
+`endif
+
+endmodule

@@ -1,0 +1,8 @@
+rtl/jobq/bt_jobq_pkg.sv
+rtl/jobq/bt_jobq_fetch.sv
+rtl/jobq/bt_jobq_ids.sv
+rtl/jobq/bt_jobq_parse.sv
+rtl/jobq/bt_jobq_segment.sv
+rtl/jobq/bt_jobq_sched.sv
+rtl/jobq/bt_jobq_emit.sv
+rtl/jobq/bt_jobq.sv
