@@ -1,0 +1,37 @@
+from dataclasses import dataclass, field
+
+import btmodel
+
+
+@dataclass
+class Descriptor:
+    tag: int = 0
+    harq_slot: int = 0
+    bg2: int = 0
+    new_data: int = 1
+    harq_en: int = 0
+    et_en: int = 1
+    adapt_en: int = 0
+    tbs: int = 0
+    g: int = 0
+    qm: int = 2
+    layers: int = 1
+    rv: int = 0
+    iter_limit: int = 8
+    tbs_lbrm: int = 0
+    soft_addr: int = 0
+    out_addr: int = 0
+    status_addr: int = 0
+    harq_addr: int = 0
+    norm: list = field(default_factory=lambda: [12] * 16)
+
+    def pack(self):
+        return btmodel.pack_descriptor(self)
+
+
+def unpack_block_status(word):
+    return btmodel.unpack_status(word)
+
+
+def unpack_header(raw):
+    return btmodel.unpack_header(raw)
