@@ -53,8 +53,12 @@ every test by name.
        RV3, QPSK, E = 88: positions 345 to 349, 0 to 25, then 56). A two-segment writer
        puts a value on a filler position.
      - data corruption
-     - Runs are split at every discontinuity, up to three cycles.
-     - rate-recovery bench, three-segment cases and cover count
+     - Runs are split at every discontinuity. A full buffer gives at most three pieces,
+       but a limited buffer whose non-filler span is below 32 positions (A = 24, Ncb = 57)
+       gives four or five and can hit one position twice in a run, so the splitter takes
+       as many cycles as a run needs.
+     - rate-recovery bench, three-segment cases with a cover count, and the short
+       limited-buffer cases
    * - R6
      - Two runs of one interleaver row touch the same staging word one or two cycles apart
        (QPSK, E = 16,500, word 258). Without forwarding, the second write restores stale
