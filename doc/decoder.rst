@@ -1,0 +1,255 @@
+Decoder core
+============
+
+Each core decodes one code block at a time with layered normalized min-sum, reading one
+circulant per cycle. The core (``bt_dec``) consists of the scheduler ``bt_dsched``, which
+decides every cycle which circulant is read and which column is written back, and the
+datapath ``bt_dpath``, which holds the LANES-wide storage and arithmetic. The arithmetic
+follows the decoder arithmetic chapter bit for bit. The shift values come from one base-graph
+ROM (``bt_bg_rom``) that the cores share.
+
+.. table:: Core storage (LANES = 384)
+
+   ======================== ====================== ============ =====================
+   Array                    Words x bits           Kind         Written / read
+   ======================== ====================== ============ =====================
+   APP                      68 x 3,072             1R1W RAM     write-back, load / read
+   row messages             46 x 5,760             1R1W RAM     layer close / read
+   message signs            316 x 384              1R1W RAM     write-back / read
+   variable-to-check pool   38 x 3,456             1R1W RAM     read / write-back
+   shift table              80 x 72                1R1W RAM     fill / read
+   layer contexts           5 x 6,144              flops        layer close / write-back
+   ======================== ====================== ============ =====================
+
+A row-message word holds ``n1``, ``n2`` (5 bits each) and the position of ``jmin`` in the
+layer (5 bits) for every lane. A sign word holds, for one circulant, the sign of the stored
+message ``R'`` of every lane. A pool entry holds ``Q`` (8 bits) and the sign of the APP
+value as read (1 bit) for every lane. A layer context holds ``n1``, ``n2``, the position of
+``jmin`` and the sign product ``S`` for every lane.
+
+Pipeline
+--------
+
+The scheduler decides a read in cycle ``t`` and a write-back in cycle ``w``. The operation is
+registered and reaches the datapath one cycle later. Stages are named by the cycle in which
+they work.
+
+.. table:: Read pipeline
+
+   ======= ======================================================================
+   Cycle   Work
+   ======= ======================================================================
+   t       issue: scoreboard, pool entry, context and factor checks
+   t+1     APP, row-message and sign RAM reads
+   t+2     write-to-read bypass, hard decisions, first shifter stage (shift bits
+           8 to 4), old message rebuilt from ``n1``, ``n2``, position and sign
+   t+3     second shifter stage (bits 3 to 0) and lane select
+   t+4     ``Q = sat(L - R)``, syndrome parity of the layer
+   t+5     pool write, running ``min1``, ``min2``, position and sign product
+   t+6     after the last column: normalization into the layer context and the
+           row-message RAM
+   t+5..8  unsatisfied-check count of the layer (three adder stages)
+   ======= ======================================================================
+
+.. table:: Write-back pipeline
+
+   ======= ======================================================================
+   Cycle   Work
+   ======= ======================================================================
+   w       issue: next column of the oldest closed layer, pool entry freed
+   w+1     pool RAM read
+   w+2     selection of ``n1`` or ``n2``, sign, ``sat(Q + R')``, sign change
+   w+3     first inverse-shifter stage, message sign RAM write
+   w+4     second inverse-shifter stage
+   w+5     APP RAM write
+   ======= ======================================================================
+
+The shifter rotates the first Zc lanes of a column by ``V`` for ``V < Zc`` and clears the
+lanes at and above Zc. It runs two logarithmic shifters side by side, one moving lanes down
+by ``V`` and one moving them up by ``Zc - V``, and takes lane ``z`` from the first when
+``z < Zc - V`` and from the second otherwise. The inverse shifter uses the same structure
+with ``Zc - V`` (or zero for ``V = 0``). Both amounts come from the shift table, so no
+modulo or wide subtraction sits on the datapath.
+
+Hazard loop
+-----------
+
+A layer's first write-back can be issued 5 cycles after its last read (``w = r + 5``),
+because the normalized context is written at ``r + 6`` and used by the selection at
+``w + 2``. A read issued at ``w + 3`` has its data cycle at ``w + 5``, the cycle of the APP
+write, and takes the written value from the bypass. The hazard loop is therefore 8 cycles.
+The bypass covers the write of the data cycle and the write of the cycle before it, because
+the RAM returns the old word for a read and a write of one address in the same cycle.
+
+Scoreboard
+----------
+
+The scoreboard holds one pending bit per column. An update read sets the bit of its column,
+and a write-back clears it 2 cycles after its issue, so that the first read that sees the
+bit clear meets the bypass. A read waits only while the bit of its own column is set. At the
+start of a block every column of the base graph is pending, and the APP load clears each
+column as it is written, so the first layers read while the load is still running.
+
+Pool and contexts
+-----------------
+
+Each update read takes a free pool entry, chosen lowest first from a 38-bit free list, and
+records the entry, column and shift value for the write-back. The write-back of the column
+frees the entry in its issue cycle. A layer takes one of five contexts at its first read and
+returns it at its last write-back issue. The read of a layer's first column waits when five
+layers are in flight, and any update read waits when no pool entry is free. The order table
+is generated so that neither wait occurs once the APP load is complete. During the load no
+write-back is issued, so the pool can run out then.
+
+Write-backs follow the read order of the layers. Within a layer the order table gives the
+column written in each slot, so that the columns that the next layers read first are
+written first. One write-back is issued per cycle, starting 5 cycles after the layer's last
+read or after the previous layer's last write-back, whichever is later.
+
+Order table
+-----------
+
+``gen/order_table.py`` writes the layer order (``gen/layer_order.csv``, read by the model as
+well) and ``rtl/pkg/bt_order_pkg.sv``. It simulates the issue rules above cycle by cycle
+(hazard loop, single APP write port, 38 pool entries, five contexts and the factor rule
+below) over several iterations and searches the layer order by simulated annealing with
+fixed seeds. The column read order of a layer puts the columns written longest ago first,
+and the write order puts the columns needed soonest first, so the layer order alone fixes
+the package. The package holds one constant array per field (layer, column, read position,
+last read, row-major index, write position and written circulant), each with one entry per
+circulant in read order. ``python3 gen/order_table.py --check`` rebuilds the package from the CSV,
+compares it with the committed file, prints the expected cycles per iteration and fails if
+the pool or the contexts would overflow or make a read wait.
+
+.. table:: Cycles per layered iteration at Zc = 384
+
+   ============ ========== ====== =========== ========
+   Base graph   Circulants Target Order model Measured
+   ============ ========== ====== =========== ========
+   BG1          316        379    348         348
+   BG2          197        236    232         232
+   ============ ========== ====== =========== ========
+
+The measured figures are the gaps between iteration pulses of a block with early
+termination off, from the core testbench node
+``dv/unit/dec/test_dec.py::test_full_size``, which ``make test`` runs. The schedule does not
+depend on Zc, so every lifting size takes the same number of cycles per iteration.
+
+Shift table and base-graph ROM
+------------------------------
+
+The shift values ``V = P mod Zc`` of a block are computed while the previous block decodes,
+into one half of a two-half shift table. The core fetches 40 (BG1) or 25 (BG2) ROM words of
+8 shift values each, in read order. Each word passes an 8-stage pipeline that subtracts
+``Zc * 2^k`` for ``k`` from 7 down to 0 where it fits, so one word per cycle is reduced.
+``bt_bg_rom`` builds its table at elaboration from ``bt_bg_pkg`` and the order package and
+serves one word per cycle to the cores in round-robin order. Data returns 2 cycles after the
+grant.
+
+Iteration control
+-----------------
+
+The normalization factor of iteration ``i + 1`` is computed one cycle after the
+unsatisfied-check count ``u_i`` is complete: ``table[min(i + 1, 15)]``, or in adaptive mode
+the previous factor lowered by one (never below 1) when ``i >= 1`` and ``u_i >= u_(i-1)``.
+The first layer of an iteration normalizes at least 10 cycles after the last read of the
+previous iteration, because a layer-closing read waits until 4 cycles after that read. The
+two factors in use are held by iteration parity.
+
+An iteration is clean when its unsatisfied-check count is zero and no write-back changed the
+sign of an APP value. With early termination, or in the last iteration, a clean iteration
+requests a CRC check of its hard-decision bank. Reads of the next iteration continue while
+the CRC is checked, but an iteration two ahead of an unresolved one does not start, so the
+bank under check is never written. A matching CRC with early termination, or the end of the
+last iteration, stops the block. When the last iteration is not clean, the core runs a
+check pass that reads every layer without updating, and requests the CRC of the check
+pass's bank.
+
+Stopping, for a result or an abort, takes effect at the next layer boundary. The layers in
+flight complete their write-backs, any CRC request in progress completes, and the end record
+is posted.
+
+Hard decisions
+--------------
+
+Every read of a column below ``kb`` reports the signs of the APP values as read, in natural
+lane order, with the parity of the pass as the bank. In a clean iteration every read of a
+column gives its final sign and every information column is read, so the bank of a clean
+iteration, or of the check pass, holds the final hard decisions. The end record names that
+bank.
+
+Block sequencing
+----------------
+
+The core accepts the next block while one decodes and fills its shift table at once. The
+next block starts when the current end record has been accepted and its shift table is
+complete. The APP load reads input-buffer columns 0 to 65 (BG1) or 0 to 49 (BG2) at one per
+cycle and writes zeros to APP columns 0 and 1, and clears the lanes at and above Zc.
+
+An abort names a job. It stops the decoding block of that job at the next layer boundary,
+marks a waiting next block of the job, which then ends without decoding, and is held for a
+block of the job that waits at the start port. The end record of an aborted block has
+``aborted`` set and ``pass`` clear, and its iteration count is the number of iterations
+completed. An abort that arrives after the block has finished decoding leaves its end
+record unchanged.
+
+Ports
+-----
+
+.. table:: bt_dec ports (parameter LANES, default ``bt_pkg::LANES``)
+
+   ======================= ===== ================ ==================================================
+   Port                    Dir   Type             Description
+   ======================= ===== ================ ==================================================
+   i_clk, i_rst_n          in    logic            clock, synchronous active-low reset
+   i_start_valid           in    logic            a block with a complete input buffer
+   o_start_ready           out   logic            the core has room for the next block
+   i_start                 in    blk_t            the block (job fields, buffer)
+   o_in_rd_valid           out   logic            input-buffer read request
+   o_in_rd_buffer          out   logic            buffer of the request
+   o_in_rd_col             out   [COL_W]          input-buffer column (base-graph column minus 2)
+   i_in_rd_data            in    llr_t [LANES]    data exactly 2 cycles after the request
+   o_hd_valid              out   logic            hard decisions of one column as read
+   o_hd_bank               out   logic            bank (pass parity)
+   o_hd_col                out   [COL_W]          base-graph column, below ``kb``
+   o_hd_bits               out   [LANES]          lane ``z`` = sign of APP value ``z``, zero at Zc and above
+   o_crc_req_valid         out   logic            check the CRC of a bank
+   i_crc_req_ready         in    logic            request accepted
+   o_crc_req_bank          out   logic            bank to check
+   i_crc_done              in    logic            one-cycle pulse with the result
+   i_crc_ok                in    logic            remainder zero, valid with ``i_crc_done``
+   o_end_valid             out   logic            end record valid
+   i_end_ready             in    logic            end record accepted
+   o_end                   out   dec_end_t        block, bank, iterations, pass, crc_ok, syndrome_ok, check_pass, aborted
+   i_abort_valid           in    logic            abort the block of a job
+   i_abort_job             in    job_id_t         job to abort
+   o_rom_req               out   logic            ROM word wanted
+   o_rom_bg2, o_rom_ils    out   logic, [ILS_W]   table of the word
+   o_rom_index             out   [ROM_INDEX_W]    word index (0 to 39 or 0 to 24)
+   i_rom_gnt               in    logic            request taken this cycle
+   i_rom_valid, i_rom_data in    logic, rom_word_t word, in request order
+   o_busy                  out   logic            a block is being decoded
+   o_iter_pulse            out   logic            one pulse per finished update iteration
+   ======================= ===== ================ ==================================================
+
+The core holds ``o_start_ready`` low while a next block is waiting. ``i_start`` must stay
+stable while ``i_start_valid`` is high and ``o_start_ready`` low, and the same holds for
+``o_end`` and ``o_crc_req_bank``. The core writes no hard decision of a block before the
+previous end record has been accepted, and writes no hard decision into a bank whose CRC is
+being checked.
+
+.. table:: bt_bg_rom ports (parameter NUM_CORES)
+
+   =========== ===== ============================= ==========================================
+   Port        Dir   Type                          Description
+   =========== ===== ============================= ==========================================
+   i_clk       in    logic                         clock
+   i_rst_n     in    logic                         synchronous active-low reset
+   i_req       in    [NUM_CORES]                   request per core
+   i_bg2       in    [NUM_CORES]                   base graph per request
+   i_ils       in    [NUM_CORES][ILS_W]            set index per request
+   i_index     in    [NUM_CORES][ROM_INDEX_W]      word index per request
+   o_gnt       out   [NUM_CORES]                   one-hot grant, combinational, round robin
+   o_valid     out   [NUM_CORES]                   word for that core, 2 cycles after the grant
+   o_data      out   rom_word_t                    8 shift values of circulants ``8w`` to ``8w + 7`` in read order
+   =========== ===== ============================= ==========================================

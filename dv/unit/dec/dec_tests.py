@@ -1,0 +1,204 @@
+"""Cocotb tests of bt_dec against the reference model."""
+
+import numpy as np
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from dec_bench import LIFTING_SIZES, Bench, codeword_block, random_block, settings
+
+TARGET = {False: 379, True: 236}
+
+
+def small_sizes(lanes):
+    return [z for z in LIFTING_SIZES if z <= lanes]
+
+
+def summary(dut, bench):
+    passed = sum(1 for _, r in bench.results if r["pass"])
+    aborted = sum(1 for _, r in bench.results if r["aborted"])
+    checks = sum(1 for _, r in bench.results if r["check_pass"])
+    dut._log.info(
+        f"{len(bench.results)} blocks ended: {passed} passed, {aborted} aborted, "
+        f"{checks} with a check pass, {bench.cycle} cycles"
+    )
+
+
+@cocotb.test()
+async def random_llr(dut):
+    """Random APP values on both base graphs and every lifting size of the build."""
+    rng = np.random.default_rng(11)
+    bench = Bench(dut, seed=11, end_stall=0.3, crc_stall=0.3)
+    await bench.start()
+    for bg2 in (False, True):
+        for zc in small_sizes(settings()["lanes"]):
+            bench.submit(
+                random_block(
+                    rng, bg2, zc,
+                    iter_limit=int(rng.integers(1, 5)),
+                    et_en=bool(rng.integers(0, 2)),
+                    adapt_en=bool(rng.integers(0, 2)),
+                    scale=float(rng.choice([6, 20, 60])),
+                )
+            )
+    await bench.run_until_done()
+    summary(dut, bench)
+
+
+@cocotb.test()
+async def codewords(dut):
+    """py3gpp codewords with noise: early termination, adaptive and per-iteration factors."""
+    rng = np.random.default_rng(12)
+    bench = Bench(dut, seed=12, end_stall=0.2, crc_stall=0.2)
+    await bench.start()
+    for bg2 in (False, True):
+        for zc in small_sizes(settings()["lanes"]):
+            bench.submit(
+                codeword_block(
+                    rng, bg2, zc,
+                    iter_limit=int(rng.integers(3, 9)),
+                    et_en=bool(rng.integers(0, 4) > 0),
+                    adapt_en=bool(rng.integers(0, 2)),
+                    snr_db=float(rng.choice([1.0, 2.0, 4.0])),
+                )
+            )
+    await bench.run_until_done()
+    summary(dut, bench)
+    if sum(1 for _, r in bench.results if r["pass"]) == 0:
+        raise AssertionError("no codeword block passed; the test does not reach early termination")
+
+
+@cocotb.test()
+async def iteration_limits(dut):
+    """Limit 1, limits reached without a clean iteration, and long runs past the table end."""
+    rng = np.random.default_rng(13)
+    bench = Bench(dut, seed=13, end_stall=0.5, crc_stall=0.5, crc_delay=(1, 200))
+    await bench.start()
+    sizes = small_sizes(settings()["lanes"])
+    for bg2 in (False, True):
+        zc = int(rng.choice(sizes))
+        bench.submit(codeword_block(rng, bg2, zc, 1, True, False, snr_db=30.0, name="limit 1 clean"))
+        bench.submit(random_block(rng, bg2, zc, 1, False, False, name="limit 1 noise"))
+        bench.submit(random_block(rng, bg2, zc, 3, True, True, scale=30, name="no clean iteration"))
+        bench.submit(codeword_block(rng, bg2, zc, 20, False, False, snr_db=0.5, name="twenty, no et"))
+        bench.submit(codeword_block(rng, bg2, zc, 20, False, True, snr_db=0.5, name="twenty, adaptive"))
+    await bench.run_until_done()
+    summary(dut, bench)
+    if not any(r["check_pass"] for _, r in bench.results):
+        raise AssertionError("no block ran the check pass")
+
+
+@cocotb.test()
+async def crc_mismatch(dut):
+    """Clean iterations whose CRC fails: decoding goes on, and slow CRC answers hold it back."""
+    rng = np.random.default_rng(19)
+    bench = Bench(dut, seed=19, crc_stall=0.3, crc_delay=(100, 900))
+    await bench.start()
+    sizes = small_sizes(settings()["lanes"])
+    for bg2 in (False, True):
+        for et_en in (True, False):
+            zc = int(rng.choice(sizes))
+            bench.submit(
+                codeword_block(rng, bg2, zc, 5, et_en, bool(rng.integers(0, 2)), snr_db=30.0,
+                               name="crc mismatch", break_crc=True)
+            )
+    await bench.run_until_done()
+    summary(dut, bench)
+    if any(r["pass"] or r["crc_ok"] or not r["syndrome_ok"] for _, r in bench.results):
+        raise AssertionError("a block with a broken CRC did not end clean with a CRC failure")
+
+
+@cocotb.test()
+async def abort(dut):
+    """Aborts in mid-block, while queued, and blocks that follow them."""
+    rng = np.random.default_rng(14)
+    bench = Bench(dut, seed=14, end_stall=0.2)
+    await bench.start()
+    sizes = small_sizes(settings()["lanes"])
+    for trial in range(6):
+        bg2 = bool(trial % 2)
+        zc = int(rng.choice(sizes))
+        victim = codeword_block(rng, bg2, zc, 8, False, False, snr_db=1.0, name=f"abort {trial}")
+        victim.abort_after = int(rng.integers(1, 900))
+        bench.submit(victim)
+        if trial == 3:
+            queued = random_block(rng, bg2, zc, 2, False, False, name="aborted while queued")
+            queued.abort_after = 2
+            bench.submit(queued)
+        bench.submit(random_block(rng, not bg2, zc, 2, True, False, name=f"after abort {trial}"))
+    await bench.run_until_done()
+    summary(dut, bench)
+    if sum(1 for _, r in bench.results if r["aborted"]) != 7:
+        raise AssertionError("not every abort was reported")
+
+
+@cocotb.test()
+async def reset_in_block(dut):
+    """Reset in mid-decode, then blocks decode as after power-up."""
+    rng = np.random.default_rng(15)
+    bench = Bench(dut, seed=15)
+    await bench.start()
+    zc = small_sizes(settings()["lanes"])[-1]
+    bench.submit(codeword_block(rng, False, zc, 6, False, False))
+    for _ in range(700):
+        await bench.step()
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    await FallingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    bench = Bench(dut, seed=16)
+    await bench._quiet_inputs()
+    for bg2 in (True, False):
+        bench.submit(codeword_block(rng, bg2, zc, 4, True, False, snr_db=2.0))
+    await bench.run_until_done()
+    summary(dut, bench)
+
+
+@cocotb.test()
+async def rom_contention(dut):
+    """Back-to-back blocks while another core keeps the shared rom busy."""
+    rng = np.random.default_rng(17)
+    bench = Bench(dut, seed=17, rom_load=0.9, end_stall=0.1)
+    await bench.start()
+    sizes = small_sizes(settings()["lanes"])
+    for index in range(6):
+        bench.submit(random_block(rng, bool(index % 2), int(rng.choice(sizes)), 1, True, False))
+    await bench.run_until_done()
+    summary(dut, bench)
+
+
+@cocotb.test()
+async def full_size(dut):
+    """Blocks at Zc = 384 on both base graphs; measures the cycles of one layered iteration."""
+    rng = np.random.default_rng(18)
+    bench = Bench(dut, seed=18)
+    await bench.start()
+    iterations = 4
+    for bg2 in (False, True):
+        bench.submit(codeword_block(rng, bg2, 384, iterations, False, False, snr_db=1.0, name="timing"))
+    bench.submit(codeword_block(rng, False, 384, 6, True, True, snr_db=2.0, name="early stop"))
+    bench.submit(random_block(rng, True, 352, 2, False, False, name="random"))
+    await bench.run_until_done()
+    summary(dut, bench)
+
+    # one pulse per iteration: the gaps after the first iteration are whole iterations
+    misses = []
+    lines = []
+    for bg2 in (False, True):
+        block, record = [(b, r) for b, r in bench.results if b.name == "timing" and b.bg2 == bg2][0]
+        first = max(record["start"], record["previous_end"])
+        pulses = [c for c in bench.iter_pulses if first < c <= record["cycle"]]
+        gaps = [b - a for a, b in zip(pulses, pulses[1:])]
+        worst = max(gaps)
+        dut._log.info(
+            f"BG{2 if bg2 else 1} Zc 384: {worst} cycles per iteration "
+            f"(gaps {gaps}, target {TARGET[bg2]})"
+        )
+        lines.append(f"bg{2 if bg2 else 1} zc 384: {worst} cycles per iteration, target {TARGET[bg2]}")
+        if worst > TARGET[bg2]:
+            misses.append(f"BG{2 if bg2 else 1}: {worst} > {TARGET[bg2]}")
+    with open("iteration_cycles.txt", "w") as report:
+        report.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    if misses:
+        raise AssertionError("iteration time above target: " + ", ".join(misses))

@@ -1,0 +1,78 @@
+"""Bench of the decoder core: bt_dec with the shared base-graph rom, against the reference model."""
+
+import fcntl
+import json
+import os
+from pathlib import Path
+
+import pytest
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+BUILD = REPO / "build" / "dec"
+
+# two pytest workers share the machine, so each model compiles on one job
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 1
+
+
+def sources():
+    listed = (REPO / "rtl" / "dec" / "dec.f").read_text().split()
+    return [REPO / path for path in listed] + [HERE / "tb_dec.sv"]
+
+
+def run(name, lanes, testcase=None, expect_tests=None, seed=1):
+    build_dir = BUILD / f"lanes{lanes}"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    sim = cocotb_runner.get_runner("verilator")
+    # tests of one lane count share a build; parallel workers take turns building it
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        sim.build(
+            sources=sources(),
+            hdl_toplevel="tb_dec",
+            build_dir=build_dir,
+            parameters={"LANES": lanes},
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3"],
+            timescale=("1ns", "1ps"),
+        )
+    results = sim.test(
+        test_module="dec_tests",
+        hdl_toplevel="tb_dec",
+        build_dir=build_dir,
+        test_dir=build_dir / name,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={
+            "BT_SETTINGS": json.dumps({"lanes": lanes}),
+            "PYTHONPATH": os.pathsep.join([str(HERE), str(REPO / "dv"), os.environ.get("PYTHONPATH", "")]),
+        },
+    )
+    tests, failed = get_results(Path(results))
+    if expect_tests is not None:
+        assert tests == expect_tests, f"{name}: {tests} cocotb tests ran, {expect_tests} expected"
+    assert tests > 0, f"{name}: no cocotb test ran"
+    assert failed == 0, f"{name}: {failed} of {tests} cocotb tests failed"
+
+
+SMALL_TESTS = [
+    "random_llr",
+    "codewords",
+    "iteration_limits",
+    "crc_mismatch",
+    "abort",
+    "reset_in_block",
+    "rom_contention",
+]
+
+
+@pytest.mark.parametrize("testcase", SMALL_TESTS)
+def test_small(testcase):
+    run(testcase, 16, testcase=[testcase], expect_tests=1)
+
+
+def test_full_size():
+    """Zc = 384 on both base graphs; prints the cycles per layered iteration."""
+    run("full_size", 384, testcase=["full_size"], expect_tests=1)

@@ -1,0 +1,220 @@
+module bt_dsched
+  import bt_pkg::COL_W, bt_pkg::ILS_W, bt_pkg::ITER_W, bt_pkg::KB_W, bt_pkg::blk_t, bt_pkg::job_id_t;
+  import bt_dec_pkg::*;
+#(
+    parameter  int unsigned LANES   = bt_pkg::LANES,
+    localparam int unsigned COUNT_W = $clog2(LANES + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // block start and end
+    input  logic     i_start_valid,
+    output logic     o_start_ready,
+    input  blk_t     i_start,
+    output logic     o_end_valid,
+    input  logic     i_end_ready,
+    output dec_end_t o_end,
+    input  logic     i_abort_valid,
+    input  job_id_t  i_abort_job,
+
+    // crc check
+    output logic o_crc_req_valid,
+    input  logic i_crc_req_ready,
+    output logic o_crc_req_bank,
+    input  logic i_crc_done,
+    input  logic i_crc_ok,
+
+    // base-graph rom
+    output logic                        o_rom_req,
+    output logic                        o_rom_bg2,
+    output logic      [      ILS_W-1:0] o_rom_ils,
+    output logic      [ROM_INDEX_W-1:0] o_rom_index,
+    input  logic                        i_rom_gnt,
+    input  logic                        i_rom_valid,
+    input  rom_word_t                   i_rom_data,
+
+    // input buffer requests
+    output logic             o_in_rd_valid,
+    output logic             o_in_rd_buffer,
+    output logic [COL_W-1:0] o_in_rd_col,
+
+    // datapath
+    output logic      o_block_start,
+    output shift_t    o_zc,
+    output alpha_t    o_alpha      [2],
+    output logic      o_read_valid,
+    output read_op_t  o_read,
+    output logic      o_write_valid,
+    output write_op_t o_write,
+    output logic      o_load_valid,
+    output load_op_t  o_load,
+
+    input logic               i_layer_valid,
+    input logic               i_layer_update,
+    input logic               i_layer_pass_last,
+    input logic [COUNT_W-1:0] i_layer_unsat,
+    input logic               i_write_valid,
+    input logic               i_write_pass_last,
+    input logic               i_write_changed,
+    input logic               i_dpath_busy,
+
+    output logic o_busy,
+    output logic o_iter_pulse
+);
+
+  localparam int unsigned PASS_W = ITER_W + 1;
+
+  logic fill_start;
+  logic fill_bg2;
+  logic [ILS_W-1:0] fill_ils;
+  shift_t fill_zc;
+  logic fill_half;
+  logic fill_done;
+  logic bg2;
+  logic [KB_W-1:0] kb;
+  logic buffer;
+  logic half;
+  logic [PASS_W-1:0] iter_allowed;
+  logic check_go;
+  logic stop;
+  logic quiet;
+
+  bt_dsched_ctrl #(
+      .LANES(LANES)
+  ) u_ctrl (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start_valid    (i_start_valid),
+      .o_start_ready    (o_start_ready),
+      .i_start          (i_start),
+      .i_abort_valid    (i_abort_valid),
+      .i_abort_job      (i_abort_job),
+      .o_end_valid      (o_end_valid),
+      .i_end_ready      (i_end_ready),
+      .o_end            (o_end),
+      .o_crc_req_valid  (o_crc_req_valid),
+      .i_crc_req_ready  (i_crc_req_ready),
+      .o_crc_req_bank   (o_crc_req_bank),
+      .i_crc_done       (i_crc_done),
+      .i_crc_ok         (i_crc_ok),
+      .o_fill_start     (fill_start),
+      .o_fill_bg2       (fill_bg2),
+      .o_fill_ils       (fill_ils),
+      .o_fill_zc        (fill_zc),
+      .o_fill_half      (fill_half),
+      .i_fill_done      (fill_done),
+      .o_block_start    (o_block_start),
+      .o_bg2            (bg2),
+      .o_zc             (o_zc),
+      .o_kb             (kb),
+      .o_buffer         (buffer),
+      .o_half           (half),
+      .o_alpha          (o_alpha),
+      .o_iter_allowed   (iter_allowed),
+      .o_check_go       (check_go),
+      .o_stop           (stop),
+      .i_quiet          (quiet),
+      .i_dpath_busy     (i_dpath_busy),
+      .i_layer_valid    (i_layer_valid),
+      .i_layer_update   (i_layer_update),
+      .i_layer_pass_last(i_layer_pass_last),
+      .i_layer_unsat    (i_layer_unsat),
+      .i_write_valid    (i_write_valid),
+      .i_write_pass_last(i_write_pass_last),
+      .i_write_changed  (i_write_changed),
+      .o_busy           (o_busy),
+      .o_iter_pulse     (o_iter_pulse)
+  );
+
+  // shift table, two halves so the next block fills while this one decodes
+  logic table_we;
+  logic [SHIFT_ADDR_W-1:0] table_waddr;
+  rom_word_t table_wdata;
+  logic table_re;
+  logic [SHIFT_ADDR_W-1:0] table_raddr;
+  rom_word_t table_rdata;
+
+  bt_dsched_fill u_fill (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (fill_start),
+      .i_bg2        (fill_bg2),
+      .i_ils        (fill_ils),
+      .i_zc         (fill_zc),
+      .i_half       (fill_half),
+      .o_done       (fill_done),
+      .o_rom_req    (o_rom_req),
+      .o_rom_bg2    (o_rom_bg2),
+      .o_rom_ils    (o_rom_ils),
+      .o_rom_index  (o_rom_index),
+      .i_rom_gnt    (i_rom_gnt),
+      .i_rom_valid  (i_rom_valid),
+      .i_rom_data   (i_rom_data),
+      .o_table_we   (table_we),
+      .o_table_waddr(table_waddr),
+      .o_table_wdata(table_wdata)
+  );
+
+  bt_ram_1r1w #(
+      .WIDTH($bits(rom_word_t)),
+      .DEPTH(SHIFT_TABLE_DEPTH)
+  ) u_shift_table (
+      .i_clk  (i_clk),
+      .i_we   (table_we),
+      .i_waddr(table_waddr),
+      .i_wdata(table_wdata),
+      .i_re   (table_re),
+      .i_raddr(table_raddr),
+      .o_rdata(table_rdata)
+  );
+
+  // candidates in read order
+  logic cand_valid;
+  logic cand_ready;
+  candidate_t cand;
+
+  bt_dsched_front u_front (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_restart    (o_block_start),
+      .i_enable     (o_busy),
+      .i_bg2        (bg2),
+      .i_zc         (o_zc),
+      .i_half       (half),
+      .o_table_re   (table_re),
+      .o_table_raddr(table_raddr),
+      .i_table_rdata(table_rdata),
+      .o_valid      (cand_valid),
+      .i_ready      (cand_ready),
+      .o_candidate  (cand)
+  );
+
+  // issue, scoreboard and write-back order
+  bt_dsched_issue u_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_block_start (o_block_start),
+      .i_bg2         (bg2),
+      .i_zc          (o_zc),
+      .i_kb          (kb),
+      .i_buffer      (buffer),
+      .i_iter_allowed(iter_allowed),
+      .i_check_go    (check_go),
+      .i_stop        (stop),
+      .o_quiet       (quiet),
+      .i_cand_valid  (cand_valid),
+      .o_cand_ready  (cand_ready),
+      .i_cand        (cand),
+      .o_read_valid  (o_read_valid),
+      .o_read        (o_read),
+      .o_write_valid (o_write_valid),
+      .o_write       (o_write),
+      .o_load_valid  (o_load_valid),
+      .o_load        (o_load),
+      .o_in_rd_valid (o_in_rd_valid),
+      .o_in_rd_buffer(o_in_rd_buffer),
+      .o_in_rd_col   (o_in_rd_col)
+  );
+
+endmodule

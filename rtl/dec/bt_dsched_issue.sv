@@ -1,0 +1,432 @@
+module bt_dsched_issue
+  import bt_pkg::*;
+  import bt_dec_pkg::*;
+#(
+    localparam int unsigned PASS_W = ITER_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // block constants
+    input logic              i_block_start,
+    input logic              i_bg2,
+    input shift_t            i_zc,
+    input logic   [KB_W-1:0] i_kb,
+    input logic              i_buffer,
+
+    // pass control
+    input  logic [PASS_W-1:0] i_iter_allowed,
+    input  logic              i_check_go,
+    input  logic              i_stop,
+    output logic              o_quiet,
+
+    // candidates in read order
+    input  logic       i_cand_valid,
+    output logic       o_cand_ready,
+    input  candidate_t i_cand,
+
+    // operations to the datapath
+    output logic      o_read_valid,
+    output read_op_t  o_read,
+    output logic      o_write_valid,
+    output write_op_t o_write,
+    output logic      o_load_valid,
+    output load_op_t  o_load,
+
+    // input buffer requests
+    output logic             o_in_rd_valid,
+    output logic             o_in_rd_buffer,
+    output logic [COL_W-1:0] o_in_rd_col
+);
+
+  localparam int unsigned CLOSE_STAGES = READ_TO_WRITE - 1;
+  localparam int unsigned CLEAR_STAGES = WRITE_TO_READ - 1;
+  localparam int unsigned COUNT_W = $clog2(CONTEXTS + 1);
+  localparam int unsigned GAP_W = $clog2(ALPHA_GAP + 1);
+
+  typedef struct packed {
+    logic [COL_W-1:0] column;
+    shift_t           down;
+    shift_t           up;
+  } pool_meta_t;
+
+  logic [CIRC_W-1:0] last_circulant;
+  logic [ COL_W-1:0] columns;
+
+  assign last_circulant = i_bg2 ? CIRC_W'(bt_order_pkg::BG2_CIRCULANTS - 1) :
+      CIRC_W'(bt_order_pkg::BG1_CIRCULANTS - 1);
+  assign columns = i_bg2 ? COL_W'(BG2_COLS) : COL_W'(BG1_COLS);
+
+  // state
+  logic [MAX_COLS-1:0] pending_r;
+  logic [MAX_COLS-1:0] pending_set;
+  logic [MAX_COLS-1:0] pending_clear;
+  logic [POOL_ENTRIES-1:0] free_r;
+  logic [POOL_ENTRIES-1:0] free_nxt;
+  pool_meta_t pool_meta_r[POOL_ENTRIES];
+  logic [POOL_W-1:0] slot_table_r[CONTEXTS][MAX_ROW_DEGREE];
+  logic [COUNT_W-1:0] in_flight_r;
+  logic [COUNT_W-1:0] ready_r;
+  logic [CTX_W-1:0] open_context_r;
+  logic [CTX_W-1:0] next_context_r;
+  logic [CTX_W-1:0] write_context_r;
+  logic [CIRC_W-1:0] write_circulant_r;
+  logic pass_active_r;
+  logic pass_update_r;
+  logic check_done_r;
+  logic layer_open_r;
+  logic [PASS_W-1:0] pass_r;
+  logic [GAP_W-1:0] gap_r;
+  logic loading_r;
+  logic [COL_W-1:0] load_column_r;
+  logic [CLOSE_STAGES-1:0] close_r;
+  logic [CLEAR_STAGES-1:0] clear_valid_r;
+  logic [CLEAR_STAGES-1:0][COL_W-1:0] clear_column_r;
+
+  function automatic logic [CTX_W-1:0] next_ring(input logic [CTX_W-1:0] value);
+    return (value == CTX_W'(CONTEXTS - 1)) ? '0 : value + 1'b1;
+  endfunction
+
+  // free pool entry, lowest first
+  logic free_any;
+  logic [POOL_W-1:0] free_slot;
+
+  always_comb begin
+    free_slot = '0;
+    for (int i = POOL_ENTRIES - 1; i >= 0; i--) begin
+      if (free_r[i]) begin
+        free_slot = POOL_W'(i);
+      end
+    end
+  end
+
+  assign free_any = free_r != '0;
+
+  // read issue
+  logic mode_ok;
+  logic mode_update;
+  logic issue;
+  logic issue_update;
+  logic hazard_free;
+  logic resources_ok;
+  logic [CTX_W-1:0] read_context;
+
+  always_comb begin
+    mode_ok = 1'b0;
+    mode_update = 1'b0;
+    if (pass_active_r) begin
+      mode_ok = 1'b1;
+      mode_update = pass_update_r;
+    end else if (pass_r < i_iter_allowed) begin
+      mode_ok = 1'b1;
+      mode_update = 1'b1;
+    end else if (i_check_go && !check_done_r) begin
+      mode_ok = 1'b1;
+    end
+  end
+
+  // reads of the state arrays go through copies padded to a power of two, so that no index
+  // can leave the array
+  logic [2**COL_W-1:0] pending_padded;
+  logic [POOL_W-1:0] slot_row[2**CTX_W][MAX_ROW_DEGREE];
+  pool_meta_t pool_meta_padded[2**POOL_W];
+
+  assign pending_padded = (2 ** COL_W)'(pending_r);
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2 ** CTX_W; c++) begin
+      for (int unsigned p = 0; p < MAX_ROW_DEGREE; p++) begin
+        slot_row[c][p] = (c < CONTEXTS) ? slot_table_r[c][p] : '0;
+      end
+    end
+    for (int unsigned e = 0; e < 2 ** POOL_W; e++) begin
+      pool_meta_padded[e] = (e < POOL_ENTRIES) ? pool_meta_r[e] : '0;
+    end
+  end
+
+  assign hazard_free = !pending_padded[i_cand.column];
+  assign resources_ok = !mode_update || (free_any &&
+      (!i_cand.first || in_flight_r < COUNT_W'(CONTEXTS)) &&
+      (!i_cand.last || gap_r == GAP_W'(ALPHA_GAP)));
+  assign issue = i_cand_valid && mode_ok && !(i_stop && i_cand.first) && hazard_free &&
+      resources_ok;
+  assign issue_update = issue && mode_update;
+  assign o_cand_ready = issue;
+  assign read_context = i_cand.first ? next_context_r : open_context_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_read_valid <= 1'b0;
+    end else begin
+      o_read_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      o_read.column <= i_cand.column;
+      o_read.down <= i_cand.down;
+      o_read.up <= i_cand.up;
+      o_read.circulant <= i_cand.circulant;
+      o_read.layer <= i_cand.layer;
+      o_read.position <= i_cand.position;
+      o_read.first <= i_cand.first;
+      o_read.last <= i_cand.last;
+      o_read.update <= mode_update;
+      o_read.fresh <= pass_r == '0;
+      o_read.hard <= i_cand.column < COL_W'(i_kb);
+      o_read.bank <= pass_r[0];
+      o_read.slot <= free_slot;
+      o_read.context_slot <= read_context;
+      o_read.pass_last <= i_cand.pass_last;
+    end
+  end
+
+  // pass and layer bookkeeping
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_block_start) begin
+      pass_active_r <= 1'b0;
+      pass_update_r <= 1'b0;
+      check_done_r <= 1'b0;
+      layer_open_r <= 1'b0;
+      pass_r <= '0;
+      gap_r <= GAP_W'(ALPHA_GAP);
+      open_context_r <= '0;
+      next_context_r <= '0;
+    end else begin
+      if (gap_r != GAP_W'(ALPHA_GAP)) begin
+        gap_r <= gap_r + 1'b1;
+      end
+      if (issue) begin
+        layer_open_r <= !i_cand.last;
+        if (i_cand.pass_last) begin
+          pass_active_r <= 1'b0;
+          if (mode_update) begin
+            pass_r <= pass_r + 1'b1;
+            gap_r  <= '0;
+          end else begin
+            check_done_r <= 1'b1;
+          end
+        end else if (!pass_active_r) begin
+          pass_active_r <= 1'b1;
+          pass_update_r <= mode_update;
+        end
+      end
+      if (issue_update && i_cand.first) begin
+        open_context_r <= next_context_r;
+        next_context_r <= next_ring(next_context_r);
+      end
+    end
+  end
+
+  // pool entries and their columns
+  always_ff @(posedge i_clk) begin
+    if (issue_update) begin
+      pool_meta_r[free_slot] <= '{column: i_cand.column, down: i_cand.down, up: i_cand.up};
+      slot_table_r[read_context][i_cand.position] <= free_slot;
+    end
+  end
+
+  // write issue, in read order of the layers
+  order_write_t write_entry;
+  logic write;
+  logic [POOL_W-1:0] write_slot;
+  pool_meta_t write_meta;
+
+  assign write_entry = order_write(i_bg2, write_circulant_r);
+
+  assign write = (ready_r != '0) && !loading_r;
+  assign write_slot = (write_entry.position < POS_W'(MAX_ROW_DEGREE)) ?
+      slot_row[write_context_r][write_entry.position] : '0;
+  assign write_meta = pool_meta_padded[write_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_write_valid <= 1'b0;
+    end else begin
+      o_write_valid <= write;
+    end
+  end
+
+  // the inverse rotation moves lanes down by zc - v, or not at all for v = 0
+  always_ff @(posedge i_clk) begin
+    if (write) begin
+      o_write.column <= write_meta.column;
+      o_write.down <= (write_meta.down == '0) ? '0 : write_meta.up;
+      o_write.up <= (write_meta.down == '0) ? i_zc : write_meta.down;
+      o_write.circulant <= write_entry.circulant;
+      o_write.slot <= write_slot;
+      o_write.context_slot <= write_context_r;
+      o_write.position <= write_entry.position;
+      o_write.pass_last <= write_circulant_r == last_circulant;
+    end
+  end
+
+  // layer contexts: taken at a layer's first read, ready for writes READ_TO_WRITE cycles
+  // after its last read, returned at its last write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_block_start) begin
+      close_r <= '0;
+      ready_r <= '0;
+      in_flight_r <= '0;
+      write_context_r <= '0;
+      write_circulant_r <= '0;
+    end else begin
+      close_r <= {close_r[CLOSE_STAGES-2:0], issue_update && i_cand.last};
+      ready_r <= ready_r + COUNT_W'(close_r[CLOSE_STAGES-1]) - COUNT_W'(write && write_entry.last);
+      in_flight_r <= in_flight_r + COUNT_W'(issue_update && i_cand.first) -
+          COUNT_W'(write && write_entry.last);
+      if (write) begin
+        write_circulant_r <= (write_circulant_r == last_circulant) ? '0 : write_circulant_r + 1'b1;
+        if (write_entry.last) begin
+          write_context_r <= next_ring(write_context_r);
+        end
+      end
+    end
+  end
+
+  // pool free list
+  always_comb begin
+    free_nxt = free_r;
+    if (issue_update) begin
+      free_nxt[free_slot] = 1'b0;
+    end
+    if (write) begin
+      free_nxt[write_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '1;
+    end else begin
+      free_r <= free_nxt;
+    end
+  end
+
+  // initial app load through the write port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loading_r <= 1'b0;
+      load_column_r <= '0;
+    end else if (i_block_start) begin
+      loading_r <= 1'b1;
+      load_column_r <= '0;
+    end else if (loading_r) begin
+      load_column_r <= load_column_r + 1'b1;
+      if (load_column_r == columns - 1'b1) begin
+        loading_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_load_valid  <= 1'b0;
+      o_in_rd_valid <= 1'b0;
+    end else begin
+      o_load_valid  <= loading_r;
+      o_in_rd_valid <= loading_r && load_column_r >= COL_W'(2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_load.column <= load_column_r;
+    o_load.zero <= load_column_r < COL_W'(2);
+    o_in_rd_col <= load_column_r - COL_W'(2);
+    o_in_rd_buffer <= i_buffer;
+  end
+
+  // scoreboard: set at read, cleared so that a read WRITE_TO_READ cycles after the write
+  // issue (or the load request) meets the datapath bypass
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_valid_r <= '0;
+    end else begin
+      clear_valid_r <= {clear_valid_r[CLEAR_STAGES-2:0], write || loading_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    clear_column_r <= {
+      clear_column_r[CLEAR_STAGES-2:0], loading_r ? load_column_r : write_meta.column
+    };
+  end
+
+  always_comb begin
+    pending_set   = '0;
+    pending_clear = '0;
+    if (issue_update) begin
+      pending_set[i_cand.column] = 1'b1;
+    end
+    if (clear_valid_r[CLEAR_STAGES-1]) begin
+      pending_clear[clear_column_r[CLEAR_STAGES-1]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else if (i_block_start) begin
+      for (int unsigned c = 0; c < MAX_COLS; c++) begin
+        pending_r[c] <= COL_W'(c) < columns;
+      end
+    end else begin
+      pending_r <= (pending_r & ~pending_clear) | pending_set;
+    end
+  end
+
+  assign o_quiet = !loading_r && !layer_open_r && in_flight_r == '0 && ready_r == '0 &&
+      close_r == '0 && clear_valid_r == '0 && !o_read_valid && !o_write_valid &&
+      !o_load_valid;
+
+`ifndef SYNTHESIS
+  read_waits_for_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !pending_r[i_cand.column])
+  else $error("read of column %0d passed its pending write", i_cand.column);
+
+  scoreboard_set_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_set & pending_r) == '0)
+  else $error("scoreboard bit set twice");
+
+  scoreboard_clear_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_block_start)
+      (pending_clear & ~pending_r) == '0)
+  else $error("scoreboard bit cleared while not pending");
+
+  pool_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_update |-> free_r[free_slot])
+  else $error("pool entry taken twice");
+
+  pool_no_double_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> !free_r[write_slot])
+  else $error("pool entry %0d freed twice", write_slot);
+
+  contexts_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r <= COUNT_W'(CONTEXTS))
+  else $error("more layers in flight than contexts");
+
+  ready_within_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r <= in_flight_r)
+  else $error("ready layers exceed layers in flight");
+
+  pass_starts_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && !pass_active_r |-> i_cand.circulant == '0)
+  else $error("pass started at circulant %0d", i_cand.circulant);
+
+  write_slot_matches_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> pending_r[write_meta.column])
+  else $error("write of column %0d that is not pending", write_meta.column);
+
+  start_when_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block_start |-> o_quiet)
+  else $error("block started while the previous one is in flight");
+
+  quiet_scoreboard_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_quiet && !i_block_start |-> pending_r == '0 && free_r == '1)
+  else $error("scoreboard or pool not empty while quiet");
+`endif
+
+endmodule
