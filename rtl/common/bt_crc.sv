@@ -8,18 +8,34 @@ module bt_crc #(
     output logic [ CRC_W-1:0] o_crc
 );
 
-  // the loop unrolls into one xor tree per remainder bit
-  always_comb begin
-    logic [CRC_W-1:0] remainder;
-    remainder = i_crc;
-    for (int i = DATA_W - 1; i >= 0; i--) begin
-      if (remainder[CRC_W-1] ^ i_data[i]) begin
-        remainder = {remainder[CRC_W-2:0], 1'b0} ^ POLY;
-      end else begin
-        remainder = {remainder[CRC_W-2:0], 1'b0};
-      end
+  typedef logic [CRC_W+DATA_W-1:0] row_t;
+  typedef row_t [CRC_W-1:0] matrix_t;
+
+  // each remainder bit is the parity of a fixed subset of {i_crc, i_data}, found at elaboration
+  // by running the serial register on unit vectors, so synthesis sees one balanced xor tree per
+  // bit rather than a chain of DATA_W conditional shifts
+  function automatic matrix_t masks();
+    matrix_t state;
+    for (int j = 0; j < CRC_W; j++) begin
+      state[j] = '0;
+      state[j][DATA_W+j] = 1'b1;
     end
-    o_crc = remainder;
+    for (int i = DATA_W - 1; i >= 0; i--) begin
+      row_t feedback;
+      feedback = state[CRC_W-1];
+      feedback[i] = feedback[i] ^ 1'b1;
+      for (int j = CRC_W - 1; j > 0; j--) begin
+        state[j] = state[j-1] ^ (POLY[j] ? feedback : '0);
+      end
+      state[0] = POLY[0] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  localparam matrix_t MASK = masks();
+
+  for (genvar j = 0; j < CRC_W; j++) begin : g_bit
+    assign o_crc[j] = ^({i_crc, i_data} & MASK[j]);
   end
 
   // a generator polynomial always has its x^0 term
