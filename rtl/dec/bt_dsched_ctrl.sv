@@ -77,19 +77,18 @@ module bt_dsched_ctrl
   typedef logic [UNSAT_W-1:0] unsat_t;
 
   state_e state_r;
-  logic iteration_event;
-  logic check_event;
+  logic   iteration_event;
+  logic   check_event;
 
   // next block, accepted early so that its shift values are ready in time
-  logic next_valid_r;
-  blk_t next_blk_r;
-  logic next_abort_r;
-  logic fill_started_r;
-  logic fill_half_r;
-  logic held_abort_r;
-  job_id_t held_abort_job_r;
-  logic accept;
-  logic promote;
+  logic   next_valid_r;
+  blk_t   next_blk_r;
+  logic   next_abort_r;
+  logic   fill_started_r;
+  logic   fill_half_r;
+  logic   held_abort_r;
+  logic   accept;
+  logic   promote;
 
   assign o_start_ready = !next_valid_r;
   assign accept = i_start_valid && o_start_ready;
@@ -105,8 +104,7 @@ module bt_dsched_ctrl
     end else begin
       if (accept) begin
         next_valid_r <= 1'b1;
-        next_abort_r <= (held_abort_r && held_abort_job_r == i_start.task_info.job.job) ||
-            (i_abort_valid && i_abort_job == i_start.task_info.job.job);
+        next_abort_r <= held_abort_r || (i_abort_valid && i_abort_job == i_start.task_info.job.job);
         fill_started_r <= 1'b0;
         held_abort_r <= 1'b0;
       end else if (i_abort_valid && i_start_valid && i_abort_job == i_start.task_info.job.job) begin
@@ -128,9 +126,6 @@ module bt_dsched_ctrl
   always_ff @(posedge i_clk) begin
     if (accept) begin
       next_blk_r <= i_start;
-    end
-    if (i_abort_valid && i_start_valid && !accept) begin
-      held_abort_job_r <= i_abort_job;
     end
   end
 
