@@ -1,0 +1,117 @@
+bt_load
+=======
+
+``bt_load`` holds the two input buffers of a core. Each buffer is one ``bt_ram_1rw`` of
+``IN_COLS`` (66) words of ``LANES`` 8-bit values, and word ``j`` holds base-graph column
+``j + 2`` of the block, lane ``z`` in byte ``z``. A buffer has one client at a time: the
+fill, the decoder or the write-back read-out. The port multiplexer gives the fill priority
+over the decoder and the decoder priority over the read-out, and assertions flag any cycle
+in which two clients address the same buffer.
+
+Fill
+----
+
+The block at the head of the core's command queue is filled into the buffer named by
+``blk.buffer``. Its lifting size, graph and ``Ncb`` are read from the queue head, which must
+stay in place until ``o_blk_ready``. Position ``k`` of the combined stream goes to buffer
+column ``floor(k / Zc)``, lane ``k mod Zc``. The unit tracks the end of the current column
+relative to the first position of the head beat with an adder and a comparator, so no
+division is needed.
+
+The fill is a three-stage pipeline:
+
+#. The planner decides per cycle which lanes of the current column the head beat supplies,
+   whether the column is complete and whether the beat is used up. Beat lane 0 lands on
+   column lane ``Zc - e``, where ``e`` is the column end relative to the beat, and the
+   planner splits ``Zc + 63 - e`` into a multiple of 64 and a remainder.
+#. The shift stage moves the beat up by the remainder inside a 127-lane window, and a
+   second shifter moves the positions past the column end to the bottom of the next column.
+#. The merge stage places the window's two halves into two neighbouring 64-lane blocks of
+   the column, masks lanes at or above ``Zc`` and merges the result into the assembly
+   register. A completed column goes to the RAM in the same cycle, and the spilled positions
+   of the next column take its place in the register, so a beat that crosses a column
+   boundary costs no extra cycle.
+
+For ``Zc`` of 64 or more every beat is taken in one cycle, so the fill sustains 64
+positions per cycle. For ``Zc`` below 64 a beat holds several columns and the unit writes
+one column per cycle, about ``Zc`` positions per cycle.
+
+Every column ``0 .. Nc - 3`` is written for every block (``Nc`` is 68 or 52). Columns after
+the last beat are written from the assembly register and then with zeros, and positions
+past the last column (beats longer than ``N``) are dropped. Lanes at or above ``Zc`` are
+always written as zero, so nothing of an earlier block remains. The block is complete when
+its last column write has reached the RAM. ``o_blk_ready`` then pops the command queue in
+the same cycle as the block is pushed into the core's decoder queue (``i_done_ready``).
+
+Positions at or above ``Ncb`` must arrive as zero, as the decoder reads them as the
+initial value 0. An assertion checks every beat for this. Every dispatched block must
+receive its whole fill stream, aborted or not, because the unit takes the next block only
+after the last beat.
+
+Decoder reads
+-------------
+
+A read request on ``i_rd_valid`` addresses the RAM in the same cycle, and the read word is
+registered, so ``o_rd_data`` holds the column exactly two cycles after the request. Reads
+never stall.
+
+Write-back read-out
+-------------------
+
+A start request names a buffer and the beat count ``ceil(Ncb / 64)``. ``bt_col_unpack``
+then reads the buffer's columns in order and converts them back into 64-position beats,
+with ``o_wbrd_last`` on the final beat. The lifting size and ``Ncb`` are taken from the
+values recorded for that buffer when it was filled. Positions at or above ``Ncb`` are
+masked to zero.
+
+``bt_col_unpack`` plans one operation per cycle, a pair of one column and one beat. A new
+column is read from the RAM once and then kept in a column register. Two pipelined shifters
+pick the column's lanes for the beat: the first moves the column by whole multiples of 64
+lanes into a 127-lane window, and the second moves the window by the remaining 0 to 63
+lanes. A word queue of six entries with a credit count absorbs the pipeline, so the
+read-out runs at full rate without a path from ``i_wbrd_ready`` to the RAM. A beat that
+takes positions from two columns costs two operations. The read-out therefore moves one
+beat per cycle when ``Zc`` is a multiple of 64, needs up to one more cycle per column for
+other ``Zc`` of 64 or more, and reads about one column per cycle below 64.
+``test_full_rate`` measured 396 beats in 401 cycles at ``Zc`` = 384, 275 beats in 305
+cycles at 352 and 297 beats in 335 cycles at 288, while the fill took one cycle per beat at
+each of these sizes.
+
+Ports
+-----
+
+===================== ====== ============ ===================================================
+Port                  Dir    Width        Description
+===================== ====== ============ ===================================================
+i_clk                 in     1            clock
+i_rst_n               in     1            synchronous reset, active low
+i_blk_valid           in     1            command queue not empty
+o_blk_ready           out    1            pops the queue head, its buffer is complete
+i_blk                 in     blk_t        queue head
+i_done_ready          in     1            room in the decoder queue
+i_fill_valid          in     1            combined stream beat valid
+o_fill_ready          out    1            beat accepted
+i_fill_data           in     pos_beat_t   positions ``64b .. 64b + 63``
+i_fill_last           in     1            last beat of the block
+i_rd_valid            in     1            decoder column read
+i_rd_buffer           in     1            buffer to read
+i_rd_col              in     COL_W        buffer column, 0 to 65
+o_rd_data             out    col_t        column, two cycles after the request
+i_wbrd_start_valid    in     1            read-out request
+o_wbrd_start_ready    out    1            read-out engine idle
+i_wbrd_start_buffer   in     1            buffer to read out
+i_wbrd_start_beats    in     HBEAT_W      beats to send
+o_wbrd_valid          out    1            read-out beat valid
+i_wbrd_ready          in     1            read-out beat accepted
+o_wbrd_data           out    pos_beat_t   read-out beat
+o_wbrd_last           out    1            final beat
+===================== ====== ============ ===================================================
+
+Verification
+------------
+
+The testbench in ``dv/unit/load`` checks every written column, read through the decoder
+port, against the model's ``decoder_input`` and every read-out beat against the filled
+values. It runs every lifting size on alternating graphs, random lifting sizes with ``Ncb``
+below ``N``, random stalls on the fill, the queue handshake and the read-out, buffer reuse
+by a smaller block, and a reset during a fill and a read-out.

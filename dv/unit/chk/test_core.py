@@ -1,0 +1,349 @@
+import random
+import sys
+from pathlib import Path
+from types import SimpleNamespace
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, ReadOnly, RisingEdge
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv"))
+
+from btmodel import combine, decode_block, decoder_input, rate_recover, segment  # noqa: E402
+from env.stimulus import build  # noqa: E402
+
+BEAT = 64
+WORD = 256
+WATCHDOG_CYCLES = 300_000
+NORM = [12, 12, 11, 11, 10, 10, 10, 10, 9, 9, 9, 9, 8, 8, 8, 8]
+
+
+def to_bytes(values):
+    return int.from_bytes(np.asarray(values, dtype=np.int8).tobytes(), "little")
+
+
+def from_bytes(value, lanes):
+    return np.frombuffer(int(value).to_bytes(lanes, "little"), dtype=np.int8).astype(np.int16)
+
+
+def make_block(seed, a, bg2, g, qm, snr_db, iter_limit, et_en, adapt_en=False, job=0, rob=0, buffer=0):
+    """One single-block job: soft bits from py3gpp, combined values and decode from the model."""
+    rng = np.random.default_rng(seed)
+    seg = segment(a, bg2, g, qm, 1, 0, 0)
+    assert seg.c == 1 and not seg.desc_error
+    tb = build(a, bg2, g, qm, 1, 0, 0, rng, snr_db=snr_db)
+    h = combine(None, rate_recover(tb.soft[0], seg, 0), seg)
+    result = decode_block(decoder_input(h, seg), bg2, seg.zc, seg.ils, iter_limit, et_en, adapt_en, NORM,
+                          seg.cb_crc, seg.kp)
+    bits = result.hard.ravel()[:seg.kp].astype(np.int64)
+    words = -(-seg.kp // WORD)
+    padded = np.zeros(words * WORD, dtype=np.int64)
+    padded[:seg.kp] = bits
+    rob_words = [int("".join(str(bit) for bit in padded[w * WORD:(w + 1) * WORD][::-1]), 2) for w in range(words)]
+    beats = -(-seg.ncb // BEAT)
+    stream = np.zeros(beats * BEAT, dtype=np.int16)
+    stream[:seg.ncb] = h
+    return SimpleNamespace(seg=seg, h=h, stream=stream, beats=beats, result=result, rob_words=rob_words,
+                           iter_limit=iter_limit, et_en=et_en, adapt_en=adapt_en, job=job, rob=rob, buffer=buffer,
+                           done=Event(), done_fields=None, words=[], aborted=False)
+
+
+class CoreBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.words = {}
+        self.pending = {}
+        cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
+        cocotb.start_soon(self.watchdog())
+        for name in ("blk_valid", "fill_valid", "fill_data", "fill_last", "wbrd_start_valid", "wbrd_start_buffer",
+                     "wbrd_start_beats", "wbrd_ready", "rob_ready", "done_ready", "abort_valid", "abort_job"):
+            getattr(dut, name).value = 0
+
+    async def watchdog(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            assert self.cycle < WATCHDOG_CYCLES, f"cycle watchdog expired at {self.cycle}"
+
+    async def reset(self):
+        self.dut.rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(self.rob_monitor())
+        cocotb.start_soon(self.done_monitor())
+
+    async def dispatch(self, block, wait_edge=True):
+        dut = self.dut
+        seg = block.seg
+        if wait_edge:
+            await RisingEdge(dut.clk)
+        dut.blk_valid.value = 1
+        dut.blk_bg2.value = int(seg.bg2)
+        dut.blk_zc.value = seg.zc
+        dut.blk_ils.value = seg.ils
+        dut.blk_kb.value = seg.kb
+        dut.blk_kp.value = seg.kp
+        dut.blk_c.value = seg.c
+        dut.blk_crc16.value = int(seg.crc == "16")
+        dut.blk_ncb.value = seg.ncb
+        dut.blk_iter_limit.value = block.iter_limit
+        dut.blk_et_en.value = int(block.et_en)
+        dut.blk_adapt_en.value = int(block.adapt_en)
+        dut.blk_norm.value = sum(factor << (5 * index) for index, factor in enumerate(NORM))
+        dut.blk_job.value = block.job
+        dut.blk_rob.value = block.rob
+        dut.blk_buffer.value = block.buffer
+        self.pending[block.rob] = block
+        while True:
+            await ReadOnly()
+            accepted = int(dut.blk_ready.value)
+            await RisingEdge(dut.clk)
+            if accepted:
+                break
+        dut.blk_valid.value = 0
+
+    async def fill(self, block, gap=0.2):
+        dut = self.dut
+        beat = 0
+        valid = 0
+        while beat < block.beats:
+            valid = int(valid or self.rng.random() >= gap)
+            dut.fill_valid.value = valid
+            dut.fill_data.value = to_bytes(block.stream[beat * BEAT:(beat + 1) * BEAT])
+            dut.fill_last.value = int(beat == block.beats - 1)
+            await ReadOnly()
+            if valid and int(dut.fill_ready.value):
+                beat += 1
+                valid = 0
+            await RisingEdge(dut.clk)
+        dut.fill_valid.value = 0
+
+    async def rob_monitor(self):
+        dut = self.dut
+        while True:
+            ready = int(self.rng.random() >= 0.3)
+            dut.rob_ready.value = ready
+            await ReadOnly()
+            if ready and int(dut.rob_valid.value):
+                slot = int(dut.rob_slot.value)
+                block = self.pending[slot]
+                assert not block.done.is_set(), f"word for slot {slot} after its done"
+                block.words.append((int(dut.rob_word.value), int(dut.rob_data.value)))
+            await RisingEdge(dut.clk)
+
+    async def done_monitor(self):
+        dut = self.dut
+        names = ("rob", "core", "buffer", "job", "iterations", "pass", "crc_ok", "syndrome_ok", "check_pass",
+                 "aborted")
+        while True:
+            ready = int(self.rng.random() >= 0.3)
+            dut.done_ready.value = ready
+            await ReadOnly()
+            if ready and int(dut.done_valid.value):
+                fields = {name: int(getattr(dut, "done_" + name).value) for name in names}
+                block = self.pending[fields["rob"]]
+                block.done_fields = fields
+                block.done.set()
+            await RisingEdge(dut.clk)
+
+    async def readout(self, block):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.wbrd_start_valid.value = 1
+        dut.wbrd_start_buffer.value = block.buffer
+        dut.wbrd_start_beats.value = block.beats
+        while True:
+            await ReadOnly()
+            accepted = int(dut.wbrd_start_ready.value)
+            await RisingEdge(dut.clk)
+            if accepted:
+                break
+        dut.wbrd_start_valid.value = 0
+        received = []
+        while True:
+            ready = int(self.rng.random() >= 0.3)
+            dut.wbrd_ready.value = ready
+            await ReadOnly()
+            last = 0
+            if ready and int(dut.wbrd_valid.value):
+                received.append(from_bytes(dut.wbrd_data.value, BEAT))
+                last = int(dut.wbrd_last.value)
+            await RisingEdge(dut.clk)
+            if last:
+                break
+        dut.wbrd_ready.value = 0
+        got = np.concatenate(received)
+        assert got.size == block.stream.size, f"read-out gave {got.size} positions, expected {block.stream.size}"
+        assert np.array_equal(got, block.stream), "read-out differs from the filled values"
+
+    def check(self, block):
+        fields = block.done_fields
+        result = block.result
+        label = f"rob {block.rob} (zc {block.seg.zc}, kp {block.seg.kp})"
+        assert fields["rob"] == block.rob and fields["job"] == block.job and fields["buffer"] == block.buffer
+        assert fields["core"] == 0
+        if block.aborted:
+            assert fields["aborted"] == 1 and fields["pass"] == 0, f"{label}: done {fields}"
+            assert block.words == [], f"{label}: aborted block wrote {len(block.words)} words"
+            return
+        expected = {"iterations": result.iterations, "pass": int(result.passed), "crc_ok": int(result.crc_ok),
+                    "syndrome_ok": int(result.syndrome_ok), "check_pass": int(result.check_pass), "aborted": 0}
+        got = {name: fields[name] for name in expected}
+        assert got == expected, f"{label}: done {got}, model {expected}"
+        assert [index for index, _ in block.words] == list(range(len(block.rob_words))), (
+            f"{label}: word indices {[index for index, _ in block.words]}")
+        for index, (_, data) in enumerate(block.words):
+            assert data == block.rob_words[index], f"{label}: word {index} differs from the model's hard decisions"
+
+
+@cocotb.test()
+async def test_blocks_end_to_end(dut):
+    """Blocks filled, decoded, packed and read out on both buffers, against the model's decode."""
+    bench = CoreBench(dut, seed=31)
+    await bench.reset()
+    blocks = [
+        make_block(1, 200, True, 900, 2, 3.0, 8, True, job=1, rob=0, buffer=0),
+        make_block(2, 24, True, 240, 2, 2.0, 6, False, job=2, rob=1, buffer=1),
+        make_block(3, 480, False, 1800, 2, 2.5, 10, True, adapt_en=True, job=3, rob=2, buffer=0),
+        make_block(4, 200, True, 600, 4, 0.0, 3, False, job=4, rob=3, buffer=1),
+    ]
+    for block in blocks:
+        dut._log.info("rob %d: zc %d kp %d ncb %d, model %d iterations, pass %d, check pass %d", block.rob,
+                      block.seg.zc, block.seg.kp, block.seg.ncb, block.result.iterations, block.result.passed,
+                      block.result.check_pass)
+    free = [Event(), Event()]
+    for event in free:
+        event.set()
+
+    async def feeder():
+        for block in blocks:
+            await free[block.buffer].wait()
+            free[block.buffer].clear()
+            await bench.dispatch(block)
+            await bench.fill(block)
+
+    feed = cocotb.start_soon(feeder())
+    for block in blocks:
+        await block.done.wait()
+        bench.check(block)
+        await bench.readout(block)
+        free[block.buffer].set()
+    await feed
+    assert any(not block.result.passed for block in blocks) and any(block.result.passed for block in blocks)
+
+
+@cocotb.test()
+async def test_abort_while_queued(dut):
+    """Blocks aborted while being filled and in the cycle of their dispatch report aborted and
+    write no words, while the blocks around them and aborts of other jobs are unaffected."""
+    bench = CoreBench(dut, seed=32)
+    await bench.reset()
+    first = make_block(5, 200, True, 900, 2, 1.0, 8, False, job=6, rob=4, buffer=0)
+    second = make_block(6, 200, True, 900, 2, 3.0, 8, True, job=7, rob=5, buffer=1)
+    third = make_block(7, 24, True, 240, 2, 2.0, 6, True, job=8, rob=6, buffer=0)
+    fourth = make_block(8, 200, True, 900, 2, 3.0, 8, True, job=9, rob=7, buffer=1)
+    second.aborted = True
+    third.aborted = True
+
+    async def pulse_abort(job):
+        await RisingEdge(dut.clk)
+        dut.abort_valid.value = 1
+        dut.abort_job.value = job
+        await RisingEdge(dut.clk)
+        dut.abort_valid.value = 0
+        dut.abort_job.value = 15
+
+    await bench.dispatch(first)
+    await bench.fill(first)
+    await pulse_abort(12)
+    await bench.dispatch(second)
+    fill = cocotb.start_soon(bench.fill(second, gap=0.5))
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    await pulse_abort(7)
+    await fill
+    await first.done.wait()
+    bench.check(first)
+    await bench.readout(first)
+
+    # abort in the cycle of the dispatch handshake
+    await RisingEdge(dut.clk)
+    dut.abort_valid.value = 1
+    dut.abort_job.value = 8
+    dispatch = cocotb.start_soon(bench.dispatch(third))
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.abort_valid.value = 0
+    dut.abort_job.value = 15
+    await dispatch
+    await bench.fill(third)
+    await second.done.wait()
+    bench.check(second)
+    await third.done.wait()
+    bench.check(third)
+    await bench.readout(second)
+    await bench.dispatch(fourth)
+    await bench.fill(fourth)
+    await fourth.done.wait()
+    bench.check(fourth)
+
+
+@cocotb.test()
+async def test_reset_mid_decode(dut):
+    """A reset while one block decodes and the next fills; a block dispatched in the first
+    cycle after reset then decodes as the model does."""
+    bench = CoreBench(dut, seed=33)
+    await bench.reset()
+    first = make_block(9, 480, False, 1800, 2, 2.5, 10, True, job=1, rob=8, buffer=0)
+    second = make_block(10, 200, True, 900, 2, 3.0, 8, True, job=2, rob=9, buffer=1)
+    await bench.dispatch(first)
+    await bench.fill(first)
+    await bench.dispatch(second)
+    fill = cocotb.start_soon(bench.fill(second, gap=0.5))
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+    assert not first.done.is_set(), "the first block finished before the reset"
+    fill.cancel()
+    dut.rst_n.value = 0
+    dut.fill_valid.value = 0
+    dut.blk_valid.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    after = make_block(11, 200, True, 900, 2, 3.0, 8, True, job=3, rob=10, buffer=1)
+    await bench.dispatch(after, wait_edge=False)
+    await bench.fill(after)
+    await after.done.wait()
+    bench.check(after)
+    await bench.readout(after)
+    assert not first.done.is_set() and not second.done.is_set(), "a block from before the reset completed"
+
+
+def test_core():
+    from cocotb_tools.runner import get_results, get_runner
+
+    sys.path.insert(0, str(ROOT / "dv"))
+    from env.flist import read_file_list
+
+    sources = [ROOT / "rtl/pkg/bt_pkg.sv"]
+    sources += [ROOT / "rtl/common" / f"{name}.sv" for name in ("bt_fifo", "bt_reg_slice", "bt_ram_1rw",
+                                                                "bt_ram_1r1w", "bt_crc")]
+    for path in read_file_list("rtl/dec/dec.f") + read_file_list("rtl/core/core.f"):
+        if path not in sources:
+            sources.append(path)
+    sources.append(ROOT / "dv/unit/chk/tb_core.sv")
+    build_dir = ROOT / "build" / "core" / "core"
+    runner = get_runner("verilator")
+    runner.build(sources=sources, hdl_toplevel="tb_core", build_dir=build_dir, always=True,
+                 build_args=["--assert", "-Wno-fatal", "-j", "2", "-O1"], timescale=("1ns", "1ps"))
+    results = runner.test(hdl_toplevel="tb_core", test_module="test_core", test_dir=Path(__file__).parent,
+                          build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1)
+    total, failed = get_results(results)
+    assert total == 3, f"expected 3 cocotb tests, found {total}"
+    assert failed == 0, f"{failed} of {total} cocotb tests failed"
