@@ -50,8 +50,9 @@ o_irq                     out    1     interrupt, level, active high
 
 Bursts are INCR with the full data width (ARSIZE and AWSIZE 5 on the system port, 6 on the
 HARQ port) and never cross a 4 KB boundary. Every read burst is issued only when the space
-for all of its beats is reserved, so RREADY is high outside reset. BREADY is high outside
-reset. The system port uses ARID 0 for descriptor reads and ARID 1 for soft-bit reads, and
+for all of its beats is reserved, so RREADY never stalls a read. RREADY and BREADY are low
+while reset is asserted and in the first cycle after it is released, because they are
+driven from registers, and high from the second cycle on. The system port uses ARID 0 for descriptor reads and ARID 1 for soft-bit reads, and
 AWID 0 for every write. The HARQ port uses ID 0 on both channels. The block accepts
 responses in any legal AXI order but relies on the ordering that AXI gives within one ID.
 
