@@ -1,0 +1,74 @@
+# Batam-LDPC
+
+Batam-LDPC is a 5G NR uplink shared-channel LDPC decoding subsystem in SystemVerilog. It
+takes a transport-block descriptor from one of four rings in system memory, recovers every
+code block's circular buffer from the demapper's soft bits, combines it with the stored HARQ
+soft buffer, decodes it on one of four layered normalized min-sum cores, and writes the
+decoded bits, per-block status and a job header back to memory in transport-block order.
+
+```
+ APB4 ── bt_csr ───────────────────────────────────────────────────── o_irq
+           │ rings, doorbells, abort, slots         ▲ completions, head write-back
+ AXI 256 ──┼─ bt_ingest ◄── descriptors ── bt_jobq ── tasks ── bt_disp
+  (read)   │      │ 32 LLRs/cycle                          │ blocks in dispatch order
+           │   bt_rrec ── 64 sums/cycle ── bt_harq ── 64 values/cycle ── bt_core x4
+ AXI 512 ───────────────────────────────────┘  ▲ write-back read-out ─┘  (bt_load,
+ AXI 256 (write) ── bt_out ◄── reorder buffer ◄── hard bits, status ──────  bt_dec, bt_chk)
+```
+
+## Features
+
+- Both base graphs and every lifting size, segmentation and rate recovery per
+  3GPP TS 38.212 (sections 5.2.2, 5.3.2 and 5.4.2), Qm 1 to 8, one to four layers,
+  redundancy versions 0 to 3 and limited-buffer rate matching.
+- Layered normalized min-sum with 8-bit APP values and 6-bit compressed messages, a
+  sixteen-entry normalization table per job or the adaptive option, early termination on
+  a clean iteration and a matching CRC, and a final check pass at the iteration limit.
+- HARQ soft combining with saturating 8-bit adds, a slot table with generations and an
+  address-hazard table, written back in 16-beat bursts on its own 512-bit AXI port.
+- Four descriptor rings with doorbells, priority queues with aging, in-order completion,
+  ring head write-back and interrupt coalescing.
+
+The specification is in `doc/`: `interface.rst` (ports, descriptor, status, registers,
+ordering and error rules), `arithmetic.rst` (every rounding and saturation rule),
+`microarchitecture.rst`, `decoder.rst` and one chapter per unit in `doc/units/`. The
+register header for software is `sw/bt_regs.h`.
+
+## Building and testing
+
+The test command is `make lint test elab`, which `.ci/run` calls after installing the
+Python packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbext-apb, py3gpp
+and NumPy is needed, plus Verilator 5.052 and slang.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on each build, waivers in `rtl/lint_waivers.vlt` |
+| `make test` | every unit bench and top-level test (cocotb on Verilator, pytest) |
+| `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
+| `make perf` | long top-level runs: largest blocks and the throughput test |
+| `make accuracy` | bit-true model against a floating-point decoder in NumPy |
+| `make model` | the HARQ ordering models (Murphi), outside CI |
+| `make mutants` | planted one-line faults (`dv/mutants/mutants.csv`) against their tests |
+
+The team tools used for synthesis, layout, the second simulator and equivalence are named
+only in `tools/`, whose README gives their versions and which step each runs.
+
+## Measured results
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Cycles per layered iteration, BG1, Zc = 384 | 379 or fewer | 348 | `make test` (`dv/unit/dec/test_dec.py::test_full_size`) |
+| Cycles per layered iteration, BG2, Zc = 384 | 236 or fewer | 232 | `make test` (`dv/unit/dec/test_dec.py::test_full_size`) |
+| Rate recovery input, Zc = 384, every Qm | 32 LLRs per cycle | 31.94 to 32.00 | `make test` (`dv/unit/rrec`) |
+| Rate recovery read-out | 64 positions per cycle | 64.00 | `make test` (`dv/unit/rrec`) |
+| Soft-bit ingest, 300-cycle latency | 32 LLRs per cycle | 32.00 aligned, 31.95 at byte offset 7 | `make test` (`dv/unit/ingest`) |
+| Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
+| Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
+
+## Known issues
+
+- The HARQ unit is not yet in the tree, so the top level does not build and the
+  top-level tests, the end-to-end mutant runs and the throughput figure are missing.
+- No synthesis timing result exists yet for the whole design, so 400 MHz is not shown.
+- `make test` takes longer than the ten-minute aim because the full-width decoder build
+  alone compiles for about five minutes.
