@@ -1,0 +1,151 @@
+SYNTH_TOOL ?= gatesyn
+STA_TOOL ?= laypnr
+SYNTH_OUT ?= build/syn
+SYNTH_THREADS ?= 2
+SYNTH_ENDPOINTS ?= 200000
+SYNTH_SDC ?= syn/bt_top.sdc
+SYNTH_STAGES ?=
+SYNTH_KEEP ?=
+synth_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+
+# The ram wrappers are black boxes until they map arrays above 4,096 bits to macros. With
+# SYNTH_RAMS=mock they are built instead, each large array cut to one word, so that paths
+# at the ram ports are timed.
+SYNTH_RAMS ?= boxes
+SYNTH_BOXES = $(if $(filter mock,$(SYNTH_RAMS)),,bt_ram_1rw bt_ram_1r1w)
+SYNTH_MOCK = $(if $(filter mock,$(SYNTH_RAMS)),1,0)
+
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+asap7_libs = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_$(1)_nldm_211120.lib.gz \
+  INVBUF_RVT_$(1)_nldm_220122.lib.gz OA_RVT_$(1)_nldm_211120.lib.gz SEQ_RVT_$(1)_nldm_220123.lib \
+  SIMPLE_RVT_$(1)_nldm_211120.lib.gz)
+SYNTH_WC_LIBS = $(call asap7_libs,SS)
+SYNTH_BC_LIBS = $(call asap7_libs,FF)
+SYNTH_MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib))
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_TIE_HIGH = TIEHIx1_ASAP7_75t_R H
+SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
+
+# units, each with its top and sources
+SYNTH_COMMON := rtl/pkg/bt_pkg.sv rtl/pkg/bt_bg_pkg.sv rtl/pkg/bt_order_pkg.sv -f rtl/common/common.f
+SYNTH_CORE_FILES := -f rtl/dec/dec.f -f rtl/core/core.f
+SYNTH_UNITS := csr jobq disp ingest rrec harq out load chk dec core
+
+csr_TOP := bt_csr
+csr_FILES := -f rtl/csr/csr.f
+jobq_TOP := bt_jobq
+jobq_FILES := -f rtl/jobq/jobq.f
+disp_TOP := bt_disp
+disp_FILES := -f rtl/disp/disp.f
+ingest_TOP := bt_ingest
+ingest_FILES := -f rtl/ingest/ingest.f
+rrec_TOP := bt_rrec
+rrec_FILES := -f rtl/rrec/rrec.f
+harq_TOP := bt_harq
+harq_FILES := -f rtl/harq/harq.f
+out_TOP := bt_out
+out_FILES := -f rtl/out/out.f
+load_TOP := bt_load
+load_FILES := $(SYNTH_CORE_FILES)
+chk_TOP := bt_chk
+chk_FILES := $(SYNTH_CORE_FILES)
+dec_TOP := bt_dec
+dec_FILES := -f rtl/dec/dec.f
+core_TOP := bt_core
+core_FILES := $(SYNTH_CORE_FILES)
+
+SYNTH_NAME ?= $(SYNTH_TOP)
+synth_dir = $(SYNTH_OUT)/$(SYNTH_NAME)$(if $(filter mock,$(SYNTH_RAMS)),_mock)
+
+.PHONY: synth-run synth-units synth-top synth-summary
+
+# one build: SYNTH_TOP and SYNTH_FILES (files and -f lists) name it
+synth-run:
+	@test -n "$(SYNTH_TOP)" && test -n "$(SYNTH_FILES)" || { echo "synth-run: SYNTH_TOP and SYNTH_FILES must be set"; exit 1; }
+	@command -v $(SYNTH_TOOL) >/dev/null || { echo "synth-run: $(SYNTH_TOOL) is not installed"; exit 1; }
+	@command -v $(STA_TOOL) >/dev/null || { echo "synth-run: $(STA_TOOL) is not installed"; exit 1; }
+	@for file in $(SYNTH_SDC) $(SYNTH_WC_LIBS) $(SYNTH_BC_LIBS); do \
+	  test -f $$file || { echo "synth-run: $$file is missing"; exit 1; }; done
+	@test -n "$(SYNTH_MACRO_LIBS)" || { echo "synth-run: no macro libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	@rm -rf $(synth_dir) && mkdir -p $(synth_dir)
+	@set -- $(SYNTH_FILES); while [ $$# -gt 0 ]; do \
+	  if [ "$$1" = -f ]; then \
+	    test -f "$$2" || { echo "synth-run: $$2 is missing"; exit 1; }; \
+	    grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e '^[[:space:]]*#' "$$2" >> $(synth_dir)/files.all; \
+	    shift 2; \
+	  else echo "$$1" >> $(synth_dir)/files.all; shift; fi; done
+	@awk '!seen[$$0]++' $(synth_dir)/files.all > $(synth_dir)/files.lst
+	@while read -r file; do test -f "$$file" || { echo "synth-run: $$file is missing"; exit 1; }; done \
+	  < $(synth_dir)/files.lst
+	@echo "synth-run: $(SYNTH_TOP) in $(synth_dir)"
+	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT_DIR=$(synth_dir) SYNTH_FILE_LIST=$(synth_dir)/files.lst \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_LIBS="$(SYNTH_WC_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_TIE_HIGH="$(SYNTH_TIE_HIGH)" SYNTH_TIE_LOW="$(SYNTH_TIE_LOW)" \
+	SYNTH_BOXES="$(SYNTH_BOXES)" SYNTH_MOCK=$(SYNTH_MOCK) SYNTH_KEEP="$(SYNTH_KEEP)" \
+	SYNTH_SDC=$(SYNTH_SDC) SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_ENDPOINTS=$(SYNTH_ENDPOINTS) \
+	  $(SYNTH_TOOL) --run-record $(synth_dir)/synth.run.json tools/synth.tcl > $(synth_dir)/synth.log 2>&1 \
+	  || { tail -20 $(synth_dir)/synth.log; echo "synth-run: synthesis of $(SYNTH_TOP) failed"; exit 1; }
+	@STA_CORNER=wc STA_LIBS="$(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)" STA_NETLIST=$(synth_dir)/$(SYNTH_TOP).v \
+	STA_TOP=$(SYNTH_TOP) STA_SDC=$(SYNTH_SDC) STA_OUT_DIR=$(synth_dir) \
+	  $(STA_TOOL) -exit syn/sta.tcl > $(synth_dir)/sta_wc.log 2>&1 \
+	  || { tail -20 $(synth_dir)/sta_wc.log; echo "synth-run: slow-corner timing failed"; exit 1; }
+	@STA_CORNER=bc STA_LIBS="$(SYNTH_BC_LIBS) $(SYNTH_MACRO_LIBS)" STA_NETLIST=$(synth_dir)/$(SYNTH_TOP).v \
+	STA_TOP=$(SYNTH_TOP) STA_SDC=$(SYNTH_SDC) STA_OUT_DIR=$(synth_dir) \
+	  $(STA_TOOL) -exit syn/sta.tcl > $(synth_dir)/sta_bc.log 2>&1 \
+	  || { tail -20 $(synth_dir)/sta_bc.log; echo "synth-run: fast-corner timing failed"; exit 1; }
+	@python3 tools/synth_summary.py unit --name $(SYNTH_NAME) --top $(SYNTH_TOP) --dir $(synth_dir) \
+	  --macro-libs "$(SYNTH_MACRO_LIBS)"
+
+# one target per unit (synth-dec and so on), and all of them in turn; the table lists every
+# unit, and any failure fails the target
+define synth_unit_rule
+.PHONY: synth-$(1)
+synth-$(1):
+	@$$(synth_make) synth-run SYNTH_NAME=$(1) SYNTH_TOP=$$($(1)_TOP) \
+	  SYNTH_FILES="$$(SYNTH_COMMON) $$($(1)_FILES)"
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit_rule,$(unit))))
+
+synth-units:
+	@failed=""; for unit in $(SYNTH_UNITS); do \
+	  $(synth_make) synth-$$unit || failed="$$failed $$unit"; done; \
+	python3 tools/synth_summary.py table --out $(SYNTH_OUT) $(SYNTH_UNITS); \
+	test -z "$$failed" || { echo "synth-units: failed:$$failed"; exit 1; }
+
+# the shipped top, with the four cores built once
+synth-top:
+	@$(synth_make) synth-run SYNTH_NAME=top SYNTH_TOP=bt_top SYNTH_FILES="-f rtl/bt_top.f" \
+	  SYNTH_KEEP=bt_core
+
+synth-summary:
+	python3 tools/synth_summary.py table --out $(SYNTH_OUT) $(SYNTH_UNITS)
+
+# layout of one unit by the stock flow on laypnr, from its netlist (csr, disp and the like;
+# units with ram wrappers wait for the macro map)
+LAYOUT_TOOL ?= laypnr
+PNR_UNIT ?= csr
+PNR_OUT ?= build/syn/pnr
+PNR_CORES ?= 2
+PNR_MACROS ?=
+pnr_dir = $(PNR_OUT)/$(PNR_UNIT)
+
+.PHONY: pnr-run
+
+pnr-run:
+	@command -v $(LAYOUT_TOOL) >/dev/null || { echo "pnr-run: $(LAYOUT_TOOL) is not installed"; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr-run: no flow in FLOW_HOME"; exit 1; }
+	@$(synth_make) synth-$(PNR_UNIT) || test -f $(SYNTH_OUT)/$(PNR_UNIT)/summary.txt
+	@test ! -s $(SYNTH_OUT)/$(PNR_UNIT)/boxes.rpt || { \
+	  echo "pnr-run: $(PNR_UNIT) holds ram wrappers that map to no macro yet"; exit 1; }
+	@rm -rf $(pnr_dir) && mkdir -p $(pnr_dir)
+	@echo "pnr-run: bt_$(PNR_UNIT) in $(pnr_dir)"
+	@$(MAKE) --no-print-directory -C $(pnr_dir) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  BT_ROOT=$(CURDIR) BT_UNIT=$(PNR_UNIT) BT_NETLIST=$(abspath $(SYNTH_OUT)/$(PNR_UNIT)/bt_$(PNR_UNIT).v) BT_MACROS="$(PNR_MACROS)" \
+	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) > $(pnr_dir)/flow.log 2>&1 \
+	  || { tail -30 $(pnr_dir)/flow.log; echo "pnr-run: layout of bt_$(PNR_UNIT) failed"; exit 1; }
+	@CHECK_RESULTS_DIR=$(pnr_dir)/results/asap7/bt_$(PNR_UNIT)/base CHECK_OUT_DIR=$(pnr_dir) \
+	CHECK_WC_LIBS="$(SYNTH_WC_LIBS)" CHECK_BC_LIBS="$(SYNTH_BC_LIBS)" \
+	  $(LAYOUT_TOOL) -exit syn/layout_check.tcl > $(pnr_dir)/layout_check.log 2>&1 \
+	  || { tail -20 $(pnr_dir)/layout_check.log; echo "pnr-run: timing of the layout failed"; exit 1; }
+	@python3 tools/synth_summary.py layout --name $(PNR_UNIT) --dir $(pnr_dir) \
+	  --logs $(pnr_dir)/logs/asap7/bt_$(PNR_UNIT)/base
