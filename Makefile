@@ -22,6 +22,7 @@ endef
 
 include tools/tools.mk
 -include tools/sim2.mk
+include tools/synth.mk
 
 .PHONY: lint test perf elab model accuracy coverage formal mutants synth pnr
 
@@ -61,5 +62,13 @@ mutants:
 accuracy:
 	python3 dv/accuracy/accuracy.py
 
-coverage formal synth pnr:
+# every unit synthesized and timed at the slow corner; the whole top once it builds
+synth: synth-units
+
+# layout of the units that are placed and routed today
+pnr:
+	$(MAKE) pnr-run PNR_UNIT=csr
+	$(MAKE) pnr-run PNR_UNIT=disp
+
+coverage formal:
 	@echo "$@: not built yet"; exit 1

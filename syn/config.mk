@@ -1,0 +1,31 @@
+# set by the caller: BT_ROOT, BT_UNIT, BT_NETLIST, and BT_MACROS for a unit with ram macros
+# (as fakeregfile_128x64)
+export PLATFORM = asap7
+
+export DESIGN_NAME = bt_$(BT_UNIT)
+export DESIGN_NICKNAME = bt_$(BT_UNIT)
+export SYNTH_NETLIST_FILES = $(BT_NETLIST)
+export VERILOG_FILES = $(BT_NETLIST)
+export SDC_FILE = $(BT_ROOT)/syn/bt_top.sdc
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan; bt_disp has 1,303 ports on 1,200 cells, so its die is sized by its pins
+utilization_disp = 10
+export CORE_UTILIZATION = $(or $(utilization_$(BT_UNIT)),45)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# fakeram macros have no layout of their own
+export GDS_ALLOW_EMPTY = fake.*
+
+# the reset port is timed from clock tree synthesis on
+export PRE_CTS_TCL = $(BT_ROOT)/syn/cts_reset.tcl
