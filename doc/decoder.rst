@@ -94,17 +94,22 @@ Pool and contexts
 -----------------
 
 Each update read takes a free pool entry, chosen lowest first from a 38-bit free list, and
-records the entry, column and shift value for the write-back. The write-back of the column
-frees the entry in its issue cycle. A layer takes one of five contexts at its first read and
-returns it at its last write-back issue. The read of a layer's first column waits when five
-layers are in flight, and any update read waits when no pool entry is free. The order table
-is generated so that neither wait occurs once the APP load is complete. During the load no
-write-back is issued, so the pool can run out then.
+records the entry, column and inverse rotation amounts for the write-back. The write-back of
+the column frees the entry in its issue cycle. A layer takes one of five contexts at its
+first read and returns it at its last write-back issue. The read of a layer's first column
+waits when five layers are in flight, and any update read waits when no pool entry is free.
+The order table is generated so that neither wait occurs once the APP load is complete.
+During the load no write-back is issued, so the pool can run out then.
 
 Write-backs follow the read order of the layers. Within a layer the order table gives the
 column written in each slot, so that the columns that the next layers read first are
 written first. One write-back is issued per cycle, starting 5 cycles after the layer's last
 read or after the previous layer's last write-back, whichever is later.
+
+The issue of a write-back looks up the slot table of its context and then the pool entry.
+The order-table entry of the next write-back (position, circulant and last flag) is read
+and registered in the cycle of the current write-back, or at the block start, so the order
+table is kept out of that cycle. The schedule is unchanged by this.
 
 Order table
 -----------

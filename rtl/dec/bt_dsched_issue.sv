@@ -71,6 +71,7 @@ module bt_dsched_issue
   logic [CTX_W-1:0] next_context_r;
   logic [CTX_W-1:0] write_context_r;
   logic [CIRC_W-1:0] write_circulant_r;
+  order_write_t write_entry_r;
   logic pass_active_r;
   logic pass_update_r;
   logic check_done_r;
@@ -220,24 +221,32 @@ module bt_dsched_issue
   end
 
   // pool entries and their columns
+  // the inverse rotation (down by zc - v, or none for v = 0) is formed at the read, so that the
+  // write-back issue only selects it
+  pool_meta_t read_meta;
+
+  assign read_meta.column = i_cand.column;
+  assign read_meta.down = (i_cand.down == '0) ? '0 : i_cand.up;
+  assign read_meta.up = (i_cand.down == '0) ? i_zc : i_cand.down;
+
   always_ff @(posedge i_clk) begin
     if (issue_update) begin
-      pool_meta_r[free_slot] <= '{column: i_cand.column, down: i_cand.down, up: i_cand.up};
+      pool_meta_r[free_slot] <= read_meta;
       slot_table_r[read_context][i_cand.position] <= free_slot;
     end
   end
 
   // write issue, in read order of the layers
-  order_write_t write_entry;
+  logic [CIRC_W-1:0] write_circulant_next;
   logic write;
   logic [POOL_W-1:0] write_slot;
   pool_meta_t write_meta;
 
-  assign write_entry = order_write(i_bg2, write_circulant_r);
-
+  assign write_circulant_next = (write_circulant_r == last_circulant) ? '0 :
+      write_circulant_r + 1'b1;
   assign write = (ready_r != '0) && !loading_r;
-  assign write_slot = (write_entry.position < POS_W'(MAX_ROW_DEGREE)) ?
-      slot_row[write_context_r][write_entry.position] : '0;
+  assign write_slot = (write_entry_r.position < POS_W'(MAX_ROW_DEGREE)) ?
+      slot_row[write_context_r][write_entry_r.position] : '0;
   assign write_meta = pool_meta_padded[write_slot];
 
   always_ff @(posedge i_clk) begin
@@ -248,16 +257,25 @@ module bt_dsched_issue
     end
   end
 
-  // the inverse rotation moves lanes down by zc - v, or not at all for v = 0
+  // the order table is read a cycle ahead, when the previous write-back issues, so that only
+  // the slot and pool lookups remain in the issue cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_block_start) begin
+      write_entry_r <= order_write(i_bg2, '0);
+    end else if (write) begin
+      write_entry_r <= order_write(i_bg2, write_circulant_next);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (write) begin
       o_write.column <= write_meta.column;
-      o_write.down <= (write_meta.down == '0) ? '0 : write_meta.up;
-      o_write.up <= (write_meta.down == '0) ? i_zc : write_meta.down;
-      o_write.circulant <= write_entry.circulant;
+      o_write.down <= write_meta.down;
+      o_write.up <= write_meta.up;
+      o_write.circulant <= write_entry_r.circulant;
       o_write.slot <= write_slot;
       o_write.context_slot <= write_context_r;
-      o_write.position <= write_entry.position;
+      o_write.position <= write_entry_r.position;
       o_write.pass_last <= write_circulant_r == last_circulant;
     end
   end
@@ -273,12 +291,13 @@ module bt_dsched_issue
       write_circulant_r <= '0;
     end else begin
       close_r <= {close_r[CLOSE_STAGES-2:0], issue_update && i_cand.last};
-      ready_r <= ready_r + COUNT_W'(close_r[CLOSE_STAGES-1]) - COUNT_W'(write && write_entry.last);
+      ready_r <= ready_r + COUNT_W'(close_r[CLOSE_STAGES-1]) -
+          COUNT_W'(write && write_entry_r.last);
       in_flight_r <= in_flight_r + COUNT_W'(issue_update && i_cand.first) -
-          COUNT_W'(write && write_entry.last);
+          COUNT_W'(write && write_entry_r.last);
       if (write) begin
-        write_circulant_r <= (write_circulant_r == last_circulant) ? '0 : write_circulant_r + 1'b1;
-        if (write_entry.last) begin
+        write_circulant_r <= write_circulant_next;
+        if (write_entry_r.last) begin
           write_context_r <= next_ring(write_context_r);
         end
       end
@@ -393,6 +412,12 @@ module bt_dsched_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_block_start)
       (pending_clear & ~pending_r) == '0)
   else $error("scoreboard bit cleared while not pending");
+
+  write_entry_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> write_entry_r == order_write(
+      i_bg2, write_circulant_r
+  ))
+  else $error("prefetched order entry does not match write circulant %0d", write_circulant_r);
 
   pool_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_update |-> free_r[free_slot])
