@@ -22,12 +22,14 @@ Module            Function
 APB access
 ----------
 
-Every access completes in its access phase. Read data and PSLVERR are decoded
-combinationally from PADDR. PREADY is a register that is low in reset and in the first
-cycle after reset is released, which is the earliest setup phase. An access is mapped when
-PADDR is word aligned and names a register of the map, and every other access completes
-with PSLVERR, reads 0 and has no effect. Writes merge PWDATA into the register by PSTRB,
-and a write to a read-only register has no effect. Unlisted bits read 0.
+Every access completes in its access phase. PADDR is decoded in every cycle and the
+decode is registered, so an access uses the decode of its setup phase, and PADDR must not
+change between the two phases. Read data are the register values of the access cycle.
+PREADY is a register that is low in reset and in the first cycle after reset is released,
+which is the earliest setup phase. An access is mapped when PADDR is word aligned and
+names a register of the map, and every other access completes with PSLVERR, reads 0 and
+has no effect. Writes merge PWDATA into the register by PSTRB, and a write to a read-only
+register has no effect. Unlisted bits read 0.
 
 Reset values are 0 except ``AGE_LIMIT`` (4096), ``ID`` and ``VERSION``. ``STATUS.idle``
 follows ``i_idle`` from ``bt_jobq``, and ``SLOT_INFO`` and ``SLOT_RECORD`` show the slot
@@ -58,14 +60,15 @@ rings that have unwritten completions and no write in flight, in turn, and holds
 until ``bt_out`` accepts it. The write is one 32-bit word, the head index, at ``RING_WB``.
 Responses return in request order.
 
-Completions count towards the ring's interrupt when the response of the head write that
-covers them arrives, an error response included, or at once when write-back is disabled.
-The ring's completion bit of ``IRQ_STATUS`` is set when the count reaches ``IRQ_COUNT``
-(0 and 1 both mean every completion), or when the count is nonzero and ``IRQ_TIMER``
-cycles have passed since it left 0. In the timer case the bit is set in the cycle
-``IRQ_TIMER`` cycles after the completion was counted and reads 1 from the next. Setting
-the bit clears the count and the timer. An ``IRQ_STATUS`` write that clears a bit in the
-cycle an event sets it leaves the bit set. ``o_irq`` is registered, one cycle after
+Completions count towards the ring's interrupt once the response of the head write that
+covers them has arrived, an error response included, or as they arrive when write-back is
+disabled. The count is registered, so they reach it in the following cycle. The ring's
+completion bit of ``IRQ_STATUS`` is set when the count reaches ``IRQ_COUNT`` (0 and 1 both
+mean every completion), or when the count is nonzero and ``IRQ_TIMER`` cycles have passed
+since it left 0. In the timer case the bit is set in the cycle ``IRQ_TIMER`` cycles after
+the completion reached the count and reads 1 from the next. Setting the bit clears the
+count and the timer. An ``IRQ_STATUS`` write that clears a bit in the cycle an event sets
+it leaves the bit set. ``o_irq`` is registered, one cycle after
 ``IRQ_STATUS & IRQ_ENABLE`` becomes nonzero.
 
 Other registers

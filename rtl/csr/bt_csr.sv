@@ -78,11 +78,11 @@ module bt_csr
   logic ready_r;
   logic access;
   logic write;
-  logic [11:0] offset;
-  logic global_hit;
-  logic count_hit;
-  logic ring_hit;
-  logic mapped;
+  logic [11:0] offset_r;
+  logic global_hit_r;
+  logic count_hit_r;
+  logic ring_hit_r;
+  logic mapped_r;
   logic [31:0] rdata;
   logic [31:0] global_rdata;
   logic [31:0] merged;
@@ -131,25 +131,31 @@ module bt_csr
     else ready_r <= 1'b1;
   end
 
-  assign access = i_apb_psel && i_apb_penable && ready_r;
-  assign offset = i_apb_paddr[11:0];
-  assign global_hit = i_apb_paddr[APB_ADDR_W-1:6] == '0 && offset <= REG_CNT_CTRL;
-  assign count_hit = i_apb_paddr[APB_ADDR_W-1:6] == 10'(CNT_BASE >> 6)
-                     && i_apb_paddr[3:2] != 2'(CNT_REGS);
-  assign ring_hit = i_apb_paddr[APB_ADDR_W-1:8] == 8'(RING_BASE >> 8)
-                    && i_apb_paddr[RING_STRIDE_W-1:2] < RING_REG_W'(RING_REGS);
-  assign mapped = i_apb_paddr[1:0] == '0 && (global_hit || count_hit || ring_hit);
-  assign write = access && i_apb_pwrite && mapped;
+  // The address is decoded in every cycle and registered, so that an access uses the decode
+  // of its setup phase, in which PADDR already holds the same address. This keeps PADDR off
+  // the read data and the register writes.
+  always_ff @(posedge i_clk) begin
+    offset_r <= i_apb_paddr[11:0];
+    global_hit_r <= i_apb_paddr[APB_ADDR_W-1:6] == '0 && i_apb_paddr[11:0] <= REG_CNT_CTRL;
+    count_hit_r <= i_apb_paddr[APB_ADDR_W-1:6] == 10'(CNT_BASE >> 6)
+        && i_apb_paddr[3:2] != 2'(CNT_REGS);
+    ring_hit_r <= i_apb_paddr[APB_ADDR_W-1:8] == 8'(RING_BASE >> 8)
+        && i_apb_paddr[RING_STRIDE_W-1:2] < RING_REG_W'(RING_REGS);
+  end
 
-  assign count_core = i_apb_paddr[CNT_STRIDE_W+CORE_W-1:CNT_STRIDE_W];
-  assign count_reg = i_apb_paddr[3:2];
-  assign ring_sel = i_apb_paddr[RING_STRIDE_W+RING_W-1:RING_STRIDE_W];
-  assign ring_reg = ring_reg_e'(i_apb_paddr[RING_STRIDE_W-1:2]);
+  assign mapped_r = offset_r[1:0] == '0 && (global_hit_r || count_hit_r || ring_hit_r);
+  assign access = i_apb_psel && i_apb_penable && ready_r;
+  assign write = access && i_apb_pwrite && mapped_r;
+
+  assign count_core = offset_r[CNT_STRIDE_W+CORE_W-1:CNT_STRIDE_W];
+  assign count_reg = offset_r[3:2];
+  assign ring_sel = offset_r[RING_STRIDE_W+RING_W-1:RING_STRIDE_W];
+  assign ring_reg = ring_reg_e'(offset_r[RING_STRIDE_W-1:2]);
 
   // global registers
   always_comb begin
     global_rdata = '0;
-    case (offset)
+    case (offset_r)
       REG_ID: global_rdata = ID_VALUE;
       REG_VERSION: global_rdata = VERSION_VALUE;
       REG_CTRL: global_rdata = {31'd0, enable_r};
@@ -168,14 +174,14 @@ module bt_csr
 
   always_comb begin
     rdata = '0;
-    if (global_hit) rdata = global_rdata;
-    if (count_hit) rdata = count_rdata;
-    if (ring_hit) rdata = ring_rdata[ring_sel];
+    if (global_hit_r) rdata = global_rdata;
+    if (count_hit_r) rdata = count_rdata;
+    if (ring_hit_r) rdata = ring_rdata[ring_sel];
   end
 
   assign o_apb_pready = ready_r;
-  assign o_apb_prdata = (access && !i_apb_pwrite && mapped) ? rdata : '0;
-  assign o_apb_pslverr = access && !mapped;
+  assign o_apb_prdata = (access && !i_apb_pwrite && mapped_r) ? rdata : '0;
+  assign o_apb_pslverr = access && !mapped_r;
 
   assign merged = merge(global_rdata, i_apb_pwdata, i_apb_pstrb);
   assign clear_mask = IRQ_W'(i_apb_pwdata & strobe_mask(i_apb_pstrb));
@@ -186,8 +192,8 @@ module bt_csr
       age_limit_r <= AGE_LIMIT_RESET;
       irq_enable_r <= '0;
       slot_sel_r <= '0;
-    end else if (write && global_hit) begin
-      case (offset)
+    end else if (write && global_hit_r) begin
+      case (offset_r)
         REG_CTRL: enable_r <= merged[0];
         REG_AGE_LIMIT: age_limit_r <= merged;
         REG_IRQ_ENABLE: irq_enable_r <= merged[IRQ_W-1:0];
@@ -197,8 +203,8 @@ module bt_csr
     end
   end
 
-  assign harq_err_clear = write && global_hit && offset == REG_HARQ_ERR && clear_mask[0];
-  assign abort_start = write && global_hit && offset == REG_ABORT && i_apb_pstrb[3]
+  assign harq_err_clear = write && global_hit_r && offset_r == REG_HARQ_ERR && clear_mask[0];
+  assign abort_start = write && global_hit_r && offset_r == REG_ABORT && i_apb_pstrb[3]
                        && i_apb_pwdata[31];
 
   // interrupt status, a clear in the cycle of a new event loses
@@ -216,7 +222,7 @@ module bt_csr
       harq_err_seen_r <= 1'b0;
       harq_err_slot_r <= '0;
     end else begin
-      if (write && global_hit && offset == REG_IRQ_STATUS) begin
+      if (write && global_hit_r && offset_r == REG_IRQ_STATUS) begin
         irq_status_r <= (irq_status_r & ~clear_mask) | irq_set;
       end else begin
         irq_status_r <= irq_status_r | irq_set;
@@ -269,7 +275,7 @@ module bt_csr
   // slot clear
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) slot_clear_r <= 1'b0;
-    else slot_clear_r <= write && global_hit && offset == REG_SLOT_CMD && clear_mask[0];
+    else slot_clear_r <= write && global_hit_r && offset_r == REG_SLOT_CMD && clear_mask[0];
   end
 
   assign o_slot_sel = slot_sel_r;
@@ -282,7 +288,7 @@ module bt_csr
   bt_csr_count count (
       .i_clk,
       .i_rst_n,
-      .i_clear(write && global_hit && offset == REG_CNT_CTRL && clear_mask[0]),
+      .i_clear(write && global_hit_r && offset_r == REG_CNT_CTRL && clear_mask[0]),
       .i_busy(i_core_busy),
       .i_iter_pulse(i_core_iter_pulse),
       .i_block_pulse(i_core_block_pulse),
@@ -305,7 +311,7 @@ module bt_csr
     bt_csr_ring ring_regs (
         .i_clk,
         .i_rst_n,
-        .i_write(write && ring_hit && ring_sel == ring_t'(ring)),
+        .i_write(write && ring_hit_r && ring_sel == ring_t'(ring)),
         .i_reg(ring_reg),
         .i_wdata(i_apb_pwdata),
         .i_wstrb(i_apb_pstrb),
@@ -355,6 +361,8 @@ module bt_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_rsp_valid |-> abort_busy_r);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready);
+  a_address_from_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(i_apb_paddr));
 `endif
 
 endmodule

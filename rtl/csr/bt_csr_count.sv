@@ -18,18 +18,32 @@ module bt_csr_count
   logic [NUM_CORES-1:0][31:0] busy_r;
   logic [NUM_CORES-1:0][31:0] iter_r;
   logic [NUM_CORES-1:0][31:0] block_r;
+  logic clear_r;
 
-  // a clear in the cycle of a count wins
+  // The clear is registered to keep the APB decode off the counters. A counter then restarts
+  // from the count of the cycle after the write, which is the value that an immediate clear
+  // would have left, and no access can read it earlier.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) clear_r <= 1'b0;
+    else clear_r <= i_clear;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       busy_r  <= '0;
       iter_r  <= '0;
       block_r <= '0;
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
-        if (i_busy[core]) busy_r[core] <= busy_r[core] + 1'b1;
-        if (i_iter_pulse[core]) iter_r[core] <= iter_r[core] + 1'b1;
-        if (i_block_pulse[core]) block_r[core] <= block_r[core] + 1'b1;
+        if (clear_r) begin
+          busy_r[core]  <= 32'(i_busy[core]);
+          iter_r[core]  <= 32'(i_iter_pulse[core]);
+          block_r[core] <= 32'(i_block_pulse[core]);
+        end else begin
+          if (i_busy[core]) busy_r[core] <= busy_r[core] + 1'b1;
+          if (i_iter_pulse[core]) iter_r[core] <= iter_r[core] + 1'b1;
+          if (i_block_pulse[core]) block_r[core] <= block_r[core] + 1'b1;
+        end
       end
     end
   end
@@ -42,5 +56,10 @@ module bt_csr_count
       default: o_rdata = '0;
     endcase
   end
+
+`ifndef SYNTHESIS
+  a_clear_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !i_clear);
+`endif
 
 endmodule

@@ -67,6 +67,7 @@ module bt_csr_ring
   logic enable_rise;
   logic wr_err;
   logic [PENDING_W-1:0] counted;
+  logic [PENDING_W-1:0] counted_r;
   logic [PENDING_W:0] pending_sum;
   logic [PENDING_W-1:0] pending_new;
   logic [PENDING_W-1:0] threshold;
@@ -195,17 +196,25 @@ module bt_csr_ring
     if (!wb_en_r) counted = counted + unwritten_r + PENDING_W'(i_done);
   end
 
-  assign pending_sum = (PENDING_W + 1)'(pending_r) + (PENDING_W + 1)'(counted);
+  // The count is registered, so the coalescing below runs a cycle late and takes the enable
+  // late as well (restart_r). This keeps the completion inputs off the pending and timer
+  // registers at the cost of one cycle of interrupt latency.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) counted_r <= '0;
+    else counted_r <= counted;
+  end
+
+  assign pending_sum = (PENDING_W + 1)'(pending_r) + (PENDING_W + 1)'(counted_r);
   assign pending_new = pending_sum[PENDING_W] ? '1 : pending_sum[PENDING_W-1:0];
   assign threshold   = (irq_count_r > 8'd1) ? PENDING_W'(irq_count_r) : PENDING_W'(1);
-  assign fire_count  = counted != '0 && pending_new >= threshold;
+  assign fire_count  = counted_r != '0 && pending_new >= threshold;
   assign fire_timer  = irq_timer_r != '0 && pending_r != '0 && timer_r + 1'b1 >= irq_timer_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= '0;
       timer_r   <= '0;
-    end else if (enable_rise || fire_count || fire_timer) begin
+    end else if (restart_r || fire_count || fire_timer) begin
       pending_r <= '0;
       timer_r   <= '0;
     end else begin
@@ -214,7 +223,7 @@ module bt_csr_ring
     end
   end
 
-  assign o_irq_done = !enable_rise && (fire_count || fire_timer);
+  assign o_irq_done = !restart_r && (fire_count || fire_timer);
   assign o_irq_error = (write_tail && tail_bad) || i_desc_rd_err || wr_err;
 
   assign o_enable = enable_r;

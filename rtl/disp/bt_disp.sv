@@ -58,7 +58,6 @@ module bt_disp
   logic [COUNT_W-1:0] used_r;
   logic [NUM_CORES-1:0][1:0] busy_r;
   logic [JOB_SLOTS-1:0] abort_r;
-  logic [JOB_SLOTS-1:0] abort_now;
 
   logic slot_free;
   logic aborted;
@@ -82,17 +81,12 @@ module bt_disp
   logic free_done_buffer;
 
   // an abort in this cycle already counts
-  always_comb begin
-    abort_now = abort_r;
-    if (i_abort_valid) abort_now[i_abort_job] = 1'b1;
-  end
+  assign aborted = abort_r[i_task.job.job] || (i_abort_valid && i_abort_job == i_task.job.job);
 
   // resources
   assign slot_free = used_r != COUNT_W'(ROB_SLOTS);
-  assign aborted = abort_now[i_task.job.job];
   assign short_path = i_task.job.desc_err || aborted;
-  assign front_ready = i_ingest_blk_ready && i_rrec_blk_ready && i_harq_blk_ready
-                       && i_out_blk_ready;
+  assign front_ready = i_ingest_blk_ready && i_rrec_blk_ready && i_harq_blk_ready;
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -127,11 +121,11 @@ module bt_disp
   assign use_idle = |idle_req;
   assign core = use_idle ? idle_core : free_core;
   assign buffer = busy_r[core][0];
-  assign normal_ok = slot_free && front_ready && |free_req;
+  assign normal_ok = front_ready && |free_req;
 
-  assign o_task_ready = short_path ? (slot_free && i_out_blk_ready) : normal_ok;
+  assign o_task_ready = slot_free && i_out_blk_ready && (short_path || normal_ok);
   assign dispatch = i_task_valid && o_task_ready;
-  assign dispatch_normal = dispatch && !short_path;
+  assign dispatch_normal = i_task_valid && slot_free && i_out_blk_ready && normal_ok && !short_path;
 
   always_comb begin
     o_blk = '0;
@@ -181,7 +175,9 @@ module bt_disp
       .i_slot_rob(alloc_r),
       .i_slot_harq_en(i_task.job.harq_en && !short_path),
       .i_slot_single(i_task.job.c == cb_t'(1)),
-      .i_abort_mask(abort_now),
+      .i_abort_mask(abort_r),
+      .i_abort_valid,
+      .i_abort_job,
       .i_done_valid,
       .o_done_ready,
       .i_done,

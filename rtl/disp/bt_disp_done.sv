@@ -10,7 +10,10 @@ module bt_disp_done
     input logic i_slot_harq_en,
     input logic i_slot_single,
 
-    input logic [JOB_SLOTS-1:0] i_abort_mask,
+    // aborted jobs, registered, and the abort broadcast of this cycle
+    input logic    [JOB_SLOTS-1:0] i_abort_mask,
+    input logic                    i_abort_valid,
+    input job_id_t                 i_abort_job,
 
     // block completions from the cores
     input  logic       [NUM_CORES-1:0] i_done_valid,
@@ -41,17 +44,37 @@ module bt_disp_done
   logic [ROB_SLOTS-1:0] harq_en_r;
   logic [ROB_SLOTS-1:0] single_r;
 
+  logic [NUM_CORES-1:0] core_harq;
+  logic [NUM_CORES-1:0] core_aborted;
+  logic [NUM_CORES-1:0] core_cancel;
+  logic [NUM_CORES-1:0] core_accept;
   logic [NUM_CORES-1:0] grant;
+  logic [NUM_CORES-1:0] pick;
+  logic [NUM_CORES-1:0] take;
   core_t grant_core;
+  // the job of the granted done is not read here, the abort lookup takes it per core
+  /* verilator lint_off UNUSEDSIGNAL */
   core_done_t done;
-  logic needs_wb;
-  logic aborted;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic accept;
 
   always_ff @(posedge i_clk) begin
     if (i_slot_write) begin
       harq_en_r[i_slot_rob] <= i_slot_harq_en;
       single_r[i_slot_rob]  <= i_slot_single;
+    end
+  end
+
+  // Every core's done is looked up in the slot table and the abort mask in parallel, and the
+  // arbiter only selects the results. This keeps the table reads off the paths from the
+  // cores' valids to bt_out and bt_harq, which must stay combinational.
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      core_harq[core] = harq_en_r[i_done[core].rob];
+      core_aborted[core] = i_done[core].aborted || i_abort_mask[i_done[core].job]
+          || (i_abort_valid && i_abort_job == i_done[core].job);
+      core_cancel[core] = single_r[i_done[core].rob] && i_done[core].pass && !core_aborted[core];
+      core_accept[core] = i_status_ready && (!core_harq[core] || i_wb_ready);
     end
   end
 
@@ -66,11 +89,20 @@ module bt_disp_done
       .o_grant_index(grant_core)
   );
 
-  assign done = i_done[grant_core];
-  assign needs_wb = harq_en_r[done.rob];
-  assign aborted = done.aborted || i_abort_mask[done.job];
-  assign accept = |i_done_valid && i_status_ready && (!needs_wb || i_wb_ready);
-  assign o_done_ready = accept ? grant : '0;
+  // The one-hot grant selects the done, a level shallower than the index would. With no
+  // request core 0 is picked, as the index (0) picks it.
+  always_comb begin
+    pick = grant;
+    pick[0] = grant[0] || i_done_valid == '0;
+    done = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      done = done | (pick[core] ? i_done[core] : '0);
+    end
+  end
+
+  assign take = grant & core_accept;
+  assign accept = take != '0;
+  assign o_done_ready = take;
 
   always_comb begin
     o_status = '0;
@@ -85,14 +117,14 @@ module bt_disp_done
   assign o_status_valid = accept;
   assign o_status_rob = done.rob;
 
-  assign o_wb_valid = accept && needs_wb;
+  assign o_wb_valid = (take & core_harq) != '0;
   assign o_wb_rob = done.rob;
   assign o_wb_core = done.core;
   assign o_wb_buffer = done.buffer;
-  assign o_wb_cancel = single_r[done.rob] && done.pass && !aborted;
-  assign o_wb_aborted = aborted;
+  assign o_wb_cancel = (pick & core_cancel) != '0;
+  assign o_wb_aborted = (pick & core_aborted) != '0;
 
-  assign o_free_valid = accept && !needs_wb;
+  assign o_free_valid = (take & ~core_harq) != '0;
   assign o_free_core = done.core;
   assign o_free_buffer = done.buffer;
 
@@ -100,6 +132,8 @@ module bt_disp_done
   a_done_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     |i_done_valid |-> done.core == grant_core);
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(pick) && pick[grant_core]);
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
     a_done_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -74,6 +74,15 @@ module bt_jobq_fetch
   logic                    req_valid_r;
   addr_t                   req_addr_r;
 
+  // descriptor addresses of each ring's fetch pointer and its successor, a cycle old
+  index_t  [NUM_RINGS-1:0] step_index;
+  addr_t   [NUM_RINGS-1:0] ptr_addr_r;
+  addr_t   [NUM_RINGS-1:0] step_addr_r;
+  logic    [NUM_RINGS-1:0] step_wraps_r;
+  logic    [NUM_RINGS-1:0] stepped_r;
+  logic    [NUM_RINGS-1:0] restarted_r;
+  addr_t   [NUM_RINGS-1:0] ring_addr;
+
   logic    [NUM_RINGS-1:0] eligible;
   // the arbiter's index is used, its one-hot grant is not
   /* verilator lint_off UNUSEDSIGNAL */
@@ -83,7 +92,6 @@ module bt_jobq_fetch
   logic                    can_load;
   logic                    load;
   index_t                  load_index;
-  index_t                  next_index;
 
   logic                    rsp_last;
   ring_t                   rsp_ring;
@@ -121,7 +129,6 @@ module bt_jobq_fetch
   );
 
   assign load_index = fetch_ptr_r[grant_ring];
-  assign next_index = (load_index + 1'b1 == i_ring_size[grant_ring]) ? '0 : load_index + 1'b1;
   assign o_id_take = load;
   assign o_take_ring = grant_ring;
   assign o_take_index = load_index;
@@ -141,7 +148,7 @@ module bt_jobq_fetch
     end
 
     if (load) begin
-      fetch_ptr_nxt[grant_ring]   = next_index;
+      fetch_ptr_nxt[grant_ring]   = step_index[grant_ring];
       slot_stale_nxt[alloc_ptr_r] = 1'b0;
     end
 
@@ -169,6 +176,24 @@ module bt_jobq_fetch
     end
   end
 
+  // The base is added to every ring's pointer and to the next index a cycle ahead, and the
+  // grant only selects. A ring loaded in the last cycle takes the next address, or its base
+  // when the pointer wrapped or the ring restarted. The sums lag RING_BASE by a cycle, which
+  // is safe because the base may change only while its ring is disabled.
+  always_comb begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      step_index[ring] = (fetch_ptr_r[ring] + 1'b1 == i_ring_size[ring]) ? '0
+          : fetch_ptr_r[ring] + 1'b1;
+      if (restarted_r[ring] || (stepped_r[ring] && step_wraps_r[ring])) begin
+        ring_addr[ring] = i_ring_base[ring];
+      end else if (stepped_r[ring]) begin
+        ring_addr[ring] = step_addr_r[ring];
+      end else begin
+        ring_addr[ring] = ptr_addr_r[ring];
+      end
+    end
+  end
+
   // head of the slots
   assign head_ready = (used_r != '0) && slot_done_r[pop_ptr_r];
   assign head_drop = slot_stale_r[pop_ptr_r] || slot_err_r[pop_ptr_r];
@@ -184,6 +209,8 @@ module bt_jobq_fetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_ptr_r <= '0;
+      stepped_r <= '0;
+      restarted_r <= '0;
       halt_r <= '0;
       alloc_ptr_r <= '0;
       rsp_ptr_r <= '0;
@@ -201,6 +228,8 @@ module bt_jobq_fetch
       end
     end else begin
       fetch_ptr_r <= fetch_ptr_nxt;
+      stepped_r <= load ? NUM_RINGS'(1) << grant_ring : '0;
+      restarted_r <= i_ring_restart;
       halt_r <= halt_nxt;
       rd_err_valid_r <= error_event;
       for (int slot = 0; slot < DESC_READS; slot++) begin
@@ -248,8 +277,13 @@ module bt_jobq_fetch
   end
 
   always_ff @(posedge i_clk) begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      ptr_addr_r[ring]   <= i_ring_base[ring] + addr_t'({fetch_ptr_r[ring], 6'b0});
+      step_addr_r[ring]  <= i_ring_base[ring] + addr_t'({fetch_ptr_r[ring] + 1'b1, 6'b0});
+      step_wraps_r[ring] <= step_index[ring] == '0;
+    end
     if (load) begin
-      req_addr_r <= i_ring_base[grant_ring] + addr_t'({load_index, 6'b0});
+      req_addr_r <= ring_addr[grant_ring];
       slot_ring_r[alloc_ptr_r] <= grant_ring;
       slot_index_r[alloc_ptr_r] <= load_index;
       slot_job_r[alloc_ptr_r] <= i_id;
@@ -305,6 +339,11 @@ module bt_jobq_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load |-> load_index < i_ring_size[grant_ring] || i_ring_size[grant_ring] == '0)
   else $error("fetch pointer past the ring size");
+
+  ring_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load |-> ring_addr[grant_ring] == i_ring_base[grant_ring] + addr_t'({load_index, 6'b0}))
+  else $error("descriptor address differs from base plus index");
 
   fetched_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -121,6 +121,8 @@ module bt_jobq_segment
   logic                         step_pow2;
   logic        [           2:0] step_log2;
   logic        [DIVIDEND_W-1:0] k0_dividend;
+  logic        [DIVIDEND_W-1:0] k0_dividend_r;
+  logic        [DIVIDEND_W-1:0] lbrm_x3_r;
   logic        [     NCB_W+3:0] k0_scaled;
   logic        [      GP_W+1:0] by_layers;
   logic        [        GP_W:0] by_qm;
@@ -336,7 +338,7 @@ module bt_jobq_segment
           state_nxt = NCB_CHECK;
         end else begin
           div_pending_nxt = 1'b1;
-          div_dividend_nxt = DIVIDEND_W'(seg_r.tbs_lbrm[23:0]) * DIVIDEND_W'(3);
+          div_dividend_nxt = lbrm_x3_r;
           div_divisor_nxt = DIVISOR_W'({c_r, 1'b0});
           state_nxt = DIV_NREF;
         end
@@ -363,7 +365,7 @@ module bt_jobq_segment
           state_nxt = GP;
         end else begin
           div_pending_nxt = 1'b1;
-          div_dividend_nxt = k0_dividend;
+          div_dividend_nxt = k0_dividend_r;
           div_divisor_nxt = n_r;
           state_nxt = DIV_K0;
         end
@@ -475,6 +477,7 @@ module bt_jobq_segment
     end
     if (state_r == SIZE) begin
       kb_r <= kb_in;
+      lbrm_x3_r <= DIVIDEND_W'(seg_r.tbs_lbrm[23:0]) * DIVIDEND_W'(3);
     end
     if (state_r == ZC_MATCH) begin
       fits_r <= fits;
@@ -493,6 +496,7 @@ module bt_jobq_segment
       harq_beats_r <= HBEAT_W'(((NCB_W + 1)'(ncb_r) + (NCB_W + 1)'(63)) >> 6);
       e_limit_r <= E_LIMIT_W'(ncb_r - NCB_W'(f_r)) << 4;
       k0_r <= '0;
+      k0_dividend_r <= k0_dividend;
     end
     if (state_r == DIV_K0 && div_done) begin
       k0_quotient_r <= K0Q_W'(quotient);

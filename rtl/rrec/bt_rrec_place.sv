@@ -80,10 +80,22 @@ module bt_rrec_place
   logic [NCB_W-1:0] cursor;
   logic [RUN_W-1:0] symbols;
   logic pre_filler;
-  logic [SUM_W-1:0] advanced;
-  logic [SUM_W-1:0] less_one;
-  logic [SUM_W-1:0] less_two;
+  logic [NCB_W-1:0] start_cursor_nxt;
+  logic [NCB_W-1:0] run_cursor_nxt;
   logic [NCB_W-1:0] cursor_nxt;
+
+  function automatic logic [NCB_W-1:0] advance(
+      input logic [NCB_W-1:0] from, input logic [RUN_W-1:0] count, input logic [NCB_W-1:0] modulus);
+    logic [SUM_W-1:0] advanced;
+    logic [SUM_W-1:0] less_one;
+    logic [SUM_W-1:0] less_two;
+    advanced = SUM_W'(from) + SUM_W'(count);
+    less_one = advanced - SUM_W'(modulus);
+    less_two = advanced - SUM_W'({modulus, 1'b0});
+    if (!less_two[SUM_W-1]) return NCB_W'(less_two);
+    if (!less_one[SUM_W-1]) return NCB_W'(less_one);
+    return NCB_W'(advanced);
+  endfunction
 
   // a block starts once the run stage drains and its staging buffer is free, and its first
   // run loads in the same cycle straight from the setup parameters
@@ -95,14 +107,15 @@ module bt_rrec_place
   assign length = last_segment ? run_rem_r : run_room_r[RUN_W-1:0];
   assign load = (active_r || start) && i_tile_valid && (!run_valid_r || last_segment);
 
-  // parameters of the block being loaded
-  assign last_slot = start ? BIT_ROW_W'(i_params.qm - 1'b1) : last_row_r;
+  // Parameters of the block being loaded. A load while no block is active is always a start,
+  // so these select on active_r, which keeps the run compare behind start off the cursor path.
+  assign last_slot = active_r ? last_row_r : BIT_ROW_W'(i_params.qm - 1'b1);
   assign last_row = (row_r == last_slot);
-  assign last_symbols = start ? i_params.last_symbols : last_symbols_r;
-  assign filler_start = start ? i_params.filler_start : filler_start_r;
-  assign span = start ? i_params.span : span_r;
-  assign f = start ? NCB_W'(i_params.f) : f_r;
-  assign has_filler = start ? (i_params.f != '0) : has_filler_r;
+  assign last_symbols = active_r ? last_symbols_r : i_params.last_symbols;
+  assign filler_start = active_r ? filler_start_r : i_params.filler_start;
+  assign span = active_r ? span_r : i_params.span;
+  assign f = active_r ? f_r : NCB_W'(i_params.f);
+  assign has_filler = active_r ? has_filler_r : (i_params.f != '0);
 
   assign o_row = row_r;
   assign o_release = load && last_row;
@@ -111,14 +124,20 @@ module bt_rrec_place
   assign o_err = i_tile_err;
 
   // row cursor and its advance by one tile, modulo the span
-  assign cursor = start ? i_params.row_start[0] : cursor_r[0];
+  assign cursor = active_r ? cursor_r[0] : i_params.row_start[0];
   assign symbols = i_tile_last ? last_symbols : RUN_W'(LLR_PER_BEAT);
   assign pre_filler = has_filler && (cursor < filler_start);
-  assign advanced = SUM_W'(cursor) + SUM_W'(symbols);
-  assign less_one = advanced - SUM_W'(span);
-  assign less_two = advanced - SUM_W'({span, 1'b0});
-  assign cursor_nxt = !less_two[SUM_W-1] ? NCB_W'(less_two) :
-                      !less_one[SUM_W-1] ? NCB_W'(less_one) : NCB_W'(advanced);
+
+  // both cursor sources advance in parallel and the result is selected last
+  assign start_cursor_nxt = advance(
+      i_params.row_start[0],
+      i_tile_last ? i_params.last_symbols : RUN_W'(LLR_PER_BEAT),
+      i_params.span
+  );
+  assign run_cursor_nxt = advance(
+      cursor_r[0], i_tile_last ? last_symbols_r : RUN_W'(LLR_PER_BEAT), span_r
+  );
+  assign cursor_nxt = active_r ? run_cursor_nxt : start_cursor_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,7 +187,7 @@ module bt_rrec_place
         if (slot == 32'(last_slot)) begin
           cursor_r[slot] <= cursor_nxt;
         end else if (slot < QM_MAX - 1) begin
-          cursor_r[slot] <= start ? i_params.row_start[slot+1] : cursor_r[slot+1];
+          cursor_r[slot] <= active_r ? cursor_r[slot+1] : i_params.row_start[slot+1];
         end
       end
     end
@@ -270,6 +289,10 @@ module bt_rrec_place
   start_on_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_fill_free)
   else $error("block started on a busy staging buffer");
+
+  load_while_idle_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && !active_r |-> start)
+  else $error("load of an inactive block without a start");
 
   cursor_in_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> cursor < span)
