@@ -3,8 +3,8 @@
 PACKAGES := rtl/pkg/bt_pkg.sv rtl/pkg/bt_bg_pkg.sv
 BUILDS := units dec wrapper
 units_FILES := $(PACKAGES) -f rtl/common/common.f -f rtl/jobq/jobq.f -f rtl/ingest/ingest.f \
-  -f rtl/rrec/rrec.f -f rtl/disp/disp.f -f rtl/out/out.f -f rtl/csr/csr.f
-units_TOPS := bt_jobq bt_ingest bt_rrec bt_disp bt_out bt_csr
+  -f rtl/rrec/rrec.f -f rtl/harq/harq.f -f rtl/disp/disp.f -f rtl/out/out.f -f rtl/csr/csr.f
+units_TOPS := bt_jobq bt_ingest bt_rrec bt_harq bt_disp bt_out bt_csr
 dec_FILES := -f rtl/dec/dec.f
 dec_TOPS := bt_dec bt_bg_rom
 wrapper_FILES := -f rtl/dec/dec.f rtl/common/bt_fifo.sv rtl/common/bt_reg_slice.sv rtl/common/bt_ram_1rw.sv \

@@ -1,0 +1,68 @@
+"""Builds the bt_harq bench in Verilator and runs its cocotb tests."""
+
+import sys
+from pathlib import Path
+
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+HERE = Path(__file__).resolve().parent
+UNIT_ROOT = HERE.parents[2]
+
+
+def project_root():
+    for folder in HERE.parents:
+        if (folder / "rtl" / "pkg" / "bt_pkg.sv").exists():
+            return folder
+    raise FileNotFoundError("rtl/pkg/bt_pkg.sv not found above the bench")
+
+
+REPO = project_root()
+BUILD = UNIT_ROOT / "build" if UNIT_ROOT != REPO else REPO / "build" / "harq"
+TESTS = (
+    "reset_state",
+    "combine_and_cancel",
+    "r8_two_blocks",
+    "r1_retransmission_behind_writeback",
+    "r2_r3_reuse_and_mismatch",
+    "errors",
+    "r4_abort_vs_jobend",
+    "j0_j1_j2_same_slot",
+    "slot_clear",
+    "unrelated_region_passes",
+)
+
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+for path in (HERE, REPO / "dv"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+
+def sources():
+    shared = ["rtl/pkg/bt_pkg.sv"] + (REPO / "rtl" / "common" / "common.f").read_text().split()
+    unit = (UNIT_ROOT / "rtl" / "harq" / "harq.f").read_text().split()
+    return [REPO / name for name in shared] + [UNIT_ROOT / name for name in unit] + [HERE / "tb_harq.sv"]
+
+
+def test_harq():
+    sim = cocotb_runner.get_runner("verilator")
+    sim.build(
+        sources=sources(),
+        hdl_toplevel="tb_harq",
+        build_dir=BUILD,
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-j", "2"],
+        timescale=("1ns", "1ps"),
+    )
+    results = sim.test(
+        test_module="harq_tests",
+        hdl_toplevel="tb_harq",
+        build_dir=BUILD,
+        test_dir=BUILD,
+        seed=1,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
+        extra_env={"PYTHONPATH": f"{HERE}:{REPO / 'dv'}"},
+    )
+    tests, failed = get_results(Path(results))
+    assert tests == len(TESTS), f"{tests} cocotb tests ran, {len(TESTS)} expected"
+    assert failed == 0, f"{failed} of {tests} cocotb tests failed"

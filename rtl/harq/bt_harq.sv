@@ -1,0 +1,678 @@
+module bt_harq
+  import bt_pkg::*;
+  import bt_harq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic i_blk_valid,
+    output logic o_blk_ready,
+    // entry numbers and the core buffer of a block are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  blk_t i_blk,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic      i_sum_valid,
+    output logic      o_sum_ready,
+    input  acc_beat_t i_sum,
+    input  logic      i_sum_last,
+    input  logic      i_sum_err,
+
+    output logic      o_fill_valid,
+    output core_t     o_fill_core,
+    input  logic      i_fill_ready,
+    output pos_beat_t o_fill_data,
+    output logic      o_fill_last,
+
+    output logic       o_flags_valid,
+    output rob_t       o_flags_rob,
+    output blk_flags_t o_flags,
+
+    output logic    o_gen_valid,
+    output job_id_t o_gen_job,
+    output gen_t    o_gen,
+
+    input  logic  i_wb_valid,
+    output logic  o_wb_ready,
+    input  rob_t  i_wb_rob,
+    input  core_t i_wb_core,
+    input  logic  i_wb_buffer,
+    input  logic  i_wb_cancel,
+    input  logic  i_wb_aborted,
+
+    output logic      [NUM_CORES-1:0] o_wbrd_start_valid,
+    input  logic      [NUM_CORES-1:0] i_wbrd_start_ready,
+    output logic                      o_wbrd_start_buffer,
+    output logic      [  HBEAT_W-1:0] o_wbrd_start_beats,
+    input  logic      [NUM_CORES-1:0] i_wbrd_valid,
+    output logic      [NUM_CORES-1:0] o_wbrd_ready,
+    input  pos_beat_t [NUM_CORES-1:0] i_wbrd_data,
+    input  logic      [NUM_CORES-1:0] i_wbrd_last,
+
+    output logic  o_release_valid,
+    output core_t o_release_core,
+    output logic  o_release_buffer,
+
+    input logic    i_jobend_valid,
+    input job_id_t i_jobend_job,
+    input logic    i_jobend_pass,
+
+    input logic    i_abort_valid,
+    input job_id_t i_abort_job,
+
+    input  slot_t                   i_slot_sel,
+    output slot_state_e             o_slot_state,
+    output gen_t                    o_slot_gen,
+    output logic                    o_slot_rec_valid,
+    output cb_t                     o_slot_rec_c,
+    output logic        [NCB_W-1:0] o_slot_rec_ncb,
+    input  logic                    i_slot_clear,
+    input  slot_t                   i_slot_clear_slot,
+
+    output logic  o_harq_wr_err_valid,
+    output slot_t o_harq_wr_err_slot,
+
+    output logic [  HARQ_ID_W-1:0] o_harq_arid,
+    output logic [     ADDR_W-1:0] o_harq_araddr,
+    output logic [            7:0] o_harq_arlen,
+    output logic [            2:0] o_harq_arsize,
+    output logic [            1:0] o_harq_arburst,
+    output logic                   o_harq_arvalid,
+    input  logic                   i_harq_arready,
+    input  logic [  HARQ_ID_W-1:0] i_harq_rid,
+    input  logic [HARQ_DATA_W-1:0] i_harq_rdata,
+    input  logic [            1:0] i_harq_rresp,
+    input  logic                   i_harq_rlast,
+    input  logic                   i_harq_rvalid,
+    output logic                   o_harq_rready,
+    output logic [  HARQ_ID_W-1:0] o_harq_awid,
+    output logic [     ADDR_W-1:0] o_harq_awaddr,
+    output logic [            7:0] o_harq_awlen,
+    output logic [            2:0] o_harq_awsize,
+    output logic [            1:0] o_harq_awburst,
+    output logic                   o_harq_awvalid,
+    input  logic                   i_harq_awready,
+    output logic [HARQ_DATA_W-1:0] o_harq_wdata,
+    output logic [HARQ_STRB_W-1:0] o_harq_wstrb,
+    output logic                   o_harq_wlast,
+    output logic                   o_harq_wvalid,
+    input  logic                   i_harq_wready,
+    input  logic [  HARQ_ID_W-1:0] i_harq_bid,
+    input  logic [            1:0] i_harq_bresp,
+    input  logic                   i_harq_bvalid,
+    output logic                   o_harq_bready
+);
+
+  localparam int unsigned STAGE_DEPTH = ROB_SLOTS + 2;
+  localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned BLOCKS_W = $clog2(ROB_SLOTS + 1);
+  localparam int unsigned JOBEND_DEPTH = 4;
+  localparam int unsigned CLEAR_DEPTH = 4;
+
+  typedef enum logic [1:0] {
+    STAGE_IDLE,
+    STAGE_WAIT,
+    STAGE_PASS
+  } stage_state_e;
+
+  typedef struct packed {
+    job_id_t job;
+    logic pass;
+  } jobend_t;
+
+  // accept and allocate
+  logic accept;
+  logic alloc_valid_r;
+  stage_cmd_t alloc_cmd_r;
+  unit_end_t alloc_end;
+  stage_cmd_t blk_cmd;
+
+  logic [ROB_SLOTS-1:0] read_active;
+  logic [ROB_SLOTS-1:0] write_active;
+  logic [ROB_SLOTS-1:0] read_blocked;
+  logic [ROB_SLOTS-1:0] write_blocked;
+  logic [ROB_SLOTS-1:0] read_retire_stage;
+  logic [ROB_SLOTS-1:0] read_retire_data;
+  logic [ROB_SLOTS-1:0] write_retire;
+  logic sweeping;
+
+  // read stage
+  logic [STAGE_COUNT_W-1:0] stage_count;
+  logic stage_valid;
+  stage_cmd_t stage_cmd;
+  logic stage_pop;
+  stage_state_e stage_state_r;
+  logic stage_combine_r;
+  gen_t stage_gen_r;
+  logic stage_restarted_r;
+  logic needs_op;
+  logic needs_order;
+  logic stage_op_valid;
+  logic stage_restarted;
+  logic comb_push_ready;
+  logic read_push_ready;
+
+  // job table
+  logic [JOB_SLOTS-1:0] job_live_r;
+  slot_t [JOB_SLOTS-1:0] job_slot_r;
+  gen_t [JOB_SLOTS-1:0] job_gen_r;
+  logic [JOB_SLOTS-1:0] job_restarted_r;
+  logic [JOB_SLOTS-1:0] abort_pending_r;
+  logic [JOB_SLOTS-1:0] invalid_pending_r;
+  logic [JOB_SLOTS-1:0][BLOCKS_W-1:0] before_stage_r;
+  logic [JOB_SLOTS-1:0] job_writing;
+  logic comb_invalid_valid;
+  job_id_t comb_invalid_job;
+
+  // slot operations
+  logic op_ready;
+  logic op_valid;
+  slot_op_t op;
+  logic clear_valid;
+  slot_t clear_slot;
+  logic clear_take;
+  logic jobend_valid;
+  jobend_t jobend_head;
+  logic jobend_take;
+  logic invalid_valid;
+  job_id_t invalid_job;
+  logic invalid_take;
+  logic retire_valid;
+  slot_op_t retire_op;
+  logic retire_take;
+  logic stage_op_take;
+  logic result_valid;
+  slot_result_t result;
+  slot_info_t view;
+
+  comb_cmd_t stage_comb;
+  logic comb_cmd_valid;
+  logic comb_cmd_ready;
+  comb_cmd_t comb_cmd;
+  read_cmd_t stage_read;
+  logic stage_read_valid;
+  logic read_cmd_valid;
+  logic read_cmd_ready;
+  read_cmd_t read_cmd;
+  logic clear_room;
+  logic jobend_room;
+  logic land_valid;
+  logic land_take;
+  logic [HARQ_DATA_W-1:0] land_data;
+  logic land_err;
+
+  // block fields, fillers from K' - 2Zc to K - 2Zc
+  always_comb begin
+    blk_cmd = '0;
+    blk_cmd.rob = i_blk.rob;
+    blk_cmd.core = i_blk.core;
+    blk_cmd.job = i_blk.task_info.job.job;
+    blk_cmd.slot = i_blk.task_info.job.slot;
+    blk_cmd.r = i_blk.task_info.r;
+    blk_cmd.c = i_blk.task_info.job.c;
+    blk_cmd.first = i_blk.task_info.first;
+    blk_cmd.harq_en = i_blk.task_info.job.harq_en;
+    blk_cmd.new_data = i_blk.task_info.job.new_data;
+    blk_cmd.harq_read = i_blk.task_info.job.harq_en && !i_blk.task_info.job.new_data;
+    blk_cmd.ncb = i_blk.task_info.job.ncb;
+    blk_cmd.beats = i_blk.task_info.job.harq_beats;
+    blk_cmd.start = i_blk.task_info.harq_addr[ADDR_W-1:6];
+    blk_cmd.filler_start = pos_t'(i_blk.task_info.job.kp) - pos_t'({i_blk.task_info.job.zc, 1'b0});
+    blk_cmd.filler_end = i_blk.task_info.job.bg2 ? pos_t'({i_blk.task_info.job.zc, 3'b0})
+        : pos_t'({i_blk.task_info.job.zc, 4'b0}) + pos_t'({i_blk.task_info.job.zc, 2'b0});
+  end
+
+  // a HARQ block needs its write entry free, which a slow write-back can still hold
+  assign o_blk_ready = !sweeping && stage_count < STAGE_COUNT_W'(STAGE_DEPTH - 1)
+      && !(i_blk.task_info.job.harq_en && (write_active[i_blk.rob] || read_active[i_blk.rob]));
+  assign accept = i_blk_valid && o_blk_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_valid_r <= 1'b0;
+    end else begin
+      alloc_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) alloc_cmd_r <= blk_cmd;
+  end
+
+  assign alloc_end = {1'b0, alloc_cmd_r.start} + unit_end_t'(alloc_cmd_r.beats);
+
+  bt_harq_haz hazards (
+      .i_clk,
+      .i_rst_n,
+      .i_alloc_valid  (alloc_valid_r && alloc_cmd_r.harq_en),
+      .i_alloc_rob    (alloc_cmd_r.rob),
+      .i_alloc_read   (alloc_cmd_r.harq_read),
+      .i_alloc_write  (alloc_cmd_r.harq_en),
+      .i_alloc_start  (alloc_cmd_r.start),
+      .i_alloc_end    (alloc_end),
+      .i_read_retire  (read_retire_stage | read_retire_data),
+      .i_write_retire (write_retire),
+      .o_read_active  (read_active),
+      .o_write_active (write_active),
+      .o_read_blocked (read_blocked),
+      .o_write_blocked(write_blocked)
+  );
+
+  bt_fifo #(
+      .WIDTH($bits(stage_cmd_t)),
+      .DEPTH(STAGE_DEPTH)
+  ) stage_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(alloc_valid_r),
+      // room is checked on the count at acceptance
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_data (alloc_cmd_r),
+      .o_valid(stage_valid),
+      .i_ready(stage_pop),
+      .o_data (stage_cmd),
+      .o_count(stage_count)
+  );
+
+  // read stage, one block at a time in dispatch order
+  assign stage_restarted = job_restarted_r[stage_cmd.job];
+  assign needs_op = stage_cmd.harq_en
+      && (stage_cmd.first || (!stage_cmd.new_data && !stage_restarted));
+  assign needs_order = stage_cmd.harq_read && (stage_cmd.first || !stage_restarted);
+  assign stage_op_valid = stage_valid && stage_state_r == STAGE_IDLE && needs_op
+      && !(needs_order && read_blocked[stage_cmd.rob]) && comb_push_ready && read_push_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_state_r <= STAGE_IDLE;
+    end else begin
+      case (stage_state_r)
+        STAGE_IDLE: if (stage_op_take) stage_state_r <= STAGE_WAIT;
+        STAGE_WAIT: if (result_valid) stage_state_r <= STAGE_PASS;
+        default: if (stage_pop) stage_state_r <= STAGE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (result_valid) begin
+      stage_combine_r <= result.combine && stage_cmd.harq_read;
+      stage_gen_r <= result.gen;
+      stage_restarted_r <= result.restarted;
+    end
+  end
+
+  assign stage_pop = stage_valid && comb_push_ready && read_push_ready
+      && ((stage_state_r == STAGE_IDLE && !needs_op) || stage_state_r == STAGE_PASS);
+
+  always_comb begin
+    stage_comb = '0;
+    stage_comb.rob = stage_cmd.rob;
+    stage_comb.core = stage_cmd.core;
+    stage_comb.job = stage_cmd.job;
+    stage_comb.harq_en = stage_cmd.harq_en;
+    stage_comb.combine = stage_state_r == STAGE_PASS && stage_combine_r;
+    stage_comb.restarted = stage_cmd.harq_en
+        && (stage_cmd.first ? stage_state_r == STAGE_PASS && stage_restarted_r : stage_restarted);
+    stage_comb.beats = stage_cmd.beats;
+    stage_comb.ncb = stage_cmd.ncb;
+    stage_comb.filler_start = stage_cmd.filler_start;
+    stage_comb.filler_end = stage_cmd.filler_end;
+    stage_read = '{rob: stage_cmd.rob, start: stage_cmd.start, beats: stage_cmd.beats};
+  end
+
+  assign stage_read_valid = stage_pop && stage_comb.combine;
+
+  bt_fifo #(
+      .WIDTH($bits(comb_cmd_t)),
+      .DEPTH(ROB_SLOTS)
+  ) comb_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(stage_pop),
+      .o_ready(comb_push_ready),
+      .i_data (stage_comb),
+      .o_valid(comb_cmd_valid),
+      .i_ready(comb_cmd_ready),
+      .o_data (comb_cmd),
+      // fill level not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  bt_fifo #(
+      .WIDTH($bits(read_cmd_t)),
+      .DEPTH(ROB_SLOTS)
+  ) read_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(stage_read_valid),
+      .o_ready(read_push_ready),
+      .i_data (stage_read),
+      .o_valid(read_cmd_valid),
+      .i_ready(read_cmd_ready),
+      .o_data (read_cmd),
+      // fill level not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_retire_stage <= '0;
+      o_gen_valid <= 1'b0;
+    end else begin
+      read_retire_stage <= '0;
+      if (stage_pop && stage_cmd.harq_read && !stage_comb.combine) begin
+        read_retire_stage[stage_cmd.rob] <= 1'b1;
+      end
+      o_gen_valid <= stage_pop && stage_cmd.harq_en && stage_cmd.first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_gen_job <= stage_cmd.job;
+    o_gen <= stage_gen_r;
+  end
+
+  // job table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_live_r <= '0;
+      abort_pending_r <= '0;
+      invalid_pending_r <= '0;
+      before_stage_r <= '0;
+    end else begin
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        before_stage_r[j] <= before_stage_r[j]
+            + BLOCKS_W'(accept && blk_cmd.job == job_id_t'(j))
+            - BLOCKS_W'(stage_pop && stage_cmd.job == job_id_t'(j));
+      end
+
+      if (accept && blk_cmd.first) begin
+        job_live_r[blk_cmd.job] <= blk_cmd.harq_en;
+        abort_pending_r[blk_cmd.job] <= 1'b0;
+        invalid_pending_r[blk_cmd.job] <= 1'b0;
+      end
+
+      // an abort waits for the job's blocks at the read stage and its writes in flight
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        if (abort_pending_r[j] && before_stage_r[j] == '0 && !job_writing[j]) begin
+          abort_pending_r[j]   <= 1'b0;
+          invalid_pending_r[j] <= 1'b1;
+        end
+      end
+      if (comb_invalid_valid && job_live_r[comb_invalid_job]) begin
+        invalid_pending_r[comb_invalid_job] <= 1'b1;
+      end
+      if (i_abort_valid && job_live_r[i_abort_job]) abort_pending_r[i_abort_job] <= 1'b1;
+
+      if (invalid_take) invalid_pending_r[invalid_job] <= 1'b0;
+      if (jobend_take) begin
+        job_live_r[jobend_head.job] <= 1'b0;
+        abort_pending_r[jobend_head.job] <= 1'b0;
+        invalid_pending_r[jobend_head.job] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept && blk_cmd.first) begin
+      job_slot_r[blk_cmd.job] <= blk_cmd.slot;
+      job_restarted_r[blk_cmd.job] <= 1'b0;
+    end
+    if (stage_pop && stage_cmd.harq_en && stage_cmd.first) begin
+      job_gen_r[stage_cmd.job] <= stage_gen_r;
+      job_restarted_r[stage_cmd.job] <= stage_restarted_r;
+    end
+  end
+
+  // slot operations: clear, retire, invalidate, job end, then the read stage
+  bt_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(CLEAR_DEPTH)
+  ) clear_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(i_slot_clear),
+      .o_ready(clear_room),
+      .i_data (i_slot_clear_slot),
+      .o_valid(clear_valid),
+      .i_ready(clear_take),
+      .o_data (clear_slot),
+      // fill level not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  bt_fifo #(
+      .WIDTH($bits(jobend_t)),
+      .DEPTH(JOBEND_DEPTH)
+  ) jobend_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(i_jobend_valid),
+      .o_ready(jobend_room),
+      .i_data (jobend_t'{job: i_jobend_job, pass: i_jobend_pass}),
+      .o_valid(jobend_valid),
+      .i_ready(jobend_take),
+      .o_data (jobend_head),
+      // fill level not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    invalid_valid = 1'b0;
+    invalid_job   = '0;
+    for (int j = JOB_SLOTS - 1; j >= 0; j--) begin
+      if (invalid_pending_r[j]) begin
+        invalid_valid = 1'b1;
+        invalid_job   = job_id_t'(j);
+      end
+    end
+  end
+
+  assign clear_take = clear_valid && op_ready;
+  assign retire_take = retire_valid && op_ready && !clear_valid;
+  assign invalid_take = invalid_valid && op_ready && !clear_valid && !retire_valid;
+  // a job end of a job that never reached the read stage touches no slot
+  assign jobend_take = jobend_valid && (!job_live_r[jobend_head.job]
+      || (op_ready && !clear_valid && !retire_valid && !invalid_valid));
+  assign stage_op_take = stage_op_valid && op_ready && !clear_valid && !retire_valid
+      && !invalid_valid && !jobend_valid;
+
+  always_comb begin
+    op = '0;
+    op_valid = 1'b1;
+    if (clear_valid) begin
+      op.kind = OP_SW_CLEAR;
+      op.slot = clear_slot;
+    end else if (retire_valid) begin
+      op = retire_op;
+    end else if (invalid_valid) begin
+      op.kind = OP_INVALID;
+      op.slot = job_slot_r[invalid_job];
+      op.gen  = job_gen_r[invalid_job];
+    end else if (jobend_valid && job_live_r[jobend_head.job]) begin
+      op.kind = OP_JOBEND;
+      op.slot = job_slot_r[jobend_head.job];
+      op.gen = job_gen_r[jobend_head.job];
+      op.pass = jobend_head.pass;
+      op.force_invalid = abort_pending_r[jobend_head.job] || invalid_pending_r[jobend_head.job];
+    end else if (stage_op_valid && !jobend_valid) begin
+      op.kind = stage_cmd.first ? OP_DECIDE : OP_QUERY;
+      op.slot = stage_cmd.slot;
+      op.gen = job_gen_r[stage_cmd.job];
+      op.r = stage_cmd.r;
+      op.c = stage_cmd.c;
+      op.ncb = stage_cmd.ncb;
+      op.new_data = stage_cmd.new_data;
+    end else begin
+      op_valid = 1'b0;
+    end
+  end
+
+  bt_harq_slot slots (
+      .i_clk,
+      .i_rst_n,
+      .i_op_valid    (op_valid),
+      .o_op_ready    (op_ready),
+      .i_op          (op),
+      .o_result_valid(result_valid),
+      .o_result      (result),
+      .o_wr_err_valid(o_harq_wr_err_valid),
+      .o_wr_err_slot (o_harq_wr_err_slot),
+      .i_view_slot   (i_slot_sel),
+      .o_view        (view)
+  );
+
+  assign sweeping = !op_ready;
+  assign o_slot_state = view.state;
+  assign o_slot_gen = view.gen;
+  assign o_slot_rec_valid = view.rec_valid;
+  assign o_slot_rec_c = view.rec_c;
+  assign o_slot_rec_ncb = view.rec_ncb;
+
+  // reads and combining
+  bt_harq_read reads (
+      .i_clk,
+      .i_rst_n,
+      .i_cmd_valid  (read_cmd_valid),
+      .o_cmd_ready  (read_cmd_ready),
+      .i_cmd        (read_cmd),
+      .o_read_retire(read_retire_data),
+      .o_land_valid (land_valid),
+      .i_land_take  (land_take),
+      .o_land_data  (land_data),
+      .o_land_err   (land_err),
+      .o_harq_arid,
+      .o_harq_araddr,
+      .o_harq_arlen,
+      .o_harq_arsize,
+      .o_harq_arburst,
+      .o_harq_arvalid,
+      .i_harq_arready,
+      .i_harq_rid,
+      .i_harq_rdata,
+      .i_harq_rresp,
+      .i_harq_rlast,
+      .i_harq_rvalid,
+      .o_harq_rready
+  );
+
+  bt_harq_comb combine (
+      .i_clk,
+      .i_rst_n,
+      .i_cmd_valid    (comb_cmd_valid),
+      .o_cmd_ready    (comb_cmd_ready),
+      .i_cmd          (comb_cmd),
+      .i_sum_valid,
+      .o_sum_ready,
+      .i_sum,
+      .i_sum_last,
+      .i_sum_err,
+      .i_land_valid   (land_valid),
+      .o_land_take    (land_take),
+      .i_land_data    (land_data),
+      .i_land_err     (land_err),
+      .o_fill_valid,
+      .o_fill_core,
+      .i_fill_ready,
+      .o_fill_data,
+      .o_fill_last,
+      .o_flags_valid,
+      .o_flags_rob,
+      .o_flags,
+      .o_invalid_valid(comb_invalid_valid),
+      .o_invalid_job  (comb_invalid_job)
+  );
+
+  // write-back
+  bt_harq_wb writes (
+      .i_clk,
+      .i_rst_n,
+      .i_alloc_valid (alloc_valid_r && alloc_cmd_r.harq_en),
+      .i_alloc_rob   (alloc_cmd_r.rob),
+      .i_alloc_job   (alloc_cmd_r.job),
+      .i_alloc_slot  (alloc_cmd_r.slot),
+      .i_alloc_r     (alloc_cmd_r.r),
+      .i_alloc_ncb   (alloc_cmd_r.ncb),
+      .i_alloc_beats (alloc_cmd_r.beats),
+      .i_alloc_start (alloc_cmd_r.start),
+      .i_gen_valid   (stage_pop && stage_cmd.harq_en),
+      .i_gen_rob     (stage_cmd.rob),
+      .i_gen         (stage_cmd.first ? stage_gen_r : job_gen_r[stage_cmd.job]),
+      .i_wb_valid,
+      .o_wb_ready,
+      .i_wb_rob,
+      .i_wb_core,
+      .i_wb_buffer,
+      .i_wb_cancel,
+      .i_wb_aborted,
+      .i_abort_valid,
+      .i_abort_job,
+      .i_jobend_valid,
+      .i_jobend_job,
+      .i_blocked     (write_blocked),
+      .o_write_retire(write_retire),
+      .o_job_writing (job_writing),
+      .o_op_valid    (retire_valid),
+      .i_op_ready    (retire_take),
+      .o_op          (retire_op),
+      .o_release_valid,
+      .o_release_core,
+      .o_release_buffer,
+      .o_wbrd_start_valid,
+      .i_wbrd_start_ready,
+      .o_wbrd_start_buffer,
+      .o_wbrd_start_beats,
+      .i_wbrd_valid,
+      .o_wbrd_ready,
+      .i_wbrd_data,
+      .i_wbrd_last,
+      .o_harq_awid,
+      .o_harq_awaddr,
+      .o_harq_awlen,
+      .o_harq_awsize,
+      .o_harq_awburst,
+      .o_harq_awvalid,
+      .i_harq_awready,
+      .o_harq_wdata,
+      .o_harq_wstrb,
+      .o_harq_wlast,
+      .o_harq_wvalid,
+      .i_harq_wready,
+      .i_harq_bid,
+      .i_harq_bresp,
+      .i_harq_bvalid,
+      .o_harq_bready
+  );
+
+`ifndef SYNTHESIS
+  a_stage_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_valid_r |-> 32'(stage_count) < STAGE_DEPTH);
+  a_queues_never_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_valid |-> comb_push_ready && read_push_ready);
+  a_clear_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_clear |-> clear_room);
+  a_jobend_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_jobend_valid |-> jobend_room);
+  a_result_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_valid |-> stage_state_r == STAGE_WAIT);
+  a_wb_entry_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid |-> write_active[i_wb_rob]);
+  a_blk_ready_no_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_valid && !o_blk_ready |-> !accept);
+`endif
+
+endmodule

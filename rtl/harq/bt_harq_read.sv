@@ -1,0 +1,220 @@
+module bt_harq_read
+  import bt_pkg::*;
+  import bt_harq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // blocks that combine, in dispatch order
+    input  logic      i_cmd_valid,
+    output logic      o_cmd_ready,
+    input  read_cmd_t i_cmd,
+
+    output logic [ROB_SLOTS-1:0] o_read_retire,
+
+    // landed beats, data one cycle after the take
+    output logic                   o_land_valid,
+    input  logic                   i_land_take,
+    output logic [HARQ_DATA_W-1:0] o_land_data,
+    output logic                   o_land_err,
+
+    output logic [  HARQ_ID_W-1:0] o_harq_arid,
+    output logic [     ADDR_W-1:0] o_harq_araddr,
+    output logic [            7:0] o_harq_arlen,
+    output logic [            2:0] o_harq_arsize,
+    output logic [            1:0] o_harq_arburst,
+    output logic                   o_harq_arvalid,
+    input  logic                   i_harq_arready,
+    input  logic [  HARQ_ID_W-1:0] i_harq_rid,
+    input  logic [HARQ_DATA_W-1:0] i_harq_rdata,
+    // SLVERR and DECERR both set bit 1, EXOKAY is never asked for
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [            1:0] i_harq_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   i_harq_rlast,
+    input  logic                   i_harq_rvalid,
+    output logic                   o_harq_rready
+);
+
+  localparam int unsigned FREE_W = $clog2(LAND_BEATS + 1);
+
+  typedef struct packed {
+    rob_t rob;
+    logic last;
+  } burst_t;
+
+  logic cur_valid_r;
+  rob_t cur_rob_r;
+  unit_t cur_unit_r;
+  beats_t cur_left_r;
+
+  logic ar_valid_r;
+  unit_t ar_unit_r;
+  logic [BURST_W-1:0] ar_beats_r;
+  logic rready_r;
+
+  logic [FREE_W-1:0] free_r;
+  logic [FREE_W-1:0] avail_r;
+  logic [LAND_W-1:0] wr_ptr_r;
+  logic [LAND_W-1:0] rd_ptr_r;
+
+  logic [BURST_W-1:0] length;
+  logic load;
+  logic beat;
+  logic burst_done;
+  logic burst_ready;
+  logic burst_valid;
+  burst_t burst_head;
+  logic [HARQ_DATA_W:0] land_rdata;
+
+  // current block
+  assign o_cmd_ready = !cur_valid_r;
+  assign length = burst_beats(cur_unit_r[5:0], cur_left_r);
+  assign load = cur_valid_r && (!ar_valid_r || i_harq_arready) && burst_ready
+      && free_r >= FREE_W'(length);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= 1'b0;
+    end else if (i_cmd_valid && o_cmd_ready) begin
+      cur_valid_r <= 1'b1;
+    end else if (load && cur_left_r == beats_t'(length)) begin
+      cur_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cmd_valid && o_cmd_ready) begin
+      cur_rob_r  <= i_cmd.rob;
+      cur_unit_r <= i_cmd.start;
+      cur_left_r <= i_cmd.beats;
+    end else if (load) begin
+      cur_unit_r <= cur_unit_r + unit_t'(length);
+      cur_left_r <= cur_left_r - beats_t'(length);
+    end
+  end
+
+  // address channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (load) begin
+      ar_valid_r <= 1'b1;
+    end else if (i_harq_arready) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      ar_unit_r  <= cur_unit_r;
+      ar_beats_r <= length;
+    end
+  end
+
+  assign o_harq_arid = ID_HARQ;
+  assign o_harq_araddr = {ar_unit_r, 6'b0};
+  assign o_harq_arlen = 8'(ar_beats_r - 1'b1);
+  assign o_harq_arsize = 3'd6;
+  assign o_harq_arburst = 2'b01;
+  assign o_harq_arvalid = ar_valid_r;
+
+  // bursts in flight, the block's last one retires its read entry
+  bt_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(READ_BURSTS)
+  ) burst_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(load),
+      .o_ready(burst_ready),
+      .i_data (burst_t'{rob: cur_rob_r, last: cur_left_r == beats_t'(length)}),
+      .o_valid(burst_valid),
+      .i_ready(burst_done),
+      .o_data (burst_head),
+      // fill level not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ready from a register, so low in the first cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_r <= 1'b0;
+    end else begin
+      rready_r <= 1'b1;
+    end
+  end
+
+  assign o_harq_rready = rready_r;
+  assign beat = i_harq_rvalid && rready_r;
+  assign burst_done = beat && i_harq_rlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_read_retire <= '0;
+    end else begin
+      o_read_retire <= '0;
+      if (burst_done && burst_head.last) o_read_retire[burst_head.rob] <= 1'b1;
+    end
+  end
+
+  // landing buffer
+  bt_ram_1r1w #(
+      .WIDTH(HARQ_DATA_W + 1),
+      .DEPTH(LAND_BEATS)
+  ) land_ram (
+      .i_clk,
+      .i_we   (beat),
+      .i_waddr(wr_ptr_r),
+      .i_wdata({i_harq_rresp[1], i_harq_rdata}),
+      .i_re   (i_land_take),
+      .i_raddr(rd_ptr_r),
+      .o_rdata(land_rdata)
+  );
+
+  assign o_land_valid = avail_r != '0;
+  assign o_land_err   = land_rdata[HARQ_DATA_W];
+  assign o_land_data  = land_rdata[HARQ_DATA_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r   <= FREE_W'(LAND_BEATS);
+      avail_r  <= '0;
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+    end else begin
+      free_r  <= free_r - (load ? FREE_W'(length) : '0) + FREE_W'(i_land_take);
+      avail_r <= avail_r + FREE_W'(beat) - FREE_W'(i_land_take);
+      if (beat) wr_ptr_r <= wr_ptr_r + 1'b1;
+      if (i_land_take) rd_ptr_r <= rd_ptr_r + 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_harq_arvalid && !i_harq_arready |=> o_harq_arvalid && $stable(
+      o_harq_araddr
+  ) && $stable(
+      o_harq_arlen
+  ));
+  a_r_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> burst_valid);
+  a_r_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> i_harq_rid == ID_HARQ);
+  a_land_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(free_r) + 32'(avail_r) <= LAND_BEATS);
+  a_take_landed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land_take |-> o_land_valid);
+  a_no_page_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> 32'(cur_unit_r[5:0]) + 32'(length) <= 64);
+  a_cmd_has_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_valid && o_cmd_ready |-> i_cmd.beats != '0);
+`endif
+
+endmodule
