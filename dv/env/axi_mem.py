@@ -46,6 +46,7 @@ class SlowAxiRam(Memory):
         self.b_log = []
         self.write_log = []
         self.ready_faults = []
+        self.cycles_out_of_reset = 0
 
         self.ar = AxiARSink(bus.read.ar, clock, reset, False)
         self.r = AxiRSource(bus.read.r, clock, reset, False)
@@ -101,7 +102,9 @@ class SlowAxiRam(Memory):
             await RisingEdge(self.clock)
             self.cycle += 1
             if not high(self.reset):
+                self.cycles_out_of_reset = 0
                 continue
+            self.cycles_out_of_reset += 1
             if high(bus_ar.arvalid) and high(bus_ar.arready):
                 self._ar_pending.append(self.cycle)
                 self._handshake.set()
@@ -113,8 +116,8 @@ class SlowAxiRam(Memory):
                 due, ident, address, error, index = self._b_pending.popleft()
                 self.b_log.append((self.cycle, ident, address, error, index))
 
-            # rready and bready stay high outside reset
-            if not high(bus_r.rready) or not high(bus_b.bready):
+            # rready and bready are registered, so they rise in the second cycle out of reset
+            if self.cycles_out_of_reset > 1 and (not high(bus_r.rready) or not high(bus_b.bready)):
                 if len(self.ready_faults) < 16:
                     self.ready_faults.append(self.cycle)
 
