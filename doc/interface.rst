@@ -310,7 +310,8 @@ Offset Name         Access Fields
 0x038  CNT_CTRL     WO     [0] clear every counter
 ====== ============ ====== ============================================================
 
-``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Slot states encode
+``o_irq`` is registered: it is high in the cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE``
+is set, and low in the cycle after the last such bit is cleared. Slot states encode
 EMPTY 0, HELD 1, DONE 2, INVALID 3.
 
 Per-core counters at ``0x080 + 0x10 * core``, wrapping, cleared by ``CNT_CTRL``:

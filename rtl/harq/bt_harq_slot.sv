@@ -36,6 +36,7 @@ module bt_harq_slot
 
   logic [WORD_W-1:0] ram_rdata;
   logic [INFO_W-1:0] view_rdata;
+  logic view_unswept_r;
   slot_word_t current;
   slot_word_t next;
   logic write;
@@ -199,7 +200,15 @@ module bt_harq_slot
       .o_rdata(view_rdata)
   );
 
-  assign o_view = slot_info_t'(view_rdata);
+  // a slot the sweep has not reached yet still holds its state from before reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) view_unswept_r <= 1'b1;
+    else view_unswept_r <= sweep_r && i_view_slot >= sweep_slot_r;
+  end
+
+  assign o_view = view_unswept_r ?
+      '{gen: '0, state: SLOT_INVALID, default: '0}
+      : slot_info_t'(view_rdata);
 
 `ifndef SYNTHESIS
   a_no_op_in_sweep :
