@@ -1,15 +1,7 @@
-# shipped builds, each a file list and its top modules. Until bt_top is complete the landed units
-# are linted as one build of their own.
-PACKAGES := rtl/pkg/bt_pkg.sv rtl/pkg/bt_bg_pkg.sv
-BUILDS := units dec wrapper
-units_FILES := $(PACKAGES) -f rtl/common/common.f -f rtl/jobq/jobq.f -f rtl/ingest/ingest.f \
-  -f rtl/rrec/rrec.f -f rtl/harq/harq.f -f rtl/disp/disp.f -f rtl/out/out.f -f rtl/csr/csr.f
-units_TOPS := bt_jobq bt_ingest bt_rrec bt_harq bt_disp bt_out bt_csr
-dec_FILES := -f rtl/dec/dec.f
-dec_TOPS := bt_dec bt_bg_rom
-wrapper_FILES := -f rtl/dec/dec.f rtl/common/bt_fifo.sv rtl/common/bt_reg_slice.sv rtl/common/bt_ram_1rw.sv \
-  rtl/common/bt_crc.sv -f rtl/core/core.f
-wrapper_TOPS := bt_core
+# shipped builds, each a file list and its top modules
+BUILDS := top
+top_FILES := -f rtl/bt_top.f
+top_TOPS := bt_top
 
 JOBS ?= 2
 WAIVERS := rtl/lint_waivers.vlt

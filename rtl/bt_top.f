@@ -1,0 +1,67 @@
+rtl/pkg/bt_pkg.sv
+rtl/pkg/bt_bg_pkg.sv
+rtl/pkg/bt_order_pkg.sv
+rtl/dec/bt_dec_pkg.sv
+rtl/jobq/bt_jobq_pkg.sv
+rtl/ingest/bt_ingest_pkg.sv
+rtl/rrec/bt_rrec_pkg.sv
+rtl/harq/bt_harq_pkg.sv
+rtl/out/bt_out_pkg.sv
+rtl/csr/bt_csr_pkg.sv
+rtl/common/bt_ram_1rw.sv
+rtl/common/bt_ram_1r1w.sv
+rtl/common/bt_fifo.sv
+rtl/common/bt_fifo_ram.sv
+rtl/common/bt_reg_slice.sv
+rtl/common/bt_rr_arb.sv
+rtl/common/bt_divider.sv
+rtl/common/bt_crc.sv
+rtl/csr/bt_csr_count.sv
+rtl/csr/bt_csr_ring.sv
+rtl/csr/bt_csr_hwb.sv
+rtl/csr/bt_csr.sv
+rtl/jobq/bt_jobq_fetch.sv
+rtl/jobq/bt_jobq_ids.sv
+rtl/jobq/bt_jobq_parse.sv
+rtl/jobq/bt_jobq_segment.sv
+rtl/jobq/bt_jobq_sched.sv
+rtl/jobq/bt_jobq_emit.sv
+rtl/jobq/bt_jobq.sv
+rtl/disp/bt_disp_done.sv
+rtl/disp/bt_disp.sv
+rtl/ingest/bt_ingest_issue.sv
+rtl/ingest/bt_ingest_stream.sv
+rtl/ingest/bt_ingest.sv
+rtl/rrec/bt_rrec_setup.sv
+rtl/rrec/bt_rrec_tile.sv
+rtl/rrec/bt_rrec_place.sv
+rtl/rrec/bt_rrec_bank.sv
+rtl/rrec/bt_rrec.sv
+rtl/harq/bt_harq_slot.sv
+rtl/harq/bt_harq_haz.sv
+rtl/harq/bt_harq_read.sv
+rtl/harq/bt_harq_comb.sv
+rtl/harq/bt_harq_wb.sv
+rtl/harq/bt_harq.sv
+rtl/out/bt_out_rob.sv
+rtl/out/bt_out_drain.sv
+rtl/out/bt_out_burst.sv
+rtl/out/bt_out_hdr.sv
+rtl/out/bt_out_wr.sv
+rtl/out/bt_out.sv
+rtl/dec/bt_bg_rom.sv
+rtl/dec/bt_dsched_fill.sv
+rtl/dec/bt_dsched_front.sv
+rtl/dec/bt_dsched_issue.sv
+rtl/dec/bt_dsched_ctrl.sv
+rtl/dec/bt_dsched.sv
+rtl/dec/bt_dpath_shift.sv
+rtl/dec/bt_dpath_cnu.sv
+rtl/dec/bt_dpath.sv
+rtl/dec/bt_dec.sv
+rtl/core/bt_lane_shift.sv
+rtl/core/bt_col_unpack.sv
+rtl/core/bt_load.sv
+rtl/core/bt_chk.sv
+rtl/core/bt_core.sv
+rtl/top/bt_top.sv
