@@ -1,0 +1,84 @@
+bt_harq
+=======
+
+``bt_harq`` owns the HARQ slot table and the address-hazard table, reads stored soft
+buffers, combines them with the recovered sums of ``bt_rrec``, streams the result to the
+block's core and writes each finished block's input buffer back to HARQ memory. Every
+block of every dispatched job passes through it in dispatch order, whether HARQ is enabled
+or not, because every block's sums are combined here.
+
+Structure
+---------
+
+============== ==============================================================================
+Module         Function
+============== ==============================================================================
+bt_harq        block queue, in-order read stage, job generation and abort bookkeeping
+bt_harq_slot   slot table in a RAM wrapper (generation, record, bitmap, state), one update
+               per cycle with forwarding, a copy for software, and a sweep after reset
+bt_harq_haz    hazard entries indexed by reorder slot, address-range compare at allocation
+bt_harq_read   HARQ read bursts in dispatch order, 512-beat landing buffer with space
+               reserved per burst, 32 bursts outstanding
+bt_harq_comb   saturating combine at 64 positions per cycle, filler and ``Ncb`` rules
+bt_harq_wb     write-back requests, core read-out, 16-beat bursts, response counting,
+               entry retirement and buffer release
+============== ==============================================================================
+
+Operation
+---------
+
+A block is accepted from ``bt_disp`` when the stage queue has room and its reorder slot
+holds no active hazard entry. One cycle later its entries are allocated: a read entry for a
+combining job, a write entry for every HARQ-enabled block. At allocation each entry records
+which older active entries overlap its address range ``[addr, addr + S)``: a read waits for
+older writes, and a write waits for older reads and writes. These wait bits clear as the
+older entries retire, so a blocked check is one OR over ``ROB_SLOTS`` bits.
+
+The read stage takes one block at a time. At a job's first block it reads the slot and
+takes the generation decision of the interface chapter. A combining block waits until its
+read entry no longer waits on any write, reads its bitmap bit, and either issues
+``ceil(Ncb / 64)`` beats of reads in bursts of up to 16 beats that never cross 4 KB, or
+reads nothing. Reads are issued in the order blocks leave the read stage, and landing space
+is reserved before each burst, so ``RREADY`` never stalls. A read entry retires on the last
+R beat of its block, or at the read stage when it reads nothing.
+
+The combine stage pairs each sum beat with its landing beat (or zero), saturates to
+-127 .. 127, reads a stored -128 as -127, forces filler positions to 127 and positions at or
+above ``Ncb`` to 0. Its flags for the block (combined, restarted, HARQ read error, soft-bit
+error) go to ``bt_out`` with the last beat.
+
+A write-back request arrives with the core's done. A cancel or an aborted block retires its
+write entry without traffic. Otherwise, once the entry waits on nothing, the core's input
+buffer is read out and written in 16-beat bursts. At the last write response the slot
+update is queued under the generation rule and the buffer is released to ``bt_disp``.
+
+Ports
+-----
+
+================================= ====== =====================================================
+Port group                        Dir    Content
+================================= ====== =====================================================
+``i_blk_*``, ``o_blk_ready``      in     dispatched blocks, ready low during the reset sweep
+``i_sum_*``, ``o_sum_ready``      in     recovered sums from ``bt_rrec``
+``o_fill_*``, ``i_fill_ready``    out    combined values to the block's core
+``o_flags_*``                     out    per-block status flags to ``bt_out``
+``o_gen_*``                       out    generation of each HARQ job, for its header
+``i_wb_*``, ``o_wb_ready``        in     write-back requests from ``bt_disp``
+``o_wbrd_start_*``, ``i_wbrd_*``  both   input-buffer read-out of each core
+``o_release_*``                   out    buffer release to ``bt_disp``
+``i_jobend_*``                    in     job end from ``bt_out``
+``i_abort_*``                     in     abort broadcast
+``i_slot_sel``, ``o_slot_*``      both   software view of one slot, ``i_slot_clear_*``
+``o_harq_wr_err_*``               out    HARQ write error, to ``HARQ_ERR``
+``o_harq_*``, ``i_harq_*``        both   512-bit AXI4 port, ID 0
+================================= ====== =====================================================
+
+Notes
+-----
+
+After reset the slot table is swept for 256 cycles, one slot per cycle. Blocks are refused
+meanwhile, and the software view shows every slot not yet swept as INVALID at generation 0.
+Soft-bit and HARQ read errors make the slot INVALID when the block's last beat is combined,
+which is after its read stage. An abort whose job still has writes in flight marks the
+slot INVALID at job end, because the job's identifier can be reused once its header is
+written. The final state equals the one the interface chapter gives.
