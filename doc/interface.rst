@@ -225,14 +225,16 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   and whose slot is not INVALID sets the state to DONE if the transport block passed and
   HELD otherwise.
 * INVALID clears the record valid bit and the bitmap. It holds until the next generation.
-* An error response on a soft-bit read of a block makes the slot INVALID when that block
-  leaves the read stage. An error response on a HARQ read gives 0 for the stored value of
-  the 64 positions of that beat, flags the block, and makes the slot INVALID. Both follow
-  the generation rule.
+* An error response on a HARQ read gives 0 for the stored value of the 64 positions of that
+  beat and flags the block. It, and an error response on a soft-bit read of a block, make
+  the slot INVALID when that block's last beat is combined, which is after the block has
+  left the read stage, under the generation rule.
 * An abort makes the slot INVALID once every dispatched block of the job has left the read
   stage and every write burst issued for the job has completed, under the generation
   rule. A dispatched first block still takes its generation at the read stage first. A
-  job aborted before any of its blocks was dispatched leaves the slot untouched. No
+  job aborted before any of its blocks was dispatched leaves the slot untouched. Because a
+  job's identifier is reused once its header is written, an abort still waiting for write
+  bursts at that point takes effect at the job end, which gives the same final state. No
   write-back is issued for an aborted block.
 
 Because a new generation is taken at the read stage, in dispatch order, an older
@@ -242,7 +244,9 @@ one region are issued in dispatch order. Regions of different slots may overlap 
 software's choice of addresses, and the address compare keeps them ordered all the same.
 
 A slot clear from software sets the state to EMPTY, increments the generation, and clears
-the record and bitmap at once. Updates of jobs in flight on that slot are then dropped.
+the record and bitmap at once. Updates of jobs already past the read stage on that slot are
+then dropped. A job that reaches the read stage after the clear finds no valid record, so it
+takes a new generation, and a combining job restarts.
 Software must not clear a slot more than ``JOB_SLOTS`` times while a job that uses it is in
 flight, because the generation counter could then wrap.
 

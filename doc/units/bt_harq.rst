@@ -76,9 +76,18 @@ Port group                        Dir    Content
 Notes
 -----
 
+The slot table takes one operation per cycle in the order retire, invalidation, job end,
+read-stage decision, software clear. A decision in the same cycle as a clear therefore sees
+the slot before the clear, and a retire, invalidation or job end served before a clear of
+its slot ends as if dropped. A write entry is freed only when the slot table takes its
+retire, so a decision blocked by it always sees the retire's update.
+
 After reset the slot table is swept for 256 cycles, one slot per cycle. Blocks are refused
 meanwhile, and the software view shows every slot not yet swept as INVALID at generation 0.
 Soft-bit and HARQ read errors make the slot INVALID when the block's last beat is combined,
 which is after its read stage. An abort whose job still has writes in flight marks the
 slot INVALID at job end, because the job's identifier can be reused once its header is
 written. The final state equals the one the interface chapter gives.
+
+The ordering rules are model-checked in Murphi (see the chapter on the HARQ ordering
+models), and each counterexample of the models is a directed test of the unit's bench.

@@ -479,22 +479,22 @@ module bt_harq
     end
   end
 
-  assign clear_take = clear_valid && op_ready;
-  assign retire_take = retire_valid && op_ready && !clear_valid;
-  assign invalid_take = invalid_valid && op_ready && !clear_valid && !retire_valid;
+  // A clear goes last, so a decision in the same cycle sees the slot before it. Taken
+  // first, a retire, invalidation or job end of the old generation ends as if dropped.
+  assign retire_take = retire_valid && op_ready;
+  assign invalid_take = invalid_valid && op_ready && !retire_valid;
   // a job end of a job that never reached the read stage touches no slot
   assign jobend_take = jobend_valid && (!job_live_r[jobend_head.job]
-      || (op_ready && !clear_valid && !retire_valid && !invalid_valid));
-  assign stage_op_take = stage_op_valid && op_ready && !clear_valid && !retire_valid
-      && !invalid_valid && !jobend_valid;
+      || (op_ready && !retire_valid && !invalid_valid));
+  assign stage_op_take = stage_op_valid && op_ready && !retire_valid && !invalid_valid
+      && !jobend_valid;
+  assign clear_take = clear_valid && op_ready && !retire_valid && !invalid_valid && !jobend_valid
+      && !stage_op_valid;
 
   always_comb begin
     op = '0;
     op_valid = 1'b1;
-    if (clear_valid) begin
-      op.kind = OP_SW_CLEAR;
-      op.slot = clear_slot;
-    end else if (retire_valid) begin
+    if (retire_valid) begin
       op = retire_op;
     end else if (invalid_valid) begin
       op.kind = OP_INVALID;
@@ -514,6 +514,9 @@ module bt_harq
       op.c = stage_cmd.c;
       op.ncb = stage_cmd.ncb;
       op.new_data = stage_cmd.new_data;
+    end else if (clear_valid) begin
+      op.kind = OP_SW_CLEAR;
+      op.slot = clear_slot;
     end else begin
       op_valid = 1'b0;
     end

@@ -280,3 +280,100 @@ async def unrelated_region_passes(dut):
     check_flags(other.blocks[0], combined=1)
     assert other.blocks[0].last_fill_cycle < slow.blocks[0].done_cycle, "combining block waited for another region"
     assert beside.blocks[0].released
+
+
+async def reader_behind_writeback(dut, seed, slot, base, third):
+    """J0 writes back slowly, J1 combines behind it and a third job is dispatched meanwhile."""
+    harness = await start(dut, seed=seed)
+    seg = seg_of(*MEDIUM)
+    j0 = harness.add_job(Job(job=0, slot=slot, seg=seg, harq_addr=base, passes=[False], decode_cycles=900))
+    j1 = harness.add_job(Job(job=1, slot=slot, seg=seg, harq_addr=base, new_data=False, passes=[False]))
+    j2 = third(harness)
+    harness.hold_jobend.add(0)
+    await harness.run(lambda: j2.blocks[0].rob is not None)
+    assert not j0.blocks[0].done, "the third job was dispatched after J0 finished decoding"
+    return harness, seg, j0, j1, j2
+
+
+@cocotb.test()
+async def younger_abort_behind_reader(dut):
+    """An abort of a younger job on the slot does not clear the bitmap under a waiting reader."""
+    harness, seg, j0, j1, j2 = await reader_behind_writeback(
+        dut, 11, 60, 0xD0000,
+        lambda h: h.add_job(Job(job=2, slot=60, seg=seg_of(*MEDIUM), harq_addr=0xD0000, new_data=False,
+                                passes=[False])))
+    harness.pending_aborts.append(j2)
+    harness.hold_jobend.clear()
+    await harness.finish()
+
+    h0 = check_fill(j0.blocks[0])
+    h1 = check_fill(j1.blocks[0], prev_h=h0)
+    check_flags(j1.blocks[0], combined=1)
+    assert [harness.gens[j][0] for j in range(3)] == [1, 1, 1], harness.gens
+    check_region(harness, j1.blocks[0], h1)
+    assert_slot(await harness.slot_info(60), SLOT_INVALID, 1)
+    del seg
+
+
+@cocotb.test()
+async def younger_soft_error_behind_reader(dut):
+    """A soft-bit error of a younger block on the slot invalidates it only after the reader decided."""
+    harness, seg, j0, j1, j2 = await reader_behind_writeback(
+        dut, 12, 61, 0xD8000,
+        lambda h: h.add_job(Job(job=2, slot=61, seg=seg_of(*MEDIUM), harq_addr=0xD8000, new_data=False,
+                                passes=[False]), sum_errs=[True]))
+    harness.hold_jobend.clear()
+    await harness.finish()
+
+    h0 = check_fill(j0.blocks[0])
+    h1 = check_fill(j1.blocks[0], prev_h=h0)
+    check_flags(j1.blocks[0], combined=1)
+    check_fill(j2.blocks[0], prev_h=h1)
+    check_flags(j2.blocks[0], bus=1, combined=1)
+    assert [harness.gens[j][0] for j in range(3)] == [1, 1, 1], harness.gens
+    assert_slot(await harness.slot_info(61), SLOT_INVALID, 1)
+    del seg
+
+
+@cocotb.test()
+async def mismatched_job_behind_reader(dut):
+    """A younger combining job of another size restarts behind the reader, not ahead of it."""
+    other = seg_of(*OTHER)
+    harness, seg, j0, j1, j2 = await reader_behind_writeback(
+        dut, 13, 62, 0xE0000,
+        lambda h: h.add_job(Job(job=2, slot=62, seg=other, harq_addr=0xE0000, new_data=False, passes=[False])))
+    harness.hold_jobend.clear()
+    await harness.finish()
+
+    h0 = check_fill(j0.blocks[0])
+    check_fill(j1.blocks[0], prev_h=h0)
+    check_flags(j1.blocks[0], combined=1)
+    h2 = check_fill(j2.blocks[0])
+    check_flags(j2.blocks[0], restarted=1)
+    assert [harness.gens[j][0] for j in range(3)] == [1, 1, 2], harness.gens
+    check_region(harness, j2.blocks[0], h2)
+    assert_slot(await harness.slot_info(62), SLOT_HELD, 2, other)
+    del seg
+
+
+@cocotb.test()
+async def clear_while_reader_waits(dut):
+    """A clear reaches a reader still waiting at the read stage, which then restarts."""
+    harness = await start(dut, seed=14)
+    seg = seg_of(*MEDIUM)
+    j0 = harness.add_job(Job(job=0, slot=63, seg=seg, harq_addr=0xF0000, passes=[False], decode_cycles=900))
+    j1 = harness.add_job(Job(job=1, slot=63, seg=seg, harq_addr=0xF0000, new_data=False, passes=[False]))
+    await harness.run(lambda: j1.blocks[0].rob is not None)
+    waited = harness.cycle + 20
+    await harness.run(lambda: harness.cycle >= waited)
+    assert not j0.blocks[0].done, "J0 finished before the clear"
+    harness.pending_clears.append(63)
+    await harness.finish()
+
+    check_fill(j0.blocks[0])
+    h1 = check_fill(j1.blocks[0])
+    check_flags(j1.blocks[0], restarted=1)
+    # the clear takes generation 2, J1 then takes 3 and J0's late write-back is dropped
+    assert [harness.gens[j][0] for j in range(2)] == [1, 3], harness.gens
+    check_region(harness, j1.blocks[0], h1)
+    assert_slot(await harness.slot_info(63), SLOT_HELD, 3, seg)

@@ -30,6 +30,10 @@ TESTS = (
     "j0_j1_j2_same_slot",
     "slot_clear",
     "unrelated_region_passes",
+    "younger_abort_behind_reader",
+    "younger_soft_error_behind_reader",
+    "mismatched_job_behind_reader",
+    "clear_while_reader_waits",
 )
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
