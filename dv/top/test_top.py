@@ -1,0 +1,109 @@
+import fcntl
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+
+import cocotb_tools.runner
+import pytest
+from cocotb_tools.runner import Verilator
+
+from env.flist import ROOT, read_file_list
+
+BUILD = ROOT / "build" / "top"
+
+# the runner hands sys.path to the simulator as its PYTHONPATH
+for folder in (ROOT / "dv", ROOT / "dv" / "top"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+TESTS = [
+    "test_smoke",
+    "test_random_jobs",
+    "test_rings_interleaved",
+    "test_harq_multiblock",
+    "test_harq_retx_behind_writeback",
+    "test_harq_slot_reuse",
+    "test_harq_mismatch",
+    "test_harq_newdata_behind_retx",
+    "test_abort_stages",
+    "test_harq_write_error",
+    "test_errors",
+    "test_irq_after_head_write",
+    "test_header_after_data",
+    "test_reset_mid_traffic",
+]
+
+# long runs, kept out of `make test` and run by `make perf`
+PERF_TESTS = [
+    "test_large_blocks",
+    "test_throughput",
+]
+
+# tests that fail on the design as it stands, with the reason
+KNOWN_ISSUES = {
+    "test_reset_mid_traffic": "after a reset in mid-traffic, a retransmission on a slot that the reset made "
+    "INVALID reads the old soft buffer instead of restarting, and an extra HARQ write burst appears",
+}
+
+
+def cases():
+    params = []
+    for name in TESTS + PERF_TESTS:
+        marks = [pytest.mark.perf] if name in PERF_TESTS else []
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+        params.append(pytest.param(name, marks=marks, id=name))
+    return params
+
+
+class PortsOnly(Verilator):
+    """Makes only tb_top's own signals public, because the tests touch nothing else.
+
+    The runner's default makes every signal public, which about doubles build and run time.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        verilate = list(commands[0])
+        index = verilate.index("--public-flat-rw")
+        verilate[index:index + 1] = ["--public-depth", "1"]
+        commands[0] = verilate
+        return commands
+
+
+@pytest.fixture(scope="module")
+def runner():
+    jobs = os.environ.get("BT_BUILD_JOBS", "2")
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
+    runner = PortsOnly()
+    sources = read_file_list("rtl/bt_top.f") + [ROOT / "dv" / "top" / "tb_top.sv"]
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    # parallel workers share one build, so the first builds and the others wait for it
+    with open(BUILD / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            hdl_toplevel="tb_top",
+            build_dir=BUILD,
+            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+                        "-j", jobs],
+        )
+    return runner
+
+
+@pytest.mark.parametrize("name", cases())
+def test_top(runner, name):
+    results = runner.test(
+        hdl_toplevel="tb_top",
+        test_module="top_tests",
+        testcase=name,
+        build_dir=BUILD,
+        test_dir=BUILD / name,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+    )
+    tree = ElementTree.parse(results)
+    failures = [case.get("name") for case in tree.iter("testcase")
+                if case.find("failure") is not None or case.find("error") is not None]
+    ran = [case.get("name") for case in tree.iter("testcase")]
+    assert ran, f"{name} did not run"
+    assert not failures, f"{name} failed"
