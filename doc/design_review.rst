@@ -24,7 +24,6 @@ every test by name.
      - Reads are issued, and landing space reserved, strictly in dispatch order at the
        read stage.
      - pipeline model in ``make model``; top-level ``test_harq_retx_behind_writeback``
-       (planned)
    * - R2
      - A slot reused with another block size. An older job's late write-back retires after
        a younger new-data job and sets a bitmap bit for memory the younger block never
@@ -33,21 +32,21 @@ every test by name.
      - data corruption
      - Per-slot generation, taken at the read stage. Entries carry it and stale results are
        dropped.
-     - message model in ``make model``; top-level ``test_harq_slot_reuse`` (planned)
+     - message model in ``make model``; top-level ``test_harq_slot_reuse``
    * - R3
      - A combining job whose slot record does not match writes back under the old record,
        so a later matching retransmission combines another code's soft bits.
      - data corruption
      - A mismatched or record-less combining job takes a new generation and writes the
        record, and its status says it restarted.
-     - top-level ``test_harq_mismatch`` (planned)
+     - top-level ``test_harq_mismatch``
    * - R4
      - Job end sets HELD after an abort or a bus error already made the slot INVALID, so
        the final state depends on timing.
      - wrong state
      - INVALID holds until the next generation. Job end updates the state only under its
        own generation and when the slot is not INVALID.
-     - top-level ``test_abort_stages`` and ``test_harq_write_error`` (planned)
+     - top-level ``test_abort_stages`` and ``test_harq_write_error``
    * - R5
      - A 32-value rate-recovery run can have three segments (A = 24, base graph 2, Zc = 7,
        RV3, QPSK, E = 88: positions 345 to 349, 0 to 25, then 56). A two-segment writer
@@ -82,7 +81,7 @@ every test by name.
      - data loss
      - Write-back is skipped only when C = 1. Every block of a multi-block HARQ job is
        written back.
-     - HARQ bench; top-level ``test_harq_multiblock`` (planned)
+     - HARQ bench; top-level ``test_harq_multiblock``
    * - R9
      - Throughput counted from the first doorbell cannot reach 90%, because the cores start
        at least 590 cycles apart and fixed latencies add to that.
@@ -90,13 +89,13 @@ every test by name.
      - The target is measured over the sustained window, from the first decode start to the
        last decode end. The doorbell-to-completion figure is reported too, and the first
        soft-bit reads start as early as possible.
-     - top-level ``test_throughput`` (planned)
+     - top-level ``test_throughput``
    * - R10
      - An error response on a HARQ write can arrive after the job's status was written, so
        the status cannot carry it.
      - minor
      - Reported through ``HARQ_ERR`` and the interrupt, and the slot becomes INVALID.
-     - top-level ``test_harq_write_error`` (planned)
+     - top-level ``test_harq_write_error``
    * - R11
      - The core budget ignored the single APP write port, and the memory table missed the
        hard-decision buffer, shift tables, base-graph ROM and job storage.
@@ -113,7 +112,7 @@ every test by name.
      - Generations are taken, and INVALID from a soft-bit error applied, at the in-order
        read stage, and an abort's INVALID waits until every dispatched block of the job has
        passed it.
-     - message and pipeline models; top-level ``test_harq_newdata_behind_retx`` (planned)
+     - message and pipeline models; top-level ``test_harq_newdata_behind_retx``
    * - D2
      - A block whose last wrong hard decision is corrected in its final allowed iteration
        reported fail, because that iteration is not clean.
@@ -126,7 +125,7 @@ every test by name.
        found no new completion and the finished job went unnoticed.
      - lost completion
      - A completion counts towards the interrupt only after the head write's response.
-     - register bench interrupt ordering; top-level ``test_irq_after_head_write`` (planned)
+     - register bench interrupt ordering; top-level ``test_irq_after_head_write``
    * - D4
      - The job header could be written before the decoded bits were visible, or claim a pass
        for data whose write failed.
@@ -134,4 +133,3 @@ every test by name.
      - The header waits for the write responses of the job's data and block words and
        carries any error.
      - output bench with delayed data responses; top-level ``test_header_after_data``
-       (planned)
