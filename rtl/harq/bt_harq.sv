@@ -421,13 +421,18 @@ module bt_harq
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept && blk_cmd.first) begin
-      job_slot_r[blk_cmd.job] <= blk_cmd.slot;
-      job_restarted_r[blk_cmd.job] <= 1'b0;
-    end
-    if (stage_pop && stage_cmd.harq_en && stage_cmd.first) begin
-      job_gen_r[stage_cmd.job] <= stage_gen_r;
-      job_restarted_r[stage_cmd.job] <= stage_restarted_r;
+    if (accept && blk_cmd.first) job_slot_r[blk_cmd.job] <= blk_cmd.slot;
+    if (stage_pop && stage_cmd.harq_en && stage_cmd.first) job_gen_r[stage_cmd.job] <= stage_gen_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_restarted_r <= '0;
+    end else begin
+      if (accept && blk_cmd.first) job_restarted_r[blk_cmd.job] <= 1'b0;
+      if (stage_pop && stage_cmd.harq_en && stage_cmd.first) begin
+        job_restarted_r[stage_cmd.job] <= stage_restarted_r;
+      end
     end
   end
 

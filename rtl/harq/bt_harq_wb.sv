@@ -201,8 +201,12 @@ module bt_harq_wb
     if (i_wb_valid) begin
       core_r[i_wb_rob]   <= i_wb_core;
       buffer_r[i_wb_rob] <= i_wb_buffer;
-      cancel_r[i_wb_rob] <= i_wb_cancel;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cancel_r <= '0;
+    else if (i_wb_valid) cancel_r[i_wb_rob] <= i_wb_cancel;
   end
 
   always_comb begin
