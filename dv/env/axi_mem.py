@@ -113,7 +113,7 @@ class SlowAxiRam(Memory):
                 self._handshake.set()
             if high(bus_b.bvalid) and high(bus_b.bready):
                 self.writes_open -= 1
-                due, ident, address, error, index = self._b_pending.popleft()
+                _, ident, address, error, index = self._b_pending.popleft()
                 self.b_log.append((self.cycle, ident, address, error, index))
 
             # rready and bready are registered, so they rise in the second cycle out of reset

@@ -1,4 +1,5 @@
 import copy
+import logging
 from collections import Counter
 
 import numpy as np
@@ -40,6 +41,7 @@ class Scoreboard:
         self.harq_counts_exact = True
         self.slot_alternatives = {}
         self.messages = []
+        self.log = logging.getLogger("cocotb.scoreboard")
 
     def fail(self, text):
         if len(self.messages) < 60:
@@ -60,6 +62,14 @@ class Scoreboard:
         self.model.reset()
         self.done = []
         self.slot_alternatives = {}
+
+        # traffic from before the reset was abandoned with the jobs that issued it
+        self.harq_aw_seen = len(self.tb.harq.aw_log)
+        self.harq_ar_seen = len(self.tb.harq.ar_log)
+        self.sys_ar_seen = len(self.tb.sys.ar_log)
+        self.sys_aw_seen = len(self.tb.sys.aw_log)
+        self.expected_write_beats = self.expected_read_beats = 0
+        self.harq_counts_exact = True
 
     def _mark(self, address, length, known):
         end = address + length
@@ -122,6 +132,11 @@ class Scoreboard:
         for header_index, job in order:
             self._check_job(job, header_index, b_cycles, aw_cycles)
             self.done.append(job)
+        blocks = [block for _, job in order for block in job.expected["prediction"].blocks]
+        self.log.info("checked %d jobs, %d blocks: %d passed, %d combined, %d aborted", len(order), len(blocks),
+                      sum(block.status.get("pass", 0) for block in blocks),
+                      sum(block.status.get("combined", 0) for block in blocks),
+                      sum(block.status.get("aborted", 0) for block in blocks))
 
         self._check_ports()
         used = {job.desc.harq_slot for job in jobs if job.desc.harq_en}

@@ -39,10 +39,7 @@ PERF_TESTS = [
 ]
 
 # tests that fail on the design as it stands, with the reason
-KNOWN_ISSUES = {
-    "test_reset_mid_traffic": "after a reset in mid-traffic, a retransmission on a slot that the reset made "
-    "INVALID reads the old soft buffer instead of restarting, and an extra HARQ write burst appears",
-}
+KNOWN_ISSUES = {}
 
 
 def cases():
