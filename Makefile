@@ -4,6 +4,7 @@ top_FILES := -f rtl/bt_top.f
 top_TOPS := bt_top
 
 JOBS ?= 2
+MUTANT_JOBS ?= 4
 WAIVERS := rtl/lint_waivers.vlt
 export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 
@@ -49,7 +50,7 @@ model:
 	$(MAKE) -C model
 
 mutants:
-	python3 dv/mutants/mutants.py run
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
 
 accuracy:
 	python3 dv/accuracy/accuracy.py

@@ -11,6 +11,7 @@ does not build, or a test that runs past the wall-clock limit, is no kill.
 """
 
 import argparse
+from concurrent.futures import ThreadPoolExecutor
 import csv
 import re
 import shutil
@@ -47,7 +48,8 @@ SHARES = {
 BENCHES = {"bt_dsched": "dv/unit/dec", "bt_dpath": "dv/unit/dec"}
 
 # units whose rows make mutants runs, added in the landing where the unit's own tests first pass
-LANDED = []
+LANDED = ["bt_jobq", "bt_ingest", "bt_rrec", "bt_harq", "bt_load", "bt_dsched", "bt_dpath", "bt_chk",
+          "bt_disp", "bt_out", "bt_csr"]
 
 MAX_WAIVED = 2
 TIMEOUT_S = 900
@@ -192,7 +194,7 @@ def shuffled(items):
     return result.stdout.splitlines()
 
 
-def draw_unit(unit, total, control, test):
+def draw_unit(unit, total, control, test, drawn=frozenset()):
     pairs = {True: [], False: []}
     for path in unit_files(unit):
         for number, text, is_control in candidate_lines(path):
@@ -209,7 +211,7 @@ def draw_unit(unit, total, control, test):
             if len(taken) == wanted:
                 break
             path, number, name = item.split("\t")
-            if (path, number) in taken:
+            if (path, number) in taken or (path, number) in drawn:
                 continue
             taken.add((path, number))
             old = (REPO / path).read_text().splitlines()[int(number) - 1]
@@ -238,12 +240,13 @@ def draw(args):
     drawn_units = {row["unit"] for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for unit, (total, control) in shares.items():
-        if unit in drawn_units or (args.unit and unit not in args.unit):
+        if (unit in drawn_units and not args.more) or (args.unit and unit not in args.unit):
             continue
         if not unit_files(unit):
             print(f"{unit}: no RTL yet, drawn later")
             continue
-        for row in draw_unit(unit, total, control, tests.get(unit, default_test(unit))):
+        taken = {(row["file"], row["line"]) for row in rows}
+        for row in draw_unit(unit, total, control, tests.get(unit, default_test(unit)), taken):
             row["id"] = f"M{next_id:02d}"
             next_id += 1
             rows.append(row)
@@ -298,49 +301,58 @@ def run(args):
     baseline = work / "baseline"
     copy_tree(baseline)
     build = args.build or ("rtl/bt_top.f:bt_top" if (REPO / "rtl" / "bt_top.f").is_file() else "rtl/common/common.f:-")
+    checked = {}
     for row in selected:
-        built, log = build_check(baseline, build, row)
+        key = Path(row["file"]).stem if build.endswith(":-") else build
+        if key in checked:
+            continue
+        built, log = checked[key] = build_check(baseline, build, row)
         if not built:
             print(f"mutants: {build} does not build without any mutant, so no mutant can be judged\n{log}")
             return 1
-    for test in sorted({row["test"] for row in selected}):
-        code, output = run_test(baseline, test, args.timeout)
+    tests = sorted({row["test"] for row in selected})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda test: run_test(baseline, test, args.timeout), tests))
+    for test, (code, output) in zip(tests, outcomes):
         if code != 0:
             print(f"mutants: {test} fails without any mutant, so no mutant can be judged\n{output}")
             return 1
 
-    results = {}
-    for row in selected:
+    def judge(row):
         if row["status"].startswith("waived"):
-            results[row["id"]] = row["status"]
-            continue
+            return row["status"]
         tree = work / row["id"]
         copy_tree(tree)
         target = tree / row["file"]
         lines = target.read_text().splitlines(keepends=True)
         number = int(row["line"])
+        log = ""
         if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
-            results[row["id"]] = "no kill: line gone"
+            result = "no kill: line gone"
         else:
             lines[number - 1] = row["new"] + "\n"
             target.write_text("".join(lines))
             built, log = build_check(tree, build, row)
             if not built:
-                results[row["id"]] = "no kill: build error"
+                result = "no kill: build error"
             else:
                 code, log = run_test(tree, row["test"], args.timeout)
                 if code is None:
-                    results[row["id"]] = "no kill: time-out"
+                    result = "no kill: time-out"
                 elif code == 1:
-                    results[row["id"]] = "killed"
+                    result = "killed"
                 elif code == 0:
-                    results[row["id"]] = "survived"
+                    result = "survived"
                 else:
-                    results[row["id"]] = f"no kill: pytest exit {code}"
-            (work / f"{row['id']}.log").write_text(log)
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {results[row['id']]}")
+                    result = f"no kill: pytest exit {code}"
+        (work / f"{row['id']}.log").write_text(log)
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {result}", flush=True)
         if not args.keep:
             shutil.rmtree(tree)
+        return result
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict(zip((row["id"] for row in selected), pool.map(judge, selected)))
 
     if args.record:
         for row in rows:
@@ -360,6 +372,7 @@ def main():
     draw_parser.add_argument("--unit", action="append", default=[], help="draw only this unit")
     draw_parser.add_argument("--share", action="append", default=[], help="UNIT=TOTAL:CONTROL in place of SHARES")
     draw_parser.add_argument("--test", action="append", default=[], help="UNIT=TEST for the test column")
+    draw_parser.add_argument("--more", action="store_true", help="add rows to units that already have some")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--unit", action="append", default=[], help="run this unit's rows, landed or not")
     run_parser.add_argument("--id", action="append", default=[])
@@ -368,6 +381,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=TIMEOUT_S, help="wall-clock seconds per test run")
     run_parser.add_argument("--record", action="store_true", help="write each result into the status column")
     run_parser.add_argument("--keep", action="store_true", help="keep each mutated copy")
+    run_parser.add_argument("--jobs", type=int, default=2, help="mutants judged at once")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
