@@ -931,6 +931,9 @@ async def test_throughput(dut):
         handle.write(summary + "\n")
 
     await bench.sb.check(jobs)
+    iterations = sum([await tb.read(regs.core_counter(core, "iterations")) for core in range(4)])
+    blocks = sum([await tb.read(regs.core_counter(core, "blocks")) for core in range(4)])
+    assert (iterations, blocks) == (48 * 8, 48), f"core counters: {iterations} iterations, {blocks} blocks"
     predictions = [job.expected["prediction"] for job in jobs]
     assert not any(p.blocks[0].status["pass"] for p in predictions[:24]), "an RV0 block passed"
     assert all(p.blocks[0].status["combined"] for p in predictions[24:])
