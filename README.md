@@ -62,13 +62,36 @@ only in `tools/`, whose README gives their versions and which step each runs.
 | Rate recovery input, Zc = 384, every Qm | 32 LLRs per cycle | 31.94 to 32.00 | `make test` (`dv/unit/rrec`) |
 | Rate recovery read-out | 64 positions per cycle | 64.00 | `make test` (`dv/unit/rrec`) |
 | Soft-bit ingest, 300-cycle latency | 32 LLRs per cycle | 32.00 aligned, 31.95 at byte offset 7 | `make test` (`dv/unit/ingest`) |
+| Cores busy, 48 blocks K = 8448, 8 iterations, half at RV2, sustained window | 90% or more | 95.6% | `make perf` (`test_throughput`) |
+| Cores busy, same run, first doorbell to last completion | no target | 90.8% | `make perf` (`test_throughput`) |
 | Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
 | Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
 
 ## Known issues
 
-- The HARQ unit is not yet in the tree, so the top level does not build and the
-  top-level tests, the end-to-end mutant runs and the throughput figure are missing.
-- No synthesis timing result exists yet for the whole design, so 400 MHz is not shown.
-- `make test` takes longer than the ten-minute aim because the full-width decoder build
-  alone compiles for about five minutes.
+- On the team simulator the top-level tests pass their checks, but the decoder's
+  read-after-pending-write assertion fired, because its helper function read free
+  variables that simulators sample differently. The assertion now takes every value as an
+  argument; `make test-sim2` has not passed since, and it is not part of the test command.
+- Coverage and formal proofs are not part of the test command yet. The mutant table holds
+  30 drawn rows; they are run by `make mutants`, which is not part of the test command
+  because it would take CI past its time budget on this machine.
+- Timing was met unit by unit at the slow corner with the RAMs as black boxes, except one
+  input path of `bt_jobq_fetch` at -21 ps against its unit budget. The whole top has not
+  been synthesized, and the RAM wrappers do not yet map to ASAP7 macros.
+- `make test` takes longer than the ten-minute aim, about 35 minutes here: the full top and
+  the full-width decoder each compile for several minutes in Verilator, and the top-level
+  tests run one after another.
+- The stimulus uses soft bits of amplitude 12, because check messages saturate at 31 and
+  larger inputs, combined retransmissions above all, decode worse.
+- py3gpp's `nrLDPCEncode` picks the wrong shift set and Kb for base graph 2 below K = 640,
+  and `nrRateRecoverLDPC` fails when E is a multiple of the non-filler buffer. The
+  testbench and the model call py3gpp's encoder core with the set of 38.212 Table 5.3.2-1
+  and use their own bit selection in those cases.
+- An abort that arrives after a job's header was issued but before its write response is
+  reported as found, although the header already written does not show it. An abort that
+  arrives while a decoded block waits to hand over its result leaves that result unchanged.
+- The HARQ pipeline model is too small to show the landing-buffer deadlock of reads issued
+  out of order; that case rests on the top-level test alone.
+- Not targeted at the top level: `IRQ_COUNT` above 1, `IRQ_TIMER`, `CNT_CTRL`, and most
+  same-cycle cases of the interface chapter's table of requests that meet.
