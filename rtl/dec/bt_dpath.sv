@@ -520,16 +520,21 @@ module bt_dpath
   logic [MAX_COLS-1:0] loaded_r;
   logic [POOL_ENTRIES-1:0] pool_full_r;
 
-  function automatic owed_t owed_after(input logic [COL_W-1:0] column);
+  // every value comes in as an argument, so the assertion samples all of them; a free
+  // variable read inside the function would be taken after the clock edge by some simulators
+  function automatic owed_t owed_after(input owed_t owed, input logic [COL_W-1:0] column,
+                                       input logic app_write, input logic [COL_W-1:0] app_column,
+                                       input logic wd_write, input logic [COL_W-1:0] wd_column,
+                                       input logic load_write, input logic [COL_W-1:0] load_column);
     owed_t count;
-    count = owed_r[column];
-    if (app_we && app_waddr == column) begin
+    count = owed;
+    if (app_write && app_column == column) begin
       count = count - 1'b1;
     end
-    if (wd_valid_r && wd_column_r == column) begin
+    if (wd_write && wd_column == column) begin
       count = count - 1'b1;
     end
-    if (load_c_valid_r && load_c_r.column == column) begin
+    if (load_write && load_column == column) begin
       count = count - 1'b1;
     end
     return count;
@@ -565,7 +570,14 @@ module bt_dpath
 
   read_after_pending_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_valid |-> owed_after(
-      i_read.column
+      owed_r[i_read.column],
+      i_read.column,
+      app_we,
+      app_waddr,
+      wd_valid_r,
+      wd_column_r,
+      load_c_valid_r,
+      load_c_r.column
   ) == '0 && loaded_r[i_read.column])
   else $error("read of column %0d passed a pending write", i_read.column);
 
