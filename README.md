@@ -36,8 +36,8 @@ register header for software is `sw/bt_regs.h`.
 
 ## Building and testing
 
-The test command is `make lint test elab`, which `.ci/run` calls after installing the
-Python packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbext-apb, py3gpp
+The test command is `make lint test elab test-sim2`, which `.ci/run` calls after
+installing the Python packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbext-apb, py3gpp
 and NumPy is needed, plus Verilator 5.052 and slang.
 
 | Target | What it does |
@@ -45,6 +45,7 @@ and NumPy is needed, plus Verilator 5.052 and slang.
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on each build, waivers in `rtl/lint_waivers.vlt` |
 | `make test` | every unit bench and top-level test (cocotb on Verilator, pytest) |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
+| `make test-sim2` | `test_smoke` and `test_random_jobs` on the second simulator |
 | `make perf` | long top-level runs: largest blocks and the throughput test |
 | `make accuracy` | bit-true model against a floating-point decoder in NumPy |
 | `make model` | the HARQ ordering models (Murphi), outside CI |
@@ -69,10 +70,6 @@ only in `tools/`, whose README gives their versions and which step each runs.
 
 ## Known issues
 
-- On the team simulator the top-level tests pass their checks, but the decoder's
-  read-after-pending-write assertion fired, because its helper function read free
-  variables that simulators sample differently. The assertion now takes every value as an
-  argument; `make test-sim2` has not passed since, and it is not part of the test command.
 - Coverage and formal proofs are not part of the test command yet. The mutant table holds
   30 drawn rows; they are run by `make mutants`, which is not part of the test command
   because it would take CI past its time budget on this machine.
