@@ -87,6 +87,11 @@ Test                                 Content                                    
                                      with HARQ reads, cores busy fraction
 ==================================== ======================================================== =========
 
+Two cases from the HARQ ordering models are planned for the top level: an abort whose
+job's write-back is still in flight after its header is written, and a slot clear while a
+new-data job of that slot waits ahead of the read stage. The HARQ unit bench covers the
+other cases the models reached.
+
 The throughput test reads the four ``BUSY_CYCLES`` counters over APB every 64 cycles. The
 sustained window runs from the first decode start to the last decode end, both taken from
 the samples of a core that is busy across them, and the target is 90% of the four cores'
