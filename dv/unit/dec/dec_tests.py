@@ -167,6 +167,45 @@ async def rom_contention(dut):
     summary(dut, bench)
 
 
+
+class PaddedBench(Bench):
+    """Fills the input-buffer lanes at and above Zc with random values, which the load must clear."""
+
+    def __init__(self, dut, seed, **kwargs):
+        super().__init__(dut, seed, **kwargs)
+        self.pad_rng = np.random.default_rng(seed)
+
+    def _drive_start(self):
+        presented = self.presented
+        super()._drive_start()
+        if self.presented is None or self.presented is presented:
+            return
+        block, buffer = self.presented
+        high = self.lanes - block.zc
+        if high == 0:
+            return
+        columns = self.buffers[buffer]
+        for index, word in enumerate(columns):
+            pad = self.pad_rng.integers(-127, 128, high).astype(np.int16)
+            pad[pad == 0] = -1
+            columns[index] = word | (int.from_bytes((pad & 0xFF).astype(np.uint8).tobytes(), "little") << (8 * block.zc))
+
+
+@cocotb.test()
+async def lanes_above_zc(dut):
+    """Input lanes at and above Zc hold junk; decoding and hard decisions ignore them."""
+    rng = np.random.default_rng(20)
+    bench = PaddedBench(dut, seed=20, end_stall=0.2)
+    await bench.start()
+    sizes = [z for z in small_sizes(settings()["lanes"]) if z < settings()["lanes"]]
+    for bg2 in (False, True):
+        for zc in (sizes[0], sizes[len(sizes) // 2], sizes[-1]):
+            bench.submit(codeword_block(rng, bg2, zc, 4, True, False, snr_db=2.0))
+            bench.submit(random_block(rng, bg2, zc, 2, False, bool(rng.integers(0, 2))))
+    await bench.run_until_done()
+    summary(dut, bench)
+
+
 @cocotb.test()
 async def full_size(dut):
     """Blocks at Zc = 384 on both base graphs; measures the cycles of one layered iteration."""

@@ -65,6 +65,7 @@ SMALL_TESTS = [
     "abort",
     "reset_in_block",
     "rom_contention",
+    "lanes_above_zc",
 ]
 
 

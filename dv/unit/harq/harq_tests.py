@@ -282,6 +282,29 @@ async def unrelated_region_passes(dut):
     assert beside.blocks[0].released
 
 
+
+@cocotb.test()
+async def reader_after_adjacent_writeback(dut):
+    """A combining block whose region starts where an older write-back ends reads without waiting."""
+    harness = await start(dut, seed=17)
+    seg = seg_of(*SMALL)
+    base = 0xE0000
+    prior = harness.add_job(Job(job=0, slot=71, seg=seg, harq_addr=base + seg.harq_bytes, passes=[False]))
+    await harness.finish()
+    h0 = check_fill(prior.blocks[0])
+
+    slow = harness.add_job(Job(job=1, slot=70, seg=seg, harq_addr=base, passes=[False], decode_cycles=1500))
+    reader = harness.add_job(Job(job=2, slot=71, seg=seg, harq_addr=base + seg.harq_bytes, new_data=False,
+                                 passes=[False]))
+    await harness.finish()
+    check_fill(reader.blocks[0], prev_h=h0)
+    check_flags(reader.blocks[0], combined=1)
+    assert reader.blocks[0].last_fill_cycle < slow.blocks[0].done_cycle, (
+        f"read of [{base + seg.harq_bytes:#x}, ...) held behind the write-back of [{base:#x}, "
+        f"{base + seg.harq_bytes:#x}): last fill at {reader.blocks[0].last_fill_cycle}, "
+        f"older block done at {slow.blocks[0].done_cycle}")
+
+
 async def reader_behind_writeback(dut, seed, slot, base, third):
     """J0 writes back slowly, J1 combines behind it and a third job is dispatched meanwhile."""
     harness = await start(dut, seed=seed)

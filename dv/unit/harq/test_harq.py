@@ -30,6 +30,7 @@ TESTS = (
     "j0_j1_j2_same_slot",
     "slot_clear",
     "unrelated_region_passes",
+    "reader_after_adjacent_writeback",
     "younger_abort_behind_reader",
     "younger_soft_error_behind_reader",
     "mismatched_job_behind_reader",
