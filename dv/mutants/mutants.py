@@ -319,7 +319,7 @@ def run(args):
             return 1
 
     def judge(row):
-        if row["status"].startswith("waived"):
+        if row["status"].startswith(("waived", "equivalent")):
             return row["status"]
         tree = work / row["id"]
         copy_tree(tree)
@@ -359,7 +359,8 @@ def run(args):
             if row["id"] in results:
                 row["status"] = results[row["id"]]
         write_table(args.table, rows)
-    failed = [key for key, value in results.items() if not (value == "killed" or value.startswith("waived"))]
+    failed = [key for key, value in results.items()
+              if not (value == "killed" or value.startswith(("waived", "equivalent")))]
     print(f"{len(results) - len(failed)} killed or waived, {len(failed)} not killed")
     return 1 if failed else 0
 
