@@ -63,5 +63,8 @@ pnr:
 	$(MAKE) pnr-run PNR_UNIT=csr
 	$(MAKE) pnr-run PNR_UNIT=disp
 
-coverage formal:
+formal:
+	$(MAKE) -C formal -j2
+
+coverage:
 	@echo "$@: not built yet"; exit 1

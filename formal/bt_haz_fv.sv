@@ -1,0 +1,251 @@
+module bt_haz_fv
+  import bt_pkg::*;
+  import bt_harq_pkg::*;
+#(
+    parameter bit          CHECK_BOUND  = 1'b1,
+    // a write-back waits behind at most every other slot in the retire queue
+    parameter int unsigned RETIRE_BOUND = ROB_SLOTS + 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // entries of one block, at the slot of its reorder slot
+    input logic      i_alloc_valid,
+    input rob_t      i_alloc_rob,
+    input logic      i_alloc_read,
+    input logic      i_alloc_write,
+    input unit_t     i_alloc_start,
+    input unit_end_t i_alloc_end,
+
+    // a read is granted at the read stage and issued as bursts later
+    input logic                 i_read_grant,
+    input rob_t                 i_read_grant_rob,
+    input logic                 i_read_issue,
+    input rob_t                 i_read_issue_rob,
+    input logic                 i_read_done,
+    input rob_t                 i_read_done_rob,
+    input logic                 i_read_skip,
+    input rob_t                 i_read_skip_rob,
+    input logic [ROB_SLOTS-1:0] i_read_retire,
+
+    // a write-back starts, is cancelled, or is dropped by an abort, and ends at its last
+    // write response
+    input logic                 i_write_start,
+    input logic                 i_write_cancel,
+    input logic                 i_write_drop,
+    input rob_t                 i_write_rob,
+    input logic                 i_write_done,
+    input rob_t                 i_write_done_rob,
+    input logic [ROB_SLOTS-1:0] i_write_retire
+);
+
+  localparam int unsigned WAIT_W = $clog2(RETIRE_BOUND + 1);
+
+  typedef logic [ROB_SLOTS-1:0] mask_t;
+
+  // reference table: entries, their ranges and which block is older
+  mask_t read_active_r;
+  mask_t write_active_r;
+  mask_t read_granted_r;
+  mask_t write_granted_r;
+  mask_t write_effect_r;
+  mask_t read_done_r;
+  mask_t write_done_r;
+  unit_t [ROB_SLOTS-1:0] start_r;
+  unit_end_t [ROB_SLOTS-1:0] end_r;
+  mask_t [ROB_SLOTS-1:0] older_r;
+  logic [ROB_SLOTS-1:0][WAIT_W-1:0] read_wait_r;
+  logic [ROB_SLOTS-1:0][WAIT_W-1:0] write_wait_r;
+
+  mask_t overlap_read_grant;
+  mask_t overlap_read_issue;
+  mask_t overlap_write;
+  mask_t overlap_retire;
+  mask_t blocks_read_grant;
+  mask_t blocks_read_issue;
+  mask_t blocks_write;
+  mask_t blocks_retire;
+  logic write_grant;
+  mask_t write_retire_effect;
+  mask_t read_done;
+  mask_t write_done;
+
+  function automatic logic overlaps(input int unsigned first, input int unsigned second);
+    return {1'b0, start_r[first]} < end_r[second] && {1'b0, start_r[second]} < end_r[first];
+  endfunction
+
+  assign write_grant = i_write_start || i_write_cancel;
+  assign write_retire_effect = i_write_retire & write_effect_r;
+
+  // accesses that have ended, a cancel or a drop at once
+  always_comb begin
+    read_done = '0;
+    if (i_read_done) read_done[i_read_done_rob] = 1'b1;
+    if (i_read_skip) read_done[i_read_skip_rob] = 1'b1;
+    write_done = '0;
+    if (i_write_done) write_done[i_write_done_rob] = 1'b1;
+    if (i_write_cancel || i_write_drop) write_done[i_write_rob] = 1'b1;
+  end
+
+  // older entries in the way of each event
+  always_comb begin
+    for (int p = 0; p < ROB_SLOTS; p++) begin
+      overlap_read_grant[p] = overlaps(p, 32'(i_read_grant_rob));
+      overlap_read_issue[p] = overlaps(p, 32'(i_read_issue_rob));
+      overlap_write[p] = overlaps(p, 32'(i_write_rob));
+    end
+    blocks_read_grant = write_active_r & older_r[i_read_grant_rob] & overlap_read_grant;
+    blocks_read_issue = write_active_r & older_r[i_read_issue_rob] & overlap_read_issue;
+    blocks_write = ((read_active_r & (older_r[i_write_rob] | (mask_t'(1) << i_write_rob)))
+                    | (write_active_r & older_r[i_write_rob])) & overlap_write;
+    blocks_retire = '0;
+    for (int q = 0; q < ROB_SLOTS; q++) begin
+      for (int p = 0; p < ROB_SLOTS; p++) begin
+        overlap_retire[p] = overlaps(p, q);
+      end
+      if (write_retire_effect[q]) blocks_retire |= write_active_r & older_r[q] & overlap_retire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_active_r   <= '0;
+      write_active_r  <= '0;
+      read_granted_r  <= '0;
+      write_granted_r <= '0;
+      write_effect_r  <= '0;
+      read_done_r     <= '0;
+      write_done_r    <= '0;
+    end else begin
+      read_active_r  <= read_active_r & ~i_read_retire;
+      write_active_r <= write_active_r & ~i_write_retire;
+      read_done_r    <= (read_done_r | read_done) & ~i_read_retire;
+      write_done_r   <= (write_done_r | write_done) & ~i_write_retire;
+      if (i_read_grant) read_granted_r[i_read_grant_rob] <= 1'b1;
+      if (write_grant || i_write_drop) write_granted_r[i_write_rob] <= 1'b1;
+      if (write_grant) write_effect_r[i_write_rob] <= 1'b1;
+      if (i_alloc_valid) begin
+        read_active_r[i_alloc_rob]   <= i_alloc_read;
+        write_active_r[i_alloc_rob]  <= i_alloc_write;
+        read_granted_r[i_alloc_rob]  <= 1'b0;
+        write_granted_r[i_alloc_rob] <= 1'b0;
+        write_effect_r[i_alloc_rob]  <= 1'b0;
+        read_done_r[i_alloc_rob]     <= 1'b0;
+        write_done_r[i_alloc_rob]    <= 1'b0;
+      end
+    end
+  end
+
+  // a new block is younger than every block with an entry still active
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      start_r[i_alloc_rob] <= i_alloc_start;
+      end_r[i_alloc_rob] <= i_alloc_end;
+      older_r[i_alloc_rob] <= (read_active_r & ~i_read_retire) | (write_active_r & ~i_write_retire);
+      for (int q = 0; q < ROB_SLOTS; q++) older_r[q][i_alloc_rob] <= 1'b0;
+    end
+  end
+
+  // cycles from the end of an access to the retire of its entry
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ROB_SLOTS; e++) begin
+      if (!i_rst_n || !read_done_r[e] || i_read_retire[e]) read_wait_r[e] <= '0;
+      else if (32'(read_wait_r[e]) < RETIRE_BOUND) read_wait_r[e] <= read_wait_r[e] + 1'b1;
+      if (!i_rst_n || !write_done_r[e] || i_write_retire[e]) write_wait_r[e] <= '0;
+      else if (32'(write_wait_r[e]) < RETIRE_BOUND) write_wait_r[e] <= write_wait_r[e] + 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+
+  always_comb begin
+    if (i_rst_n) begin
+      f_alloc_free :
+      assert (!i_alloc_valid || (!read_active_r[i_alloc_rob] && !write_active_r[i_alloc_rob]));
+      f_read_grant_owned :
+      assert (!i_read_grant
+              || (read_active_r[i_read_grant_rob] && !read_granted_r[i_read_grant_rob]));
+      f_read_grant_order : assert (!i_read_grant || blocks_read_grant == '0);
+      f_read_issue_owned :
+      assert (!i_read_issue || (read_active_r[i_read_issue_rob] && read_granted_r[i_read_issue_rob]));
+      f_read_issue_order : assert (!i_read_issue || blocks_read_issue == '0);
+      f_write_owned :
+      assert (!(write_grant || i_write_drop)
+              || (write_active_r[i_write_rob] && !write_granted_r[i_write_rob]));
+      f_write_order : assert (!write_grant || blocks_write == '0);
+      f_read_retire_owned : assert ((i_read_retire & ~read_active_r) == '0);
+      f_write_retire_owned : assert ((i_write_retire & ~(write_active_r & write_granted_r)) == '0);
+      f_write_retire_order : assert (blocks_retire == '0);
+    end
+  end
+
+  if (CHECK_BOUND) begin : g_bound
+    for (genvar e = 0; e < ROB_SLOTS; e++) begin : g_entry
+      always_comb begin
+        if (i_rst_n) begin
+          f_read_retire_bound : assert (32'(read_wait_r[e]) < RETIRE_BOUND);
+          f_write_retire_bound : assert (32'(write_wait_r[e]) < RETIRE_BOUND);
+        end
+      end
+    end
+  end
+
+  // reachability of the ordering cases
+  always_comb begin
+    if (i_rst_n) begin
+      c_read_waits : cover (read_active_r[i_read_grant_rob] && blocks_read_grant != '0);
+      c_write_waits_read :
+      cover (|(read_active_r & overlap_write & older_r[i_write_rob])
+                                  && write_active_r[i_write_rob] && !write_granted_r[i_write_rob]);
+      c_write_after_write :
+      cover (write_grant && |(write_granted_r & ~write_active_r & overlap_write));
+      c_cancel : cover (i_write_cancel);
+      c_drop : cover (i_write_drop);
+      c_read_issue : cover (i_read_issue);
+    end
+  end
+
+`elsif BT_SVA
+
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // concurrent forms for the simulators
+  a_alloc_free :
+  assert property (i_alloc_valid |-> !read_active_r[i_alloc_rob] && !write_active_r[i_alloc_rob]);
+  a_read_grant_owned :
+  assert property (i_read_grant
+                   |-> read_active_r[i_read_grant_rob] && !read_granted_r[i_read_grant_rob]);
+  a_read_grant_order :
+  assert property (i_read_grant |-> blocks_read_grant == '0);
+  a_read_issue_owned :
+  assert property (i_read_issue
+                   |-> read_active_r[i_read_issue_rob] && read_granted_r[i_read_issue_rob]);
+  a_read_issue_order :
+  assert property (i_read_issue |-> blocks_read_issue == '0);
+  a_write_owned :
+  assert property (write_grant || i_write_drop
+                   |-> write_active_r[i_write_rob] && !write_granted_r[i_write_rob]);
+  a_write_order :
+  assert property (write_grant |-> blocks_write == '0);
+  a_read_retire_owned :
+  assert property (i_read_retire != '0 |-> (i_read_retire & ~read_active_r) == '0);
+  a_write_retire_owned :
+  assert property (i_write_retire != '0
+                   |-> (i_write_retire & ~(write_active_r & write_granted_r)) == '0);
+  a_write_retire_order :
+  assert property (write_retire_effect != '0 |-> blocks_retire == '0);
+
+  if (CHECK_BOUND) begin : g_bound
+    for (genvar e = 0; e < ROB_SLOTS; e++) begin : g_entry
+      a_read_retire_bound :
+      assert property (read_done_r[e] |-> ##[0:RETIRE_BOUND-1] i_read_retire[e]);
+      a_write_retire_bound :
+      assert property (write_done_r[e] |-> ##[0:RETIRE_BOUND-1] i_write_retire[e]);
+    end
+  end
+
+`endif
+
+endmodule
