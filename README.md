@@ -36,7 +36,7 @@ register header for software is `sw/bt_regs.h`.
 
 ## Building and testing
 
-The test command is `make lint test elab test-sim2`, which `.ci/run` calls after
+The test command is `make lint test elab test-sim2 formal`, which `.ci/run` calls after
 installing the Python packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbext-apb, py3gpp
 and NumPy is needed, plus Verilator 5.052 and slang.
 
@@ -48,6 +48,7 @@ and NumPy is needed, plus Verilator 5.052 and slang.
 | `make test-sim2` | `test_smoke` and `test_random_jobs` on the second simulator |
 | `make perf` | long top-level runs: largest blocks and the throughput test |
 | `make accuracy` | bit-true model against a floating-point decoder in NumPy |
+| `make formal` | SymbiYosys proofs of the reorder buffer and the HARQ hazard table |
 | `make model` | the HARQ ordering models (Murphi), outside CI |
 | `make mutants` | planted one-line faults (`dv/mutants/mutants.csv`) against their tests |
 
@@ -70,9 +71,14 @@ only in `tools/`, whose README gives their versions and which step each runs.
 
 ## Known issues
 
-- Coverage and formal proofs are not part of the test command yet. The mutant table holds
-  30 drawn rows; they are run by `make mutants`, which is not part of the test command
-  because it would take CI past its time budget on this machine.
+- Line and branch coverage is not measured yet (`make coverage` fails, saying so).
+- The mutant rows are judged by `make mutants`, which is not part of the test command
+  because it would take CI past its time budget. Of the 30 rows, 19 were killed, one was
+  proved equivalent and two are waived with reasons (in `dv/mutants/mutants.csv`). The
+  eight rows drawn after the timing changes have not been judged yet.
+- The formal proofs hold the HARQ environment to 4 of the 16 reorder slots, and the write
+  queue room behind the reorder buffer's progress proof is checked only to depth 36
+  (`doc/formal.rst`).
 - Timing was met unit by unit at the slow corner with the RAMs as black boxes, except one
   input path of `bt_jobq_fetch` at -21 ps against its unit budget. The whole top has not
   been synthesized, and the RAM wrappers do not yet map to ASAP7 macros.
