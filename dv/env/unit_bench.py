@@ -1,0 +1,49 @@
+import os
+import sys
+from pathlib import Path
+
+import cocotb_tools.runner
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def file_list(name):
+    return [ROOT / line.strip() for line in (ROOT / name).read_text().splitlines() if line.strip()]
+
+
+def run_unit_bench(unit, here, expected):
+    """Builds tb_bt_<unit> from the unit's file list and runs bench_<unit>, expecting that many tests."""
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+    for path in (ROOT / "dv", here):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
+    sources = (
+        [ROOT / "rtl" / "pkg" / "bt_pkg.sv"]
+        + file_list("rtl/common/common.f")
+        + file_list(f"rtl/{unit}/{unit}.f")
+        + [here / f"tb_bt_{unit}.sv"]
+    )
+    build_dir = Path(os.environ.get("BT_BUILD_DIR", ROOT / "build")).resolve() / unit
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel=f"tb_bt_{unit}",
+        build_dir=build_dir,
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-UNUSEDSIGNAL",
+                    "-Wno-UNUSEDPARAM"],
+        timescale=("1ns", "1ps"),
+        always=True,
+    )
+    results = runner.test(
+        test_module=f"bench_{unit}",
+        hdl_toplevel=f"tb_bt_{unit}",
+        test_dir=here,
+        build_dir=build_dir,
+        results_xml=str(build_dir / "results.xml"),
+        seed=1,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
+    )
+    total, failed = get_results(results)
+    assert total == expected, f"{total} cocotb tests ran, {expected} expected"
+    assert failed == 0, f"{failed} of {total} cocotb tests failed"
