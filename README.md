@@ -74,9 +74,9 @@ only in `tools/`, whose README gives their versions and which step each runs.
 - Line and branch coverage is not measured yet (`make coverage` fails, saying so).
 - The mutant rows are judged by `make mutants`, which is not part of the test command
   because it would take CI past its time budget. Of the 30 rows in
-  `dv/mutants/mutants.csv`, 20 were killed, one was proved equivalent, two are waived with
-  reasons, one survives (M32, which looks equivalent but is not proved), and six rows drawn
-  after later RTL changes have not been judged yet.
+  `dv/mutants/mutants.csv`, 25 were killed, one was proved equivalent, two are waived with
+  reasons, one survives (M32, which looks equivalent but is not proved), and one row drawn
+  after a later RTL change has not been judged yet.
 - The formal proofs hold the HARQ environment to 4 of the 16 reorder slots, and the write
   queue room behind the reorder buffer's progress proof is checked only to depth 36
   (`doc/formal.rst`).
