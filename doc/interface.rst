@@ -253,13 +253,18 @@ flight, because the generation counter could then wrap.
 Abort
 -----
 
-A write to ``ABORT`` names a ring and a descriptor index. A job that is not yet fetched or
-already complete is not affected, and ``ABORT_STATUS.found`` reads 0. Otherwise every block
-of the job that is not yet written out is reported as aborted, a core decoding one of its
-blocks stops at the next layer boundary, no write-back is issued for it, and the job still
-completes in order with ``aborted`` set in its header. Output bytes after the byte that
-holds the first bit of the first aborted block are not written, and that byte itself is
-unspecified.
+A write to ``ABORT`` names a ring and a descriptor index. A job is complete once its header
+write has been issued, whether or not its response has arrived. An abort of a job that is
+not yet fetched or already complete finds nothing: ``ABORT_STATUS.found`` reads 0 and
+nothing changes.
+
+Otherwise ``found`` reads 1 and every block of the job whose result the output unit has not
+yet accepted is reported as aborted. This includes a decoded block that waits at its core
+to hand over its result. A core decoding one of these blocks stops at the next layer
+boundary, no write-back is issued for any of them, and the slot becomes INVALID under the
+rules above. The job still completes in order with ``aborted`` set in its header. Output
+bytes after the byte that holds the first bit of the first aborted block are not written,
+and that byte itself is unspecified.
 
 Errors
 ------
