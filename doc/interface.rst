@@ -303,7 +303,7 @@ Global registers:
 Offset Name         Access Fields
 ====== ============ ====== ============================================================
 0x000  ID           RO     0x4254_4C44
-0x004  VERSION      RO     0x0001_0000
+0x004  VERSION      RO     0x0001_0000, [31:16] major, [15:0] minor (release 1.0)
 0x008  CTRL         RW     [0] enable: fetch descriptors (reset 0)
 0x00C  STATUS       RO     [0] idle: no job in flight, [7:4] ring halted
 0x010  AGE_LIMIT    RW     [31:0] cycles a lower ring's head may wait (reset 4096)
