@@ -22,14 +22,16 @@ Module            Function
 APB access
 ----------
 
-Every access completes in its access phase. PADDR is decoded in every cycle and the
-decode is registered, so an access uses the decode of its setup phase, and PADDR must not
-change between the two phases. Read data are the register values of the access cycle.
-PREADY is a register that is low in reset and in the first cycle after reset is released,
-which is the earliest setup phase. An access is mapped when PADDR is word aligned and
-names a register of the map, and every other access completes with PSLVERR, reads 0 and
-has no effect. Writes merge PWDATA into the register by PSTRB, and a write to a read-only
-register has no effect. Unlisted bits read 0.
+Every access completes in its access phase. PADDR is decoded in every cycle and the decode
+is registered, so a write uses the decode of its setup phase, and PADDR must not change
+between the two phases. Read data and PSLVERR are registered in the setup phase (PSEL
+high, PENABLE low), so a read returns the register values of that cycle. The exception is
+``SLOT_INFO`` and ``SLOT_RECORD``, whose fields are taken from ``i_slot_*`` in the access
+phase. PREADY is a register that is low in reset and in the first cycle after reset is
+released, which is the earliest setup phase. An access is mapped when PADDR is word
+aligned and names a register of the map, and every other access completes with PSLVERR,
+reads 0 and has no effect. Writes merge PWDATA into the register by PSTRB, and a write to
+a read-only register has no effect. Unlisted bits read 0.
 
 Reset values are 0 except ``AGE_LIMIT`` (4096), ``ID`` and ``VERSION``. ``STATUS.idle``
 follows ``i_idle`` from ``bt_jobq``, and ``SLOT_INFO`` and ``SLOT_RECORD`` show the slot
@@ -87,7 +89,9 @@ cleared, and every HARQ write error sets ``IRQ_STATUS`` bit 8.
 
 The counters wrap at 32 bits. ``BUSY_CYCLES`` counts the cycles with ``i_core_busy`` set,
 ``ITERATIONS`` and ``BLOCKS`` count the pulses of the core. A write of 1 to ``CNT_CTRL``
-bit 0 clears every counter, and a count in that cycle is lost.
+bit 0 clears every counter, and a count in that cycle is lost. The clear is registered and
+reaches the counters a cycle later, and a read whose setup phase falls in that cycle
+returns 0.
 
 The C header ``sw/bt_regs.h`` gives every offset with the shift and mask of every field.
 

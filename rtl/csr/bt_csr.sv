@@ -75,23 +75,36 @@ module bt_csr
     output logic o_irq
 );
 
+  localparam int unsigned GLOBAL_REGS = 1 << (RING_STRIDE_W - 2);
+
   logic ready_r;
   logic access;
   logic write;
+  logic setup;
+  logic [11:0] offset;
+  logic global_hit;
+  logic count_hit;
+  logic ring_hit;
+  logic mapped;
   logic [11:0] offset_r;
   logic global_hit_r;
   logic count_hit_r;
   logic ring_hit_r;
   logic mapped_r;
+  logic [GLOBAL_REGS-1:0][31:0] global_image;
   logic [31:0] rdata;
-  logic [31:0] global_rdata;
+  logic [31:0] rdata_r;
+  logic slverr_r;
+  logic info_read_r;
+  logic record_read_r;
+  logic [31:0] slot_rdata;
   logic [31:0] merged;
   logic [IRQ_W-1:0] clear_mask;
-  core_t count_core;
-  logic [1:0] count_reg;
   logic [31:0] count_rdata;
   ring_t ring_sel;
   ring_reg_e ring_reg;
+  ring_t read_ring;
+  ring_reg_e read_reg;
   logic [NUM_RINGS-1:0][31:0] ring_rdata;
 
   logic enable_r;
@@ -131,59 +144,84 @@ module bt_csr
     else ready_r <= 1'b1;
   end
 
-  // The address is decoded in every cycle and registered, so that an access uses the decode
-  // of its setup phase, in which PADDR already holds the same address. This keeps PADDR off
-  // the read data and the register writes.
+  // address decode
+  assign offset = i_apb_paddr[11:0];
+  assign global_hit = i_apb_paddr[APB_ADDR_W-1:6] == '0 && offset <= REG_CNT_CTRL;
+  assign count_hit = i_apb_paddr[APB_ADDR_W-1:6] == 10'(CNT_BASE >> 6)
+      && i_apb_paddr[3:2] != 2'(CNT_REGS);
+  assign ring_hit = i_apb_paddr[APB_ADDR_W-1:8] == 8'(RING_BASE >> 8)
+      && i_apb_paddr[RING_STRIDE_W-1:2] < RING_REG_W'(RING_REGS);
+  assign mapped = offset[1:0] == '0 && (global_hit || count_hit || ring_hit);
+
+  // The decode is registered in every cycle, so that the access phase writes with the
+  // decode of its setup phase. PADDR holds the same address in both.
   always_ff @(posedge i_clk) begin
-    offset_r <= i_apb_paddr[11:0];
-    global_hit_r <= i_apb_paddr[APB_ADDR_W-1:6] == '0 && i_apb_paddr[11:0] <= REG_CNT_CTRL;
-    count_hit_r <= i_apb_paddr[APB_ADDR_W-1:6] == 10'(CNT_BASE >> 6)
-        && i_apb_paddr[3:2] != 2'(CNT_REGS);
-    ring_hit_r <= i_apb_paddr[APB_ADDR_W-1:8] == 8'(RING_BASE >> 8)
-        && i_apb_paddr[RING_STRIDE_W-1:2] < RING_REG_W'(RING_REGS);
+    offset_r <= offset;
+    global_hit_r <= global_hit;
+    count_hit_r <= count_hit;
+    ring_hit_r <= ring_hit;
   end
 
   assign mapped_r = offset_r[1:0] == '0 && (global_hit_r || count_hit_r || ring_hit_r);
   assign access = i_apb_psel && i_apb_penable && ready_r;
   assign write = access && i_apb_pwrite && mapped_r;
+  assign setup = i_apb_psel && !i_apb_penable;
 
-  assign count_core = offset_r[CNT_STRIDE_W+CORE_W-1:CNT_STRIDE_W];
-  assign count_reg = offset_r[3:2];
   assign ring_sel = offset_r[RING_STRIDE_W+RING_W-1:RING_STRIDE_W];
   assign ring_reg = ring_reg_e'(offset_r[RING_STRIDE_W-1:2]);
+  assign read_ring = offset[RING_STRIDE_W+RING_W-1:RING_STRIDE_W];
+  assign read_reg = ring_reg_e'(offset[RING_STRIDE_W-1:2]);
 
-  // global registers
+  // global registers, by word
   always_comb begin
-    global_rdata = '0;
-    case (offset_r)
-      REG_ID: global_rdata = ID_VALUE;
-      REG_VERSION: global_rdata = VERSION_VALUE;
-      REG_CTRL: global_rdata = {31'd0, enable_r};
-      REG_STATUS: global_rdata = {24'd0, o_ring_halted, 3'd0, i_idle};
-      REG_AGE_LIMIT: global_rdata = age_limit_r;
-      REG_IRQ_STATUS: global_rdata = 32'(irq_status_r);
-      REG_IRQ_ENABLE: global_rdata = 32'(irq_enable_r);
-      REG_HARQ_ERR: global_rdata = {16'd0, harq_err_slot_r, 7'd0, harq_err_seen_r};
-      REG_ABORT_STATUS: global_rdata = {29'd0, abort_done_r, abort_found_r, abort_busy_r};
-      REG_SLOT_SEL: global_rdata = 32'(slot_sel_r);
-      REG_SLOT_INFO: global_rdata = {15'd0, i_slot_rec_valid, 3'd0, i_slot_gen, 6'd0, i_slot_state};
-      REG_SLOT_RECORD: global_rdata = {1'b0, i_slot_rec_ncb, 8'd0, i_slot_rec_c};
-      default: global_rdata = '0;
-    endcase
+    global_image = '0;
+    global_image[REG_ID[5:2]] = ID_VALUE;
+    global_image[REG_VERSION[5:2]] = VERSION_VALUE;
+    global_image[REG_CTRL[5:2]] = {31'd0, enable_r};
+    global_image[REG_STATUS[5:2]] = {24'd0, o_ring_halted, 3'd0, i_idle};
+    global_image[REG_AGE_LIMIT[5:2]] = age_limit_r;
+    global_image[REG_IRQ_STATUS[5:2]] = 32'(irq_status_r);
+    global_image[REG_IRQ_ENABLE[5:2]] = 32'(irq_enable_r);
+    global_image[REG_HARQ_ERR[5:2]] = {16'd0, harq_err_slot_r, 7'd0, harq_err_seen_r};
+    global_image[REG_ABORT_STATUS[5:2]] = {29'd0, abort_done_r, abort_found_r, abort_busy_r};
+    global_image[REG_SLOT_SEL[5:2]] = 32'(slot_sel_r);
   end
 
+  // read data, taken in the setup phase
   always_comb begin
     rdata = '0;
-    if (global_hit_r) rdata = global_rdata;
-    if (count_hit_r) rdata = count_rdata;
-    if (ring_hit_r) rdata = ring_rdata[ring_sel];
+    if (global_hit) rdata = global_image[offset[5:2]];
+    if (count_hit) rdata = count_rdata;
+    if (ring_hit) rdata = ring_rdata[read_ring];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+      slverr_r <= 1'b0;
+      info_read_r <= 1'b0;
+      record_read_r <= 1'b0;
+    end else begin
+      rdata_r <= (setup && !i_apb_pwrite && mapped) ? rdata : '0;
+      slverr_r <= setup && !mapped;
+      info_read_r <= setup && !i_apb_pwrite && global_hit && offset == REG_SLOT_INFO;
+      record_read_r <= setup && !i_apb_pwrite && global_hit && offset == REG_SLOT_RECORD;
+    end
+  end
+
+  // The slot view of bt_harq follows o_slot_sel a cycle late, so it is read in the access
+  // phase, as a read right after a SLOT_SEL write would otherwise see the old slot.
+  always_comb begin
+    slot_rdata = '0;
+    if (info_read_r) slot_rdata = {15'd0, i_slot_rec_valid, 3'd0, i_slot_gen, 6'd0, i_slot_state};
+    if (record_read_r) slot_rdata = {1'b0, i_slot_rec_ncb, 8'd0, i_slot_rec_c};
   end
 
   assign o_apb_pready = ready_r;
-  assign o_apb_prdata = (access && !i_apb_pwrite && mapped_r) ? rdata : '0;
-  assign o_apb_pslverr = access && !mapped_r;
+  assign o_apb_prdata = rdata_r | slot_rdata;
+  assign o_apb_pslverr = slverr_r;
 
-  assign merged = merge(global_rdata, i_apb_pwdata, i_apb_pstrb);
+  assign merged = merge(global_image[offset_r[5:2]], i_apb_pwdata, i_apb_pstrb);
   assign clear_mask = IRQ_W'(i_apb_pwdata & strobe_mask(i_apb_pstrb));
 
   always_ff @(posedge i_clk) begin
@@ -292,8 +330,8 @@ module bt_csr
       .i_busy(i_core_busy),
       .i_iter_pulse(i_core_iter_pulse),
       .i_block_pulse(i_core_block_pulse),
-      .i_core(count_core),
-      .i_reg(count_reg),
+      .i_core(offset[CNT_STRIDE_W+CORE_W-1:CNT_STRIDE_W]),
+      .i_reg(offset[3:2]),
       .o_rdata(count_rdata)
   );
 
@@ -315,6 +353,7 @@ module bt_csr
         .i_reg(ring_reg),
         .i_wdata(i_apb_pwdata),
         .i_wstrb(i_apb_pstrb),
+        .i_read_reg(read_reg),
         .o_rdata(ring_rdata[ring]),
         .o_enable(o_ring_enable[ring]),
         .o_restart(o_ring_restart[ring]),
@@ -363,6 +402,8 @@ module bt_csr
   assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready);
   a_address_from_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(i_apb_paddr));
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
 `endif
 
 endmodule

@@ -48,6 +48,8 @@ module bt_csr_count
     end
   end
 
+  // Read data are taken in the setup phase, which can fall in the cycle of clear_r. The
+  // counters read 0 then, as they would after an immediate clear.
   always_comb begin
     case (i_reg)
       2'd0: o_rdata = busy_r[i_core];
@@ -55,6 +57,7 @@ module bt_csr_count
       2'd2: o_rdata = block_r[i_core];
       default: o_rdata = '0;
     endcase
+    if (clear_r) o_rdata = '0;
   end
 
 `ifndef SYNTHESIS

@@ -10,6 +10,7 @@ module bt_csr_ring
     input  ring_reg_e        i_reg,
     input  logic      [31:0] i_wdata,
     input  logic      [ 3:0] i_wstrb,
+    input  ring_reg_e        i_read_reg,
     output logic      [31:0] o_rdata,
 
     // to the job queue
@@ -59,6 +60,7 @@ module bt_csr_ring
   logic [PENDING_W-1:0] pending_r;
   logic [31:0] timer_r;
 
+  logic [(1 << RING_REG_W)-1:0][31:0] image;
   logic [31:0] current;
   logic [31:0] merged;
   logic [3:1] clear_mask;
@@ -76,24 +78,22 @@ module bt_csr_ring
 
   // register image
   always_comb begin
-    current = '0;
-    case (i_reg)
-      RING_BASE_LO: current = {base_r[31:6], 6'd0};
-      RING_BASE_HI: current = 32'(base_r[ADDR_W-1:32]);
-      RING_SIZE: current = 32'(size_r);
-      RING_TAIL: current = 32'(tail_r);
-      RING_HEAD: current = 32'(head_r);
-      RING_WB_LO: current = {wb_addr_r[31:2], 2'd0};
-      RING_WB_HI: current = 32'(wb_addr_r[ADDR_W-1:32]);
-      RING_CTRL: current = {30'd0, wb_en_r, enable_r};
-      RING_STATUS: current = {28'd0, wr_err_r, desc_rd_err_r, tail_err_r, halted_r};
-      RING_IRQ_CNT: current = 32'(irq_count_r);
-      RING_IRQ_TMR: current = irq_timer_r;
-      default: current = '0;
-    endcase
+    image = '0;
+    image[RING_BASE_LO] = {base_r[31:6], 6'd0};
+    image[RING_BASE_HI] = 32'(base_r[ADDR_W-1:32]);
+    image[RING_SIZE] = 32'(size_r);
+    image[RING_TAIL] = 32'(tail_r);
+    image[RING_HEAD] = 32'(head_r);
+    image[RING_WB_LO] = {wb_addr_r[31:2], 2'd0};
+    image[RING_WB_HI] = 32'(wb_addr_r[ADDR_W-1:32]);
+    image[RING_CTRL] = {30'd0, wb_en_r, enable_r};
+    image[RING_STATUS] = {28'd0, wr_err_r, desc_rd_err_r, tail_err_r, halted_r};
+    image[RING_IRQ_CNT] = 32'(irq_count_r);
+    image[RING_IRQ_TMR] = irq_timer_r;
   end
 
-  assign o_rdata = current;
+  assign current = image[i_reg];
+  assign o_rdata = image[i_read_reg];
   assign merged = merge(current, i_wdata, i_wstrb);
   assign clear_mask = i_wdata[3:1] & {3{i_wstrb[0]}};
   assign write_tail = i_write && i_reg == RING_TAIL;
