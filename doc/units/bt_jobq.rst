@@ -28,12 +28,13 @@ to the tail) are present, it is not halted, and a job identifier and one of the 
 response slots are free. A round-robin arbiter picks one such ring per cycle. The request
 (ring base plus 64 times the fetch pointer) is loaded into an output register, and in the
 same cycle the identifier is taken, a slot is reserved and the fetch pointer advances,
-wrapping at the ring size. The addresses of every ring's fetch pointer and of its
-successor are formed from ``i_ring_base`` a cycle ahead, so a ring's base must be stable
-for one cycle before the ring is fetched. The register map only lets software change it
-while the ring is disabled. Responses arrive in request order, two beats per descriptor,
-without a ready signal, because their slot is reserved. Every job has an identifier, so
-the queues never overflow.
+wrapping at the ring size. ``i_ring_base`` is registered, and the addresses of every
+ring's fetch pointer and of its successor are formed from that register a cycle ahead, so
+a ring's base must be stable for two cycles before the ring is fetched. The register map
+only lets software change it while the ring is disabled, and the enable that follows
+reaches the unit later than that. Responses arrive in request order, two beats per
+descriptor, without a ready signal, because their slot is reserved. Every job has an
+identifier, so the queues never overflow.
 
 A descriptor counts as fetched when its slot is complete and the parser takes it. The
 parser then receives the ring, the index and the identifier with it, ``o_fetch_valid``

@@ -75,6 +75,7 @@ module bt_jobq_fetch
   addr_t                   req_addr_r;
 
   // descriptor addresses of each ring's fetch pointer and its successor, a cycle old
+  addr_t   [NUM_RINGS-1:0] base_r;
   index_t  [NUM_RINGS-1:0] step_index;
   addr_t   [NUM_RINGS-1:0] ptr_addr_r;
   addr_t   [NUM_RINGS-1:0] step_addr_r;
@@ -176,16 +177,17 @@ module bt_jobq_fetch
     end
   end
 
-  // The base is added to every ring's pointer and to the next index a cycle ahead, and the
-  // grant only selects. A ring loaded in the last cycle takes the next address, or its base
-  // when the pointer wrapped or the ring restarted. The sums lag RING_BASE by a cycle, which
-  // is safe because the base may change only while its ring is disabled.
+  // The base is registered and added to every ring's pointer and to the next index a cycle
+  // ahead, and the grant only selects. A ring loaded in the last cycle takes the next
+  // address, or its base when the pointer wrapped or the ring restarted. The sums lag
+  // RING_BASE by two cycles, which is safe because the base may change only while its ring
+  // is disabled, and the enable that follows takes longer to arrive.
   always_comb begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       step_index[ring] = (fetch_ptr_r[ring] + 1'b1 == i_ring_size[ring]) ? '0
           : fetch_ptr_r[ring] + 1'b1;
       if (restarted_r[ring] || (stepped_r[ring] && step_wraps_r[ring])) begin
-        ring_addr[ring] = i_ring_base[ring];
+        ring_addr[ring] = base_r[ring];
       end else if (stepped_r[ring]) begin
         ring_addr[ring] = step_addr_r[ring];
       end else begin
@@ -278,8 +280,9 @@ module bt_jobq_fetch
 
   always_ff @(posedge i_clk) begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
-      ptr_addr_r[ring]   <= i_ring_base[ring] + addr_t'({fetch_ptr_r[ring], 6'b0});
-      step_addr_r[ring]  <= i_ring_base[ring] + addr_t'({fetch_ptr_r[ring] + 1'b1, 6'b0});
+      base_r[ring]       <= i_ring_base[ring];
+      ptr_addr_r[ring]   <= base_r[ring] + addr_t'({fetch_ptr_r[ring], 6'b0});
+      step_addr_r[ring]  <= base_r[ring] + addr_t'({fetch_ptr_r[ring] + 1'b1, 6'b0});
       step_wraps_r[ring] <= step_index[ring] == '0;
     end
     if (load) begin
