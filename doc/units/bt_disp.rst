@@ -4,7 +4,7 @@ bt_disp
 ``bt_disp`` hands the code-block tasks of ``bt_jobq`` to the front end and the cores in
 task order, and routes every block completion to ``bt_out`` and ``bt_harq``. It holds no
 block data. Its state is the reorder-slot count, the owner bit of each input buffer, a
-table of two bits per reorder slot and the mask of aborted jobs.
+table of two bits per input buffer and the mask of aborted jobs.
 
 Submodules
 ----------
@@ -13,7 +13,7 @@ Submodules
 Module            Function
 ================= ==========================================================================
 ``bt_disp``       resource checks, core and buffer choice, block push, buffer ownership
-``bt_disp_done``  completion arbitration, status and write-back requests, per-slot table
+``bt_disp_done``  completion arbitration, status and write-back requests, buffer table
 ================= ==========================================================================
 
 Dispatch
@@ -51,8 +51,9 @@ only in the cycle of acceptance. The status carries the core's iteration count, 
 CRC, syndrome, check-pass and aborted bits. The write-back request is cancelled when the
 job has one block and the block passed without being aborted. It is marked aborted when
 the core reports the block aborted or the job is in the abort mask, an abort arriving in
-that cycle included. The per-slot table holds the job's HARQ enable and whether ``C = 1``,
-written at dispatch.
+that cycle included. The buffer table holds the job's HARQ enable and whether ``C = 1`` for
+the block in each input buffer. It is written at dispatch and read with the core and buffer
+of the done, which the block owns until then.
 
 Descriptor errors and aborts
 ----------------------------

@@ -67,6 +67,8 @@ module bt_disp
   logic [NUM_CORES-1:0] free_req;
   logic [NUM_CORES-1:0] idle_grant;
   logic [NUM_CORES-1:0] free_grant;
+  logic [NUM_CORES-1:0] core_grant;
+  logic [NUM_CORES-1:0] low_busy;
   core_t idle_core;
   core_t free_core;
   logic use_idle;
@@ -92,6 +94,7 @@ module bt_disp
     for (int c = 0; c < NUM_CORES; c++) begin
       idle_req[c] = busy_r[c] == 2'b00 && i_core_blk_ready[c];
       free_req[c] = busy_r[c] != 2'b11 && i_core_blk_ready[c];
+      low_busy[c] = busy_r[c][0];
     end
   end
 
@@ -118,24 +121,27 @@ module bt_disp
       .o_grant_index(free_core)
   );
 
+  // An idle core has buffer 0 free. Otherwise the one-hot grant picks the owner bit of buffer
+  // 0, which keeps the core index off this path.
   assign use_idle = |idle_req;
   assign core = use_idle ? idle_core : free_core;
-  assign buffer = busy_r[core][0];
+  assign core_grant = use_idle ? idle_grant : free_grant;
+  assign buffer = !use_idle && |(free_grant & low_busy);
   assign normal_ok = front_ready && |free_req;
 
   assign o_task_ready = slot_free && i_out_blk_ready && (short_path || normal_ok);
   assign dispatch = i_task_valid && o_task_ready;
   assign dispatch_normal = i_task_valid && slot_free && i_out_blk_ready && normal_ok && !short_path;
 
+  // A skipped block reaches bt_out alone, which ignores the core, buffer and harq_read
+  // fields, so they are left unmasked to keep the abort check off them.
   always_comb begin
     o_blk = '0;
     o_blk.task_info = i_task;
     o_blk.rob = alloc_r;
-    if (!short_path) begin
-      o_blk.core = core;
-      o_blk.buffer = buffer;
-      o_blk.harq_read = i_task.job.harq_en && !i_task.job.new_data;
-    end
+    o_blk.core = core;
+    o_blk.buffer = buffer;
+    o_blk.harq_read = i_task.job.harq_en && !i_task.job.new_data;
   end
 
   assign o_out_blk_valid = dispatch;
@@ -143,10 +149,7 @@ module bt_disp
   assign o_ingest_blk_valid = dispatch_normal;
   assign o_rrec_blk_valid = dispatch_normal;
   assign o_harq_blk_valid = dispatch_normal;
-  always_comb begin
-    o_core_blk_valid = '0;
-    if (dispatch_normal) o_core_blk_valid[core] = 1'b1;
-  end
+  assign o_core_blk_valid = dispatch_normal ? core_grant : '0;
 
   // slot count and buffer ownership
   always_ff @(posedge i_clk) begin
@@ -171,10 +174,11 @@ module bt_disp
   bt_disp_done done_route (
       .i_clk,
       .i_rst_n,
-      .i_slot_write(dispatch),
-      .i_slot_rob(alloc_r),
-      .i_slot_harq_en(i_task.job.harq_en && !short_path),
-      .i_slot_single(i_task.job.c == cb_t'(1)),
+      .i_buffer_write(dispatch_normal),
+      .i_buffer_core(core),
+      .i_buffer(buffer),
+      .i_buffer_harq_en(i_task.job.harq_en),
+      .i_buffer_single(i_task.job.c == cb_t'(1)),
       .i_abort_mask(abort_r),
       .i_abort_valid,
       .i_abort_job,
@@ -222,8 +226,11 @@ module bt_disp
       |-> i_release_core != free_done_core || i_release_buffer != free_done_buffer);
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_normal |-> $onehot(
-      use_idle ? idle_grant : free_grant
-  ));
+      core_grant
+  ) && core_grant[core]);
+  a_buffer_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dispatch_normal |-> buffer == busy_r[core][0]);
   a_same_cycle_valids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ingest_blk_valid |-> o_rrec_blk_valid && o_harq_blk_valid && o_out_blk_valid && $onehot(

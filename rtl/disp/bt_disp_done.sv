@@ -4,11 +4,12 @@ module bt_disp_done
     input logic i_clk,
     input logic i_rst_n,
 
-    // per-slot facts written at dispatch
-    input logic i_slot_write,
-    input rob_t i_slot_rob,
-    input logic i_slot_harq_en,
-    input logic i_slot_single,
+    // facts of the block dispatched into a core's buffer
+    input logic  i_buffer_write,
+    input core_t i_buffer_core,
+    input logic  i_buffer,
+    input logic  i_buffer_harq_en,
+    input logic  i_buffer_single,
 
     // aborted jobs, registered, and the abort broadcast of this cycle
     input logic    [JOB_SLOTS-1:0] i_abort_mask,
@@ -41,8 +42,8 @@ module bt_disp_done
     output logic  o_free_buffer
 );
 
-  logic [ROB_SLOTS-1:0] harq_en_r;
-  logic [ROB_SLOTS-1:0] single_r;
+  logic [NUM_CORES-1:0][1:0] harq_en_r;
+  logic [NUM_CORES-1:0][1:0] single_r;
 
   logic [NUM_CORES-1:0] core_harq;
   logic [NUM_CORES-1:0] core_aborted;
@@ -58,22 +59,28 @@ module bt_disp_done
   /* verilator lint_on UNUSEDSIGNAL */
   logic accept;
 
+  // A buffer stays owned from dispatch until its block's done has been taken, so the done's
+  // buffer finds the facts of its own block.
   always_ff @(posedge i_clk) begin
-    if (i_slot_write) begin
-      harq_en_r[i_slot_rob] <= i_slot_harq_en;
-      single_r[i_slot_rob]  <= i_slot_single;
+    if (!i_rst_n) begin
+      harq_en_r <= '0;
+      single_r  <= '0;
+    end else if (i_buffer_write) begin
+      harq_en_r[i_buffer_core][i_buffer] <= i_buffer_harq_en;
+      single_r[i_buffer_core][i_buffer]  <= i_buffer_single;
     end
   end
 
-  // Every core's done is looked up in the slot table and the abort mask in parallel, and the
-  // arbiter only selects the results. This keeps the table reads off the paths from the
+  // Every core's done is looked up in the buffer table and the abort mask in parallel, and
+  // the arbiter only selects the results. This keeps the table reads off the paths from the
   // cores' valids to bt_out and bt_harq, which must stay combinational.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      core_harq[core] = harq_en_r[i_done[core].rob];
+      core_harq[core] = harq_en_r[core][i_done[core].buffer];
       core_aborted[core] = i_done[core].aborted || i_abort_mask[i_done[core].job]
           || (i_abort_valid && i_abort_job == i_done[core].job);
-      core_cancel[core] = single_r[i_done[core].rob] && i_done[core].pass && !core_aborted[core];
+      core_cancel[core] = single_r[core][i_done[core].buffer] && i_done[core].pass
+          && !core_aborted[core];
       core_accept[core] = i_status_ready && (!core_harq[core] || i_wb_ready);
     end
   end
@@ -135,6 +142,9 @@ module bt_disp_done
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(pick) && pick[grant_core]);
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
+    a_done_own_core :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid[core] |-> i_done[core].core == core_t'(core));
     a_done_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done_valid[core] && !o_done_ready[core] |=> i_done_valid[core] && $stable(
