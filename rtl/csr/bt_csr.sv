@@ -156,10 +156,17 @@ module bt_csr
   // The decode is registered in every cycle, so that the access phase writes with the
   // decode of its setup phase. PADDR holds the same address in both.
   always_ff @(posedge i_clk) begin
-    offset_r <= offset;
-    global_hit_r <= global_hit;
-    count_hit_r <= count_hit;
-    ring_hit_r <= ring_hit;
+    if (!i_rst_n) begin
+      offset_r <= '0;
+      global_hit_r <= 1'b0;
+      count_hit_r <= 1'b0;
+      ring_hit_r <= 1'b0;
+    end else begin
+      offset_r <= offset;
+      global_hit_r <= global_hit;
+      count_hit_r <= count_hit;
+      ring_hit_r <= ring_hit;
+    end
   end
 
   assign mapped_r = offset_r[1:0] == '0 && (global_hit_r || count_hit_r || ring_hit_r);

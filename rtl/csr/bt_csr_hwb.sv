@@ -59,7 +59,11 @@ module bt_csr_hwb
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (!i_rst_n) begin
+      ring_r <= '0;
+      addr_r <= '0;
+      head_r <= '0;
+    end else if (load) begin
       ring_r <= grant_ring;
       addr_r <= i_addr[grant_ring];
       head_r <= i_head[grant_ring];

@@ -43,27 +43,35 @@ module bt_jobq_emit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
+      r_r <= '0;
+      first_r <= 1'b0;
+      last_r <= 1'b0;
     end else if (i_pick_valid) begin
       valid_r <= 1'b1;
-    end else if (advance && last_r) begin
-      valid_r <= 1'b0;
-    end
-  end
-
-  // block r's soft bits follow block r-1's, and its soft buffer lies one stride further
-  always_ff @(posedge i_clk) begin
-    if (i_pick_valid) begin
-      job_r <= i_pick;
       r_r <= '0;
       first_r <= 1'b1;
       last_r <= i_pick.job.desc_err || (i_pick.job.c <= cb_t'(1));
+    end else if (advance) begin
+      if (last_r) begin
+        valid_r <= 1'b0;
+      end else begin
+        r_r <= r_next;
+        first_r <= 1'b0;
+        last_r <= (r_next == job_r.job.c - 1'b1);
+      end
+    end
+  end
+
+  // The job, the length and the addresses are data, read only while valid_r is set
+  // (task_held and length_nonzero check them there). Block r's soft bits follow block r-1's,
+  // and its soft buffer lies one stride further.
+  always_ff @(posedge i_clk) begin
+    if (i_pick_valid) begin
+      job_r <= i_pick;
       e_r <= block_length(i_pick, '0);
       soft_addr_r <= i_pick.job.soft_addr;
       harq_addr_r <= i_pick.job.harq_addr;
     end else if (advance && !last_r) begin
-      r_r <= r_next;
-      first_r <= 1'b0;
-      last_r <= (r_next == job_r.job.c - 1'b1);
       e_r <= block_length(job_r, r_next);
       soft_addr_r <= soft_addr_r + addr_t'(e_r);
       harq_addr_r <= harq_addr_r + addr_t'(stride);

@@ -278,18 +278,42 @@ module bt_jobq_fetch
     end
   end
 
+  // slot owners and the failing ring
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_wraps_r  <= '0;
+      rd_err_ring_r <= '0;
+      for (int slot = 0; slot < DESC_READS; slot++) begin
+        slot_ring_r[slot]  <= '0;
+        slot_index_r[slot] <= '0;
+        slot_job_r[slot]   <= '0;
+      end
+    end else begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        step_wraps_r[ring] <= step_index[ring] == '0;
+      end
+      if (load) begin
+        slot_ring_r[alloc_ptr_r]  <= grant_ring;
+        slot_index_r[alloc_ptr_r] <= load_index;
+        slot_job_r[alloc_ptr_r]   <= i_id;
+      end
+      if (error_event) begin
+        rd_err_ring_r <= rsp_ring;
+      end
+    end
+  end
+
+  // The addresses and descriptor words are data without reset. The addresses are rebuilt
+  // from the inputs in every cycle and checked against them at each load (ring_address), and
+  // a slot's words are read only once its response is complete (fetched_complete).
   always_ff @(posedge i_clk) begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
-      base_r[ring]       <= i_ring_base[ring];
-      ptr_addr_r[ring]   <= base_r[ring] + addr_t'({fetch_ptr_r[ring], 6'b0});
-      step_addr_r[ring]  <= base_r[ring] + addr_t'({fetch_ptr_r[ring] + 1'b1, 6'b0});
-      step_wraps_r[ring] <= step_index[ring] == '0;
+      base_r[ring]      <= i_ring_base[ring];
+      ptr_addr_r[ring]  <= base_r[ring] + addr_t'({fetch_ptr_r[ring], 6'b0});
+      step_addr_r[ring] <= base_r[ring] + addr_t'({fetch_ptr_r[ring] + 1'b1, 6'b0});
     end
     if (load) begin
       req_addr_r <= ring_addr[grant_ring];
-      slot_ring_r[alloc_ptr_r] <= grant_ring;
-      slot_index_r[alloc_ptr_r] <= load_index;
-      slot_job_r[alloc_ptr_r] <= i_id;
     end
     if (i_desc_rsp_valid) begin
       if (beat_r) begin
@@ -297,9 +321,6 @@ module bt_jobq_fetch
       end else begin
         slot_data_r[rsp_ptr_r][SYS_DATA_W-1:0] <= i_desc_rsp_data;
       end
-    end
-    if (error_event) begin
-      rd_err_ring_r <= rsp_ring;
     end
   end
 
@@ -347,6 +368,11 @@ module bt_jobq_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load |-> ring_addr[grant_ring] == i_ring_base[grant_ring] + addr_t'({load_index, 6'b0}))
   else $error("descriptor address differs from base plus index");
+
+  fetched_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_ready |-> slot_busy_r[pop_ptr_r] && !(pop_ptr_r == rsp_ptr_r && beat_r))
+  else $error("descriptor slot read before both beats arrived");
 
   fetched_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

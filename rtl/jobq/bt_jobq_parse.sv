@@ -85,16 +85,18 @@ module bt_jobq_parse
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
+      field_err_r <= 1'b0;
     end else if (o_fetched_ready) begin
       valid_r <= i_fetched_valid;
+      if (i_fetched_valid) field_err_r <= field_err;
     end
   end
 
+  // the descriptor fields are data, loaded with valid_r and held while it is set
   always_ff @(posedge i_clk) begin
     if (o_fetched_ready && i_fetched_valid) begin
       job_r <= job;
       seg_r <= seg;
-      field_err_r <= field_err;
     end
   end
 

@@ -157,13 +157,41 @@ module bt_jobq_sched
     end
   end
 
+  // snapshot and decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_r <= '0;
+      head_r <= '0;
+      aged_r <= '0;
+      older_r <= '0;
+      choice_r <= '0;
+    end else begin
+      if (state_r == IDLE) begin
+        present_r <= queue_valid;
+        head_r <= queue_head;
+      end
+      if (state_r == COMPARE) begin
+        for (int queue = 0; queue < QUEUES; queue++) begin
+          aged_r[queue] <= wait_r[queue] > i_age_limit;
+          for (int other = 0; other < QUEUES; other++) begin
+            older_r[queue][other] <= wait_r[queue] > wait_r[other];
+          end
+        end
+      end
+      if (state_r == PICK) begin
+        choice_r <= choice;
+      end
+    end
+  end
+
+  // The entry times and waits are data without reset. A stamp is written when its job is
+  // queued and read only for a queue head (head_stamped), and the waits are formed from the
+  // snapshot before they are compared.
   always_ff @(posedge i_clk) begin
     if (i_enq_valid && o_enq_ready) begin
       stamp_r[enq_job] <= now_r;
     end
     if (state_r == IDLE) begin
-      present_r <= queue_valid;
-      head_r <= queue_head;
       for (int queue = 0; queue < QUEUES; queue++) begin
         head_stamp_r[queue] <= stamp_r[queue_head[queue]];
       end
@@ -172,17 +200,6 @@ module bt_jobq_sched
       for (int queue = 0; queue < QUEUES; queue++) begin
         wait_r[queue] <= now_r - head_stamp_r[queue];
       end
-    end
-    if (state_r == COMPARE) begin
-      for (int queue = 0; queue < QUEUES; queue++) begin
-        aged_r[queue] <= wait_r[queue] > i_age_limit;
-        for (int other = 0; other < QUEUES; other++) begin
-          older_r[queue][other] <= wait_r[queue] > wait_r[other];
-        end
-      end
-    end
-    if (state_r == PICK) begin
-      choice_r <= choice;
     end
   end
 
@@ -232,6 +249,13 @@ module bt_jobq_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pick_valid |-> o_pick.job.job == head_r[choice_r] && o_pick.job.ring == choice_r)
   else $error("job store returned the wrong job");
+
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_head_check
+    head_stamped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_valid[queue] |-> queued_r[queue_head[queue]])
+    else $error("queue %0d head was never stamped", queue);
+  end
 
   total_in_queues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_total <= (COUNT_W + 2)'(JOB_SLOTS))

@@ -451,15 +451,24 @@ module bt_jobq_segment
     if (!i_rst_n) begin
       state_r <= IDLE;
       div_pending_r <= 1'b0;
+      err_r <= 1'b0;
+      c_r <= '0;
+      r_split_r <= '0;
     end else begin
       state_r <= state_nxt;
       div_pending_r <= div_pending_nxt;
+      err_r <= err_nxt;
+      c_r <= c_nxt;
+      if (state_r == E_SCALE) begin
+        r_split_r <= c_r - e_rem_r;
+      end
     end
   end
 
+  // The job, the sizes, the lengths and the divider operands are data without reset. Each
+  // is written in its state before the job reaches FINISH, and block_count_range and
+  // lengths_fit check them there.
   always_ff @(posedge i_clk) begin
-    err_r <= err_nxt;
-    c_r <= c_nxt;
     kp_r <= kp_nxt;
     ncb_r <= ncb_nxt;
     gp_r <= gp_nxt;
@@ -508,8 +517,7 @@ module bt_jobq_segment
       step_r <= step;
     end
     if (state_r == E_SCALE) begin
-      scaled_r  <= by_layers;
-      r_split_r <= c_r - e_rem_r;
+      scaled_r <= by_layers;
     end
     if (state_r == E_SCALE_QM) begin
       e_lo_r <= by_qm;
