@@ -60,7 +60,8 @@ Descriptor errors and aborts
 
 A task of a descriptor-error job, or of a job whose bit is set in the abort mask, takes a
 reorder slot only. It is pushed to ``bt_out`` alone with ``o_out_blk_skip`` set, when a
-slot is free and ``bt_out`` is ready, and it reaches no core and no front-end unit.
+slot is free and ``bt_out`` is ready, and it reaches no core and no front-end unit. Its
+``core``, ``buffer`` and ``harq_read`` fields in ``o_blk`` carry no meaning.
 
 The abort mask has one bit per job identifier. A bit is set by the abort broadcast, which
 also applies to a task presented in the same cycle, and it is cleared when ``bt_out``
