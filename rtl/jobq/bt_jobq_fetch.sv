@@ -75,6 +75,7 @@ module bt_jobq_fetch
   addr_t                   req_addr_r;
 
   // descriptor addresses of each ring's fetch pointer and its successor, a cycle old
+  addr_t   [NUM_RINGS-1:0] base_r;
   index_t  [NUM_RINGS-1:0] step_index;
   addr_t   [NUM_RINGS-1:0] ptr_addr_r;
   addr_t   [NUM_RINGS-1:0] step_addr_r;
@@ -176,16 +177,17 @@ module bt_jobq_fetch
     end
   end
 
-  // The base is added to every ring's pointer and to the next index a cycle ahead, and the
-  // grant only selects. A ring loaded in the last cycle takes the next address, or its base
-  // when the pointer wrapped or the ring restarted. The sums lag RING_BASE by a cycle, which
-  // is safe because the base may change only while its ring is disabled.
+  // The base is registered and added to every ring's pointer and to the next index a cycle
+  // ahead, and the grant only selects. A ring loaded in the last cycle takes the next
+  // address, or its base when the pointer wrapped or the ring restarted. The sums lag
+  // RING_BASE by two cycles, which is safe because the base may change only while its ring
+  // is disabled, and the enable that follows takes longer to arrive.
   always_comb begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       step_index[ring] = (fetch_ptr_r[ring] + 1'b1 == i_ring_size[ring]) ? '0
           : fetch_ptr_r[ring] + 1'b1;
       if (restarted_r[ring] || (stepped_r[ring] && step_wraps_r[ring])) begin
-        ring_addr[ring] = i_ring_base[ring];
+        ring_addr[ring] = base_r[ring];
       end else if (stepped_r[ring]) begin
         ring_addr[ring] = step_addr_r[ring];
       end else begin
@@ -276,17 +278,42 @@ module bt_jobq_fetch
     end
   end
 
+  // slot owners and the failing ring
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_wraps_r  <= '0;
+      rd_err_ring_r <= '0;
+      for (int slot = 0; slot < DESC_READS; slot++) begin
+        slot_ring_r[slot]  <= '0;
+        slot_index_r[slot] <= '0;
+        slot_job_r[slot]   <= '0;
+      end
+    end else begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        step_wraps_r[ring] <= step_index[ring] == '0;
+      end
+      if (load) begin
+        slot_ring_r[alloc_ptr_r]  <= grant_ring;
+        slot_index_r[alloc_ptr_r] <= load_index;
+        slot_job_r[alloc_ptr_r]   <= i_id;
+      end
+      if (error_event) begin
+        rd_err_ring_r <= rsp_ring;
+      end
+    end
+  end
+
+  // The addresses and descriptor words are data without reset. The addresses are rebuilt
+  // from the inputs in every cycle and checked against them at each load (ring_address), and
+  // a slot's words are read only once its response is complete (fetched_complete).
   always_ff @(posedge i_clk) begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
-      ptr_addr_r[ring]   <= i_ring_base[ring] + addr_t'({fetch_ptr_r[ring], 6'b0});
-      step_addr_r[ring]  <= i_ring_base[ring] + addr_t'({fetch_ptr_r[ring] + 1'b1, 6'b0});
-      step_wraps_r[ring] <= step_index[ring] == '0;
+      base_r[ring]      <= i_ring_base[ring];
+      ptr_addr_r[ring]  <= base_r[ring] + addr_t'({fetch_ptr_r[ring], 6'b0});
+      step_addr_r[ring] <= base_r[ring] + addr_t'({fetch_ptr_r[ring] + 1'b1, 6'b0});
     end
     if (load) begin
       req_addr_r <= ring_addr[grant_ring];
-      slot_ring_r[alloc_ptr_r] <= grant_ring;
-      slot_index_r[alloc_ptr_r] <= load_index;
-      slot_job_r[alloc_ptr_r] <= i_id;
     end
     if (i_desc_rsp_valid) begin
       if (beat_r) begin
@@ -294,9 +321,6 @@ module bt_jobq_fetch
       end else begin
         slot_data_r[rsp_ptr_r][SYS_DATA_W-1:0] <= i_desc_rsp_data;
       end
-    end
-    if (error_event) begin
-      rd_err_ring_r <= rsp_ring;
     end
   end
 
@@ -344,6 +368,11 @@ module bt_jobq_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load |-> ring_addr[grant_ring] == i_ring_base[grant_ring] + addr_t'({load_index, 6'b0}))
   else $error("descriptor address differs from base plus index");
+
+  fetched_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_ready |-> slot_busy_r[pop_ptr_r] && !(pop_ptr_r == rsp_ptr_r && beat_r))
+  else $error("descriptor slot read before both beats arrived");
 
   fetched_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
