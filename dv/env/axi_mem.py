@@ -1,3 +1,4 @@
+import itertools
 import random
 from collections import deque
 
@@ -36,6 +37,7 @@ class SlowAxiRam(Memory):
         self.read_errors = []
         self.write_errors = []
         self.extra_b_delay = []
+        self.b_hold = []
         self.watch = []
         self.cycle = 0
 
@@ -76,11 +78,24 @@ class SlowAxiRam(Memory):
         ]
 
     def set_stall(self, stall):
+        self.stall = stall
         for channel in (self.ar, self.r, self.aw, self.w, self.b):
             if stall > 0:
                 channel.set_pause_generator(random_pause(stall, self.rng))
             else:
                 channel.clear_pause_generator()
+
+    def hold(self, channel, hold):
+        """Keeps a channel's ready low while hold is set, then returns it to the random stalls."""
+        channel = getattr(self, channel)
+        if hold:
+            channel.set_pause_generator(itertools.repeat(True))
+        elif self.stall > 0:
+            channel.set_pause_generator(random_pause(self.stall, self.rng))
+        else:
+            # clearing the generator leaves the last pause value in place
+            channel.clear_pause_generator()
+            channel.pause = False
 
     def flush(self):
         """Drop every transaction in flight, as a reset of the subordinate does."""
@@ -89,6 +104,17 @@ class SlowAxiRam(Memory):
         for channel in (self.ar, self.r, self.aw, self.w, self.b):
             channel.clear()
         self._start()
+
+    def release(self, start, end, delay=0):
+        """Lets the held write responses of bursts that touch [start, end) go delay cycles from now."""
+        self.b_hold = [entry for entry in self.b_hold if entry != (start, end)]
+        for position, entry in enumerate(self._write_queue):
+            if entry[0] is None and entry[2] < end and entry[2] + entry[5] > start:
+                self._write_queue[position] = (self.cycle + delay,) + entry[1:]
+
+    def held(self, start, end):
+        """Write bursts that touch [start, end) whose responses are held."""
+        return sum(1 for entry in self._write_queue if entry[0] is None and entry[2] < end and entry[2] + entry[5] > start)
 
     def idle(self):
         return not (self.reads_open or self.writes_open or self._read_queue or self._write_queue)
@@ -221,15 +247,22 @@ class SlowAxiRam(Memory):
             for start, end, extra in self.extra_b_delay:
                 if address < end and address + beats * size > start:
                     delay += extra
-            due = max(self.cycle + delay, self._write_queue[-1][0] if self._write_queue else 0)
-            self._write_queue.append((due, int(aw.awid), address, error, index))
+            # a held response waits for release, and responses leave in order behind it
+            due = None
+            if not self._in_region(self.b_hold, address, beats * size):
+                due = self.cycle + delay
+                for entry in reversed(self._write_queue):
+                    if entry[0] is not None:
+                        due = max(due, entry[0])
+                        break
+            self._write_queue.append((due, int(aw.awid), address, error, index, beats * size))
 
     async def _answer_writes(self):
         while True:
-            if not self._write_queue or self._write_queue[0][0] > self.cycle:
+            if not self._write_queue or self._write_queue[0][0] is None or self._write_queue[0][0] > self.cycle:
                 await RisingEdge(self.clock)
                 continue
-            entry = self._write_queue.popleft()
+            entry = self._write_queue.popleft()[:5]
             b = self.b._transaction_obj()
             b.bid = entry[1]
             b.bresp = AxiResp.SLVERR if entry[3] else AxiResp.OKAY

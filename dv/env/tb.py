@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus
 
@@ -104,6 +104,27 @@ class Testbench:
 
     async def write(self, address, value, strobes=-1, error=False):
         await self.apb.write(address, value, strb=strobes, error_expected=error)
+
+    async def write_burst(self, writes):
+        """APB writes back to back, each access phase followed at once by the next setup phase."""
+        dut = self.dut
+        await self.apb.wait()
+        await RisingEdge(dut.clk)
+        for address, value in writes:
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            dut.apb_pwrite.value = 1
+            dut.apb_paddr.value = address
+            dut.apb_pwdata.value = value
+            dut.apb_pstrb.value = 0xF
+            await RisingEdge(dut.clk)
+            dut.apb_penable.value = 1
+            await FallingEdge(dut.clk)
+            assert high(dut.apb_pready) and not high(dut.apb_pslverr), f"APB write to {address:#x} not taken"
+            await RisingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
 
     async def read(self, address, error=False):
         return int(await self.apb.read(address, error_expected=error))
