@@ -438,11 +438,9 @@ class SystemModel:
         if exact_from < seg.c:
             header_unknown |= {"tb_pass", "passed"}
 
-        # abort leaves the job's regions unknown and the slot invalid
-        if aborted:
-            unknown.extend((harq_addr + r * seg.harq_bytes, seg.harq_bytes) for r in range(seg.c))
-            if harq_en and slot.generation == generation:
-                slot.invalidate()
+        # an aborted block issues no write-back, and the abort leaves the slot invalid
+        if aborted and harq_en and slot.generation == generation:
+            slot.invalidate()
         self.harq_unknown.extend(unknown)
 
         # header and slot state at job end
