@@ -40,6 +40,7 @@ class Scoreboard:
         self.expected_read_beats = 0
         self.harq_counts_exact = True
         self.slot_alternatives = {}
+        self.slot_clears = []
         self.messages = []
         self.log = logging.getLogger("cocotb.scoreboard")
 
@@ -62,6 +63,7 @@ class Scoreboard:
         self.model.reset()
         self.done = []
         self.slot_alternatives = {}
+        self.slot_clears = []
 
         # traffic from before the reset was abandoned with the jobs that issued it
         self.harq_aw_seen = len(self.tb.harq.aw_log)
@@ -70,6 +72,39 @@ class Scoreboard:
         self.sys_aw_seen = len(self.tb.sys.aw_log)
         self.expected_write_beats = self.expected_read_beats = 0
         self.harq_counts_exact = True
+
+    def clear_slot(self, slot, before=None, after=None, around=None):
+        """A slot clear from software, placed in the model before or after a job's read-stage decision.
+
+        A clear around a job was written while the job was in flight, so either side is allowed. A
+        clear before the decision makes the job take the generation after the clear's, which is
+        never the one it takes otherwise, so the job's header tells the two apart. Without a job the
+        clear is applied at once, which suits a clear while no job of the slot is in flight.
+        """
+        if before is None and after is None and around is None:
+            self.model.clear_slot(slot)
+        elif around is not None:
+            self.slot_clears.append((slot, "around", around))
+        else:
+            self.slot_clears.append((slot, "before" if before is not None else "after", before or after))
+
+    def _apply_clears(self, job, when):
+        for entry in list(self.slot_clears):
+            slot, placed, target = entry
+            if target is not job:
+                continue
+            if placed == "around" and when == "before":
+                generation = (self.model.slots[slot].generation + 2) % (1 << btmodel.system.GEN_BITS)
+                header = btmodel.unpack_header(self.tb.sys.read(job.desc.status_addr, 32))
+                placed = "before" if header["generation"] == generation else "after"
+                self.slot_clears.remove(entry)
+                entry = (slot, placed, target)
+                self.slot_clears.append(entry)
+            if placed != when:
+                continue
+            self.slot_clears.remove(entry)
+            self.model.clear_slot(slot)
+            self.slot_alternatives.pop(slot, None)
 
     def _mark(self, address, length, known):
         end = address + length
@@ -130,7 +165,9 @@ class Scoreboard:
         b_cycles = self._b_cycles()
         aw_cycles = [entry[0] for entry in self.tb.sys.aw_log]
         for header_index, job in order:
+            self._apply_clears(job, "before")
             self._check_job(job, header_index, b_cycles, aw_cycles)
+            self._apply_clears(job, "after")
             self.done.append(job)
         blocks = [block for _, job in order for block in job.expected["prediction"].blocks]
         self.log.info("checked %d jobs, %d blocks: %d passed, %d combined, %d aborted", len(order), len(blocks),
@@ -183,6 +220,9 @@ class Scoreboard:
         job.expected["prediction"] = prediction
         seg = prediction.seg
         unknown = set(prediction.header_unknown)
+
+        # an abort after the header write was issued finds nothing
+        self._check_abort_found(job, header_index)
 
         # an abort that reached no block of the job, or reached it before dispatch
         late_abort = job.expected.get("abort_found") and not prediction.desc_error and not prediction.header["aborted"]
@@ -304,12 +344,15 @@ class Scoreboard:
 
         # harq traffic the job accounts for
         self._account_harq(job, prediction)
-        if late_abort and desc.harq_en:
-            for r in range(seg.c):
-                start = desc.harq_addr + r * seg.harq_bytes
-                self.forget_harq(start, seg.harq_bytes)
-                self.harq_write_regions.append((start, start + seg.harq_bytes))
-            self.harq_counts_exact = False
+
+    def _check_abort_found(self, job, header_index):
+        cycle = job.expected.get("abort_cycle")
+        if cycle is None:
+            return
+        header_aw = self.tb.sys.aw_log[header_index][0]
+        if header_aw < cycle and job.expected.get("abort_found"):
+            self.fail(f"{self._name(job)}: abort written at cycle {cycle} found the job, whose header AW was at "
+                      f"cycle {header_aw}")
 
     def _invalidate(self, slot, generation):
         state = self.model.slots[slot]
