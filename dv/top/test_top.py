@@ -30,6 +30,16 @@ TESTS = [
     "test_irq_after_head_write",
     "test_header_after_data",
     "test_reset_mid_traffic",
+    "test_irq_coalescing",
+    "test_core_counters",
+    "test_slot_inspection",
+    "test_harq_abort_writeback_after_header",
+    "test_harq_clear_before_read_stage",
+    "test_abort_after_header",
+    "test_abort_at_handover",
+    "test_requests_meet_registers",
+    "test_requests_meet_harq",
+    "test_random_mixed",
 ]
 
 # long runs, kept out of `make test` and run by `make perf`
@@ -39,7 +49,10 @@ PERF_TESTS = [
 ]
 
 # tests that fail on the design as it stands, with the reason
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_abort_after_header": "an abort written after the job's header was issued, before the header's response, "
+                               "reads found 1 although the header does not show aborted",
+}
 
 
 def cases():

@@ -1,5 +1,6 @@
 import copy
 import logging
+import os
 
 import cocotb
 import numpy as np
@@ -7,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import btmodel
 from env import regs, stimulus
+from env.axi_mem import high
 from env.desc import Descriptor
 from env.scoreboard import ABORT_FROM_DUT, Scoreboard
 from env.tb import Testbench
@@ -14,6 +16,11 @@ from env.tb import Testbench
 AMPLITUDE = 12
 QM_VALUES = (1, 2, 4, 6, 8)
 LOG = logging.getLogger("cocotb.top")
+
+
+def run_seed(default):
+    """The seed of a random test, from BT_SEED when a regression sets it."""
+    return int(os.environ.get("BT_SEED", default))
 
 
 def rate_matched_bits(a, bg2, qm, layers, rate):
@@ -179,7 +186,7 @@ def retransmission(rng, first):
 @cocotb.test()
 async def test_random_jobs(dut):
     """Random jobs on four rings against the model, with HARQ retransmissions in a second wave."""
-    bench = await bring_up(dut, seed=21, watchdog=3_000_000)
+    bench = await bring_up(dut, seed=run_seed(21), watchdog=3_000_000)
     tb, rng = bench.tb, bench.rng
     for ring in range(4):
         await tb.start_ring(ring)
@@ -939,3 +946,898 @@ async def test_throughput(dut):
     assert all(p.blocks[0].status["combined"] for p in predictions[24:])
     assert all(p.blocks[0].status["iterations"] == 8 for p in predictions)
     assert sustained >= 0.90, f"cores busy {100 * sustained:.1f}% of the sustained window, target 90%"
+
+
+def response_cycles(memory, start, end):
+    return [entry[0] for entry in memory.b_log if start <= entry[2] < end]
+
+
+def head_write_responses(tb, ring):
+    """(response cycle, head value) of every head write of a ring whose response has arrived."""
+    wb = tb.ring_wb_address(ring)
+    values = {index: int.from_bytes(data, "little") for index, _, address, data in tb.sys.write_log
+              if address == wb and len(data) == 4}
+    return [(cycle, values[index]) for cycle, _, address, _, index in tb.sys.b_log if address == wb]
+
+
+def rises(tb):
+    return [cycle for cycle, level in tb.irq_log if level]
+
+
+async def wait_rises(tb, count, limit=50_000):
+    start = tb.cycles
+    while len(rises(tb)) < count:
+        await ClockCycles(tb.dut.clk, 10)
+        assert tb.cycles - start < limit, f"o_irq did not rise {count} times"
+    return rises(tb)[count - 1]
+
+
+async def clear_irq(tb, bits):
+    await tb.write(regs.IRQ_STATUS, bits)
+    await ClockCycles(tb.dut.clk, 3)
+    assert tb.dut.irq.value == 0, "o_irq still high after IRQ_STATUS was cleared"
+
+
+def small_job(bench, ring, **fields):
+    fields.setdefault("snr_db", 6.0)
+    return bench.run(ring, 200, 1, rate=0.5, **fields)
+
+
+@cocotb.test()
+async def test_irq_coalescing(dut):
+    """IRQ_COUNT above 1 and IRQ_TIMER alone and with a count, with and without head write-back."""
+    bench = await bring_up(dut, seed=161, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    assert tb.sys.cycle == tb.cycles, "memory and testbench cycle counts differ"
+    for ring in range(4):
+        tb.sys.watch.append((tb.ring_wb_address(ring), tb.ring_wb_address(ring) + 4))
+    await tb.start_ring(0, irq_count=3)
+    await tb.start_ring(1, wb=False, irq_count=2)
+    await tb.start_ring(2, irq_count=200, irq_timer=3000)
+    await tb.start_ring(3, wb=False, irq_count=3, irq_timer=4000)
+    jobs = []
+
+    # count of three with head write-back, one job at a time and then three together
+    await tb.write(regs.IRQ_ENABLE, 0x1)
+    for _ in range(2):
+        jobs.append(await small_job(bench, 0))
+        await tb.wait_jobs(jobs[-1:])
+    await ClockCycles(dut.clk, 300)
+    assert not rises(tb) and not (await tb.read(regs.IRQ_STATUS)) & 1, "interrupt before the third completion"
+    jobs.append(await small_job(bench, 0))
+    rise = await wait_rises(tb, 1)
+    covering = [cycle for cycle, head in head_write_responses(tb, 0) if head >= 3]
+    assert covering and covering[0] < rise <= covering[0] + 10, \
+        f"o_irq rose at {rise}, head write covering the third completion answered at {covering}"
+    await clear_irq(tb, 0x1)
+    batch = []
+    for _ in range(3):
+        desc, transport = bench.prepare(200, 1, rate=0.5, snr_db=6.0)
+        batch.append(await bench.submit(0, desc, transport, doorbell=False))
+    await tb.doorbell(0)
+    jobs += batch
+    rise = await wait_rises(tb, 2)
+    covering = [cycle for cycle, head in head_write_responses(tb, 0) if head >= 6]
+    assert covering and covering[0] < rise <= covering[0] + 10, \
+        f"o_irq rose at {rise}, head write covering the sixth completion answered at {covering}"
+    await clear_irq(tb, 0x1)
+
+    # count of two without head write-back: the header's response counts
+    await tb.write(regs.IRQ_ENABLE, 0x2)
+    first = await small_job(bench, 1)
+    await tb.wait_jobs([first])
+    await ClockCycles(dut.clk, 300)
+    assert len(rises(tb)) == 2 and not (await tb.read(regs.IRQ_STATUS)) & 2, "interrupt after one completion"
+    second = await small_job(bench, 1)
+    rise = await wait_rises(tb, 3)
+    header_b = response_cycles(tb.sys, second.desc.status_addr, second.desc.status_addr + 32)
+    assert header_b and header_b[0] < rise <= header_b[0] + 10, f"o_irq rose at {rise}, header response at {header_b}"
+    jobs += [first, second]
+    await clear_irq(tb, 0x2)
+
+    # timer alone, with head write-back
+    await tb.write(regs.IRQ_ENABLE, 0x4)
+    timed = await small_job(bench, 2)
+    rise = await wait_rises(tb, 4)
+    covering = [cycle for cycle, head in head_write_responses(tb, 2) if head >= 1]
+    assert covering and covering[0] + 3000 <= rise <= covering[0] + 3010, \
+        f"o_irq rose at {rise}, head write answered at {covering}, timer 3000"
+    jobs.append(timed)
+    await clear_irq(tb, 0x4)
+
+    # count and timer together without head write-back: the count fires first, then the timer
+    await tb.write(regs.IRQ_ENABLE, 0x8)
+    batch = []
+    for _ in range(3):
+        desc, transport = bench.prepare(200, 1, rate=0.5, snr_db=6.0)
+        batch.append(await bench.submit(3, desc, transport, doorbell=False))
+    await tb.doorbell(3)
+    rise = await wait_rises(tb, 5)
+    header_b = sorted(response_cycles(tb.sys, job.desc.status_addr, job.desc.status_addr + 32)[0] for job in batch)
+    assert header_b[2] < rise <= header_b[2] + 10, f"o_irq rose at {rise}, header responses at {header_b}"
+    assert rise < header_b[0] + 4000
+    await clear_irq(tb, 0x8)
+    late = await small_job(bench, 3)
+    rise = await wait_rises(tb, 6)
+    header_b = response_cycles(tb.sys, late.desc.status_addr, late.desc.status_addr + 32)
+    assert header_b and header_b[0] + 4000 <= rise <= header_b[0] + 4010, \
+        f"o_irq rose at {rise}, header response at {header_b}, timer 4000"
+    jobs += batch + [late]
+    await clear_irq(tb, 0x8)
+
+    await sb.check(jobs)
+    assert len(rises(tb)) == 6, f"o_irq rose at {rises(tb)}"
+    assert await tb.read(regs.IRQ_STATUS) == 0
+
+
+LAYERS = {0: 46, 1: 42}
+
+
+async def counters(tb):
+    values = {}
+    for name in ("busy", "iterations", "blocks"):
+        values[name] = [await tb.read(regs.core_counter(core, name)) for core in range(4)]
+    return values
+
+
+def block_iterations(tb, job):
+    return [tb.block_status(job, r)["iterations"] for r in range(segment_of(job.desc).c)]
+
+
+def last_output_aw(tb, job):
+    desc = job.desc
+    cycles = [cycle for cycle, _, address, _ in tb.sys.aw_log if desc.out_addr <= address < desc.out_addr + desc.tbs // 8]
+    return max(cycles) if cycles else None
+
+
+async def wait_cores_busy(tb, count=4, limit=50_000):
+    """Waits until at least count cores are decoding."""
+    start = tb.cycles
+    before = await tb.busy_cycles()
+    while True:
+        await ClockCycles(tb.dut.clk, 100)
+        now = await tb.busy_cycles()
+        if sum(now[core] > before[core] for core in range(4)) >= count:
+            return
+        assert tb.cycles - start < limit, f"fewer than {count} cores busy: {before} then {now}"
+        before = now
+
+
+@cocotb.test()
+async def test_core_counters(dut):
+    """BUSY_CYCLES, ITERATIONS and BLOCKS per core and summed over cores, and CNT_CTRL in mid-traffic."""
+    bench = await bring_up(dut, seed=171, watchdog=1_500_000)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+    await tb.write(regs.CNT_CTRL, 1)
+    assert await counters(tb) == {name: [0] * 4 for name in ("busy", "iterations", "blocks")}
+
+    # one block at a time, so the core that moved is the one that decoded it
+    jobs = []
+    for bg2, fields in ((1, dict(snr_db=8.0)), (1, dict(snr_db=-2.0, iter_limit=6, et_en=0)),
+                        (0, dict(snr_db=3.0, iter_limit=12)), (1, dict(snr_db=-2.0, iter_limit=3))):
+        before = await counters(tb)
+        job = await bench.run(0, 400, bg2, rate=0.5, **fields)
+        await tb.wait_jobs([job])
+        after = await counters(tb)
+        moved = [core for core in range(4) if after["blocks"][core] != before["blocks"][core]]
+        assert len(moved) == 1, f"BLOCKS moved on cores {moved}: {before['blocks']} to {after['blocks']}"
+        core = moved[0]
+        iterations = block_iterations(tb, job)[0]
+        busy = after["busy"][core] - before["busy"][core]
+        window = last_output_aw(tb, job) - started(tb, job)
+        assert after["blocks"][core] - before["blocks"][core] == 1
+        assert after["iterations"][core] - before["iterations"][core] == iterations, \
+            f"core {core}: ITERATIONS moved by {after['iterations'][core] - before['iterations'][core]}, " \
+            f"the status word says {iterations}"
+        assert iterations * LAYERS[bg2] <= busy < window, \
+            f"core {core}: BUSY_CYCLES moved by {busy} for {iterations} iterations in a {window}-cycle window"
+        for name in ("busy", "iterations", "blocks"):
+            for other in set(range(4)) - {core}:
+                assert after[name][other] == before[name][other], f"{name} of idle core {other} moved"
+        jobs.append(job)
+    await sb.check(jobs)
+
+    # parallel traffic, checked as sums over the cores
+    await tb.write(regs.CNT_CTRL, 1)
+    cleared = tb.cycles
+    batch = []
+    for index in range(8):
+        a, bg2 = (3832, 1) if index == 3 else (int(bench.rng.integers(3, 60)) * 8, int(bench.rng.integers(0, 2)))
+        desc, transport = bench.prepare(a, bg2, rate=0.5, snr_db=float(bench.rng.uniform(-1.0, 5.0)))
+        batch.append(await bench.submit(0, desc, transport, doorbell=False))
+    await tb.doorbell(0)
+    await tb.wait_jobs(batch)
+    values = await counters(tb)
+    elapsed = tb.cycles - cleared
+    iterations = [count for job in batch for count in block_iterations(tb, job)]
+    assert sum(values["blocks"]) == len(iterations), f"BLOCKS {values['blocks']}, {len(iterations)} blocks decoded"
+    assert sum(values["iterations"]) == sum(iterations), f"ITERATIONS {values['iterations']}, status words {iterations}"
+    for core in range(4):
+        idle = [values[name][core] == 0 for name in ("busy", "iterations", "blocks")]
+        assert all(idle) or not any(idle), f"core {core} counters disagree: {values}"
+        assert values["busy"][core] <= elapsed
+    assert sum(values["busy"]) >= sum(iterations) * min(LAYERS.values())
+    await sb.check(batch)
+
+    # a clear while every core decodes a long block: the clear wins over the count in its cycle
+    await tb.write(regs.CNT_CTRL, 1)
+    long = []
+    for _ in range(4):
+        desc, transport = bench.prepare(400, 0, rate=0.5, snr_db=-3.0, iter_limit=31, et_en=0)
+        long.append(await bench.submit(0, desc, transport, doorbell=False))
+    await tb.doorbell(0)
+    await wait_cores_busy(tb)
+    before = [await tb.read(regs.core_counter(core, "iterations")) for core in range(4)]
+    await tb.write(regs.CNT_CTRL, 1)
+    cleared = tb.cycles
+    values = await counters(tb)
+    read_at = tb.cycles
+    assert values["blocks"] == [0] * 4 and all(count <= 1 for count in values["iterations"]), values
+    assert all(0 < busy <= read_at - cleared for busy in values["busy"]), \
+        f"BUSY_CYCLES {values['busy']} read {read_at - cleared} cycles after the clear"
+    await tb.wait_jobs(long)
+    assert all(last_output_aw(tb, job) > cleared for job in long)
+    values = await counters(tb)
+    total = sum(count for job in long for count in block_iterations(tb, job))
+    assert values["blocks"] == [1] * 4, f"BLOCKS {values['blocks']}"
+    assert total - 4 <= sum(before) + sum(values["iterations"]) <= total, \
+        f"ITERATIONS {before} before and {values['iterations']} after the clear, status words sum to {total}"
+    assert all(busy <= tb.cycles - cleared for busy in values["busy"])
+    await sb.check(long)
+
+
+# the interface chapter gives no time from a SLOT_CMD write to SLOT_INFO showing the clear
+CLEAR_SETTLE = 10
+
+
+def harq_writes_to(tb, start, end):
+    return [entry for entry in tb.harq.aw_log if start <= entry[2] < end]
+
+
+@cocotb.test()
+async def test_slot_inspection(dut):
+    """SLOT_SEL, SLOT_INFO and SLOT_RECORD, and SLOT_CMD clears, one of them while a job of the slot decodes."""
+    bench = await bring_up(dut, seed=181, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+
+    # selection and reset view
+    await tb.write(regs.SLOT_SEL, 0x1A5)
+    assert await tb.read(regs.SLOT_SEL) & 0xFF == 0xA5
+    for slot in (0, 90, 255):
+        await sb.check_slot(slot)
+    sb.report()
+
+    # a two-block job fills the record, a clear empties it, and a retransmission then restarts
+    spec = c2_job_fields()
+    first = await bench.run(0, spec["a"], spec["bg2"], g=spec["g"], qm=spec["qm"], snr_db=0.0, harq_en=1,
+                            harq_slot=90, tbs_lbrm=6000)
+    await tb.wait_jobs([first])
+    await sb.check([first])
+    seg = segment_of(first.desc)
+    await tb.write(regs.SLOT_SEL, 90)
+    record = await tb.read(regs.SLOT_RECORD)
+    assert record == seg.c | seg.ncb << 16, f"SLOT_RECORD {record:#x}, C {seg.c} and Ncb {seg.ncb}"
+    await tb.write(regs.SLOT_SEL, 91)
+    await tb.write(regs.SLOT_CMD, 1)
+    await tb.write(regs.SLOT_SEL, 90)
+    await tb.write(regs.SLOT_CMD, 0)
+    await ClockCycles(tb.dut.clk, CLEAR_SETTLE)
+    await sb.check_slot(90)
+    sb.clear_slot(91)
+    await sb.check_slot(91)
+    await tb.write(regs.SLOT_SEL, 90)
+    await tb.write(regs.SLOT_CMD, 1)
+    await ClockCycles(tb.dut.clk, CLEAR_SETTLE)
+    sb.clear_slot(90)
+    await sb.check_slot(90)
+    sb.report()
+    info = await tb.slot_info(90)
+    assert info["state"] == regs.SLOT_EMPTY and not info["record_valid"] and info["generation"] == 2, info
+    retx = await bench.run(0, spec["a"], spec["bg2"], g=spec["g"], qm=spec["qm"], rv=2, snr_db=2.0,
+                           bits=first.transport.a, harq_en=1, new_data=0, harq_slot=90, harq_addr=first.desc.harq_addr,
+                           tbs_lbrm=6000)
+    await tb.wait_jobs([retx])
+    await sb.check([retx])
+    assert tb.header(retx)["restarted"] == 1 and tb.header(retx)["generation"] == 3
+
+    # a clear while a job of the slot decodes drops the job's updates but not its write-back
+    desc, transport = bench.prepare(400, 0, rate=0.5, snr_db=-3.0, iter_limit=31, et_en=0, harq_en=1, harq_slot=92)
+    busy = await bench.submit(0, desc, transport)
+    await wait_cores_busy(tb, count=1)
+    await tb.write(regs.SLOT_SEL, 92)
+    await tb.write(regs.SLOT_CMD, 1)
+    sb.clear_slot(92, after=busy)
+    await tb.wait_jobs([busy])
+    await sb.check([busy])
+    assert harq_writes_to(tb, *region(busy)), "the decoding job issued no write-back"
+    info = await tb.slot_info(92)
+    assert info["state"] == regs.SLOT_EMPTY and info["generation"] == 2 and tb.header(busy)["generation"] == 1, info
+    again = await bench.run(0, 400, 0, rate=0.5, rv=2, snr_db=1.0, bits=busy.transport.a, harq_en=1, new_data=0,
+                            harq_slot=92, harq_addr=busy.desc.harq_addr)
+    await tb.wait_jobs([again])
+    await sb.check([again])
+    assert tb.header(again)["restarted"] == 1
+
+
+async def wait_until(tb, condition, text, limit=100_000, step=5):
+    start = tb.cycles
+    while not condition():
+        await ClockCycles(tb.dut.clk, step)
+        assert tb.cycles - start < limit, f"timed out waiting for {text}"
+
+
+async def abort_job(tb, job):
+    """Aborts a job and leaves the outcome to the scoreboard, with the cycle of the ABORT write."""
+    job.expected["abort_cycle"] = tb.cycles
+    job.abort_from = ABORT_FROM_DUT
+    job.expected["abort_found"] = await abort(tb, job.ring, job.index)
+    return job.expected["abort_found"]
+
+
+def harq_span(desc):
+    seg = segment_of(desc)
+    return desc.harq_addr, desc.harq_addr + seg.c * seg.harq_bytes
+
+
+def output_span(desc):
+    return desc.out_addr, desc.out_addr + desc.tbs // 8
+
+
+def failing_harq_job(bench, slot, a=400, bg2=1, **fields):
+    desc, transport = bench.prepare(a, bg2, rate=0.5, snr_db=-3.0, iter_limit=3, et_en=0, harq_en=1, harq_slot=slot,
+                                    **fields)
+    assert not bench.predict_alone(desc).blocks[0].status["pass"], "the block was meant to fail"
+    return desc, transport
+
+
+@cocotb.test()
+async def test_harq_abort_writeback_after_header(dut):
+    """An abort found while the write-back is in flight, which stays in flight after the job's header."""
+    bench = await bring_up(dut, seed=191, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+    desc, transport = failing_harq_job(bench, 93)
+    out, span = output_span(desc), harq_span(desc)
+    tb.sys.b_hold.append(out)
+    tb.harq.b_hold.append(span)
+    job = await bench.submit(0, desc, transport)
+    await wait_until(tb, lambda: tb.sys.held(*out) and tb.harq.held(*span), "the data write and the write-back")
+    assert await abort_job(tb, job), "abort before the header found nothing"
+    tb.sys.release(*out)
+    await tb.wait_jobs([job])
+    assert tb.harq.held(*span), "the write-back was answered before the header"
+    info = await tb.slot_info(93)
+    assert info["state"] == regs.SLOT_INVALID and info["generation"] == 1, f"slot at job end: {info}"
+    tb.harq.release(*span)
+    await sb.check([job])
+    assert tb.header(job)["aborted"] == 1 and tb.block_status(job, 0)["aborted"] == 0, \
+        "a block whose output was accepted before the abort must not report aborted"
+
+    retx = await bench.run(0, 400, 1, rate=0.5, rv=2, snr_db=1.0, bits=job.transport.a, harq_en=1, new_data=0,
+                           harq_slot=93, harq_addr=desc.harq_addr)
+    await tb.wait_jobs([retx])
+    await sb.check([retx])
+    assert tb.header(retx)["restarted"] == 1 and tb.header(retx)["generation"] == 2
+
+
+@cocotb.test()
+async def test_harq_clear_before_read_stage(dut):
+    """A slot clear while a retransmission and a new-data job of the slot wait ahead of the read stage."""
+    bench = await bring_up(dut, seed=201, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+    desc, transport = bench.prepare(1000, 1, rate=0.6, snr_db=0.0, harq_en=1, harq_slot=94)
+    span = harq_span(desc)
+    tb.harq.b_hold.append(span)
+    first = await bench.submit(0, desc, transport)
+    later = []
+    for fields in (dict(rv=2, snr_db=1.5, bits=transport.a, new_data=0), dict(snr_db=6.0)):
+        more, more_transport = bench.prepare(1000, 1, rate=0.6, harq_en=1, harq_slot=94, harq_addr=desc.harq_addr,
+                                             **fields)
+        later.append(await bench.submit(0, more, more_transport, doorbell=False))
+    await tb.doorbell(0)
+    retx, fresh = later
+    fetched = tb.ring_base(0) + 64 * fresh.index
+    await wait_until(tb, lambda: tb.harq.held(*span) and first_read(tb.sys, fetched, fetched + 64) is not None,
+                     "the held write-back and the new-data job's fetch")
+    await ClockCycles(tb.dut.clk, 1500)
+    assert not harq_reads(tb, *span), "the retransmission passed the read stage before the write-back's response"
+    assert started(tb, fresh) is not None, "the new-data job was not dispatched before the clear"
+    await tb.write(regs.SLOT_SEL, 94)
+    await tb.write(regs.SLOT_CMD, 1)
+    sb.clear_slot(94, after=first)
+    tb.harq.release(*span)
+    await tb.wait_jobs([first, retx, fresh])
+    await sb.check([first, retx, fresh])
+    headers = [tb.header(job) for job in (first, retx, fresh)]
+    assert [header["generation"] for header in headers] == [1, 3, 4], headers
+    assert headers[1]["restarted"] == 1 and tb.block_status(retx, 0)["combined"] == 0
+    assert not harq_reads(tb, *span)
+
+
+async def sweep(measure, low, high, margin=4):
+    """Finds where a timed outcome changes, by bisection, then measures every offset near the change.
+
+    measure(offset) gives a truth value that must hold at low, fail at high and change once.
+    """
+    outcomes = {}
+
+    async def at(offset):
+        if offset not in outcomes:
+            outcomes[offset] = bool(await measure(offset))
+        return outcomes[offset]
+
+    first = low
+    assert await at(low) and not await at(high), f"the outcome does not change between {low} and {high}: {outcomes}"
+    while high - low > 1:
+        middle = (low + high) // 2
+        if await at(middle):
+            low = middle
+        else:
+            high = middle
+    for offset in range(max(first, low - margin), high + margin + 1):
+        await at(offset)
+    outcomes = sorted(outcomes.items())
+    flags = [flag for _, flag in outcomes]
+    assert flags == sorted(flags, reverse=True), f"the outcome changes more than once: {outcomes}"
+    return outcomes
+
+
+@cocotb.test()
+async def test_abort_after_header(dut):
+    """Aborts swept across the header write: found exactly while the header is not yet issued."""
+    bench = await bring_up(dut, seed=211, watchdog=1_500_000, latency=40, stall=0.0)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+    slots = iter(range(100, 256))
+    probes = {}
+
+    async def measure(offset):
+        desc, transport = failing_harq_job(bench, next(slots), a=200)
+        out, span = output_span(desc), harq_span(desc)
+        tb.sys.b_hold.append(out)
+        tb.harq.b_hold.append(span)
+        job = await bench.submit(0, desc, transport)
+        await wait_until(tb, lambda: tb.sys.held(*out) and tb.harq.held(*span), "the data write and the write-back")
+        tb.sys.release(*out, delay=20)
+        released = tb.cycles + 20
+        await ClockCycles(tb.dut.clk, offset)
+        found = await abort_job(tb, job)
+        await tb.wait_jobs([job])
+        tb.harq.release(*span)
+        await tb.quiesce(settle=50)
+        header_aw = [cycle for cycle, _, address, _ in tb.sys.aw_log if address == desc.status_addr]
+        probes[offset] = job
+        LOG.info("abort written at cycle %d, %d cycles after the data response: found %d, header aborted %d, "
+                 "header AW %d cycles after the response", job.expected["abort_cycle"],
+                 job.expected["abort_cycle"] - released, found, tb.header(job)["aborted"], header_aw[0] - released)
+        return found
+
+    outcomes = await sweep(measure, 0, 150)
+    jobs = [probes[offset] for offset, _ in outcomes]
+    await sb.check(jobs)
+    mismatched = [offset for offset, found in outcomes if found != tb.header(probes[offset])["aborted"]]
+    assert not mismatched, f"found and the header's aborted bit differ at offsets {mismatched}"
+
+    # retransmissions combine exactly where the abort found nothing
+    retx = []
+    for job in jobs:
+        desc, transport = bench.prepare(200, 1, rate=0.5, rv=2, snr_db=1.0, bits=job.transport.a, harq_en=1,
+                                        new_data=0, harq_slot=job.desc.harq_slot, harq_addr=job.desc.harq_addr)
+        retx.append(await bench.submit(0, desc, transport, doorbell=False))
+    await tb.doorbell(0)
+    await tb.wait_jobs(retx)
+    await sb.check(retx)
+    combined = [tb.block_status(job, 0)["combined"] for job in retx]
+    assert combined == [1 - found for _, found in outcomes], f"combined {combined} against {outcomes}"
+
+
+@cocotb.test()
+async def test_requests_meet_registers(dut):
+    """Doorbells against fetches, two ABORT writes back to back, overlapping output areas, and IRQ_STATUS clears."""
+    bench = await bring_up(dut, seed=221, watchdog=1_500_000)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(1)
+
+    # a doorbell per descriptor while the ring fetches: no descriptor is read before its doorbell
+    jobs = []
+    for _ in range(20):
+        desc, transport = bench.prepare(int(bench.rng.integers(3, 40)) * 8, 1, rate=0.5, snr_db=6.0)
+        before = tb.cycles
+        job = await bench.submit(1, desc, transport)
+        job.expected["doorbell_start"] = before
+        jobs.append(job)
+    await tb.wait_jobs(jobs)
+    for job in jobs:
+        address = tb.ring_base(1) + 64 * job.index
+        read = first_read(tb.sys, address, address + 64)
+        assert read is not None and read > job.expected["doorbell_start"], \
+            f"descriptor {job.index} read at cycle {read}, its doorbell started at {job.expected['doorbell_start']}"
+    await sb.check(jobs)
+
+    # a second ABORT written while the first is busy is ignored
+    await tb.start_ring(0)
+    held = await blockers(bench, 0, 8)
+    await wait_dispatched(tb, held)
+    targets = [await small_job(bench, 1) for _ in range(2)]
+    await ClockCycles(tb.dut.clk, 500)
+    assert all(started(tb, job) is None for job in targets)
+    targets[0].abort_from = ABORT_FROM_DUT
+    targets[0].expected["abort_cycle"] = tb.cycles
+    await tb.write_burst([(regs.ABORT, 1 << 31 | 1 << 16 | job.index) for job in targets])
+    status = await tb.read(regs.ABORT_STATUS)
+    assert status & 6 == 6 and not status & 1, f"ABORT_STATUS {status:#x}"
+    targets[0].expected["abort_found"] = True
+    await tb.wait_jobs(held + targets)
+    await sb.check(held + targets)
+    assert tb.header(targets[0])["aborted"] == 1 and tb.header(targets[1])["aborted"] == 0
+
+    # two jobs sharing output and status areas: every byte is one of theirs
+    pair = []
+    for tag in (0x801, 0x802):
+        desc, transport = bench.prepare(320, 1, rate=0.5, snr_db=6.0, tag=tag)
+        if pair:
+            desc.out_addr, desc.status_addr = pair[0].desc.out_addr, pair[0].desc.status_addr
+        pair.append(await bench.submit(1, desc, transport, doorbell=False))
+    await tb.doorbell(1)
+    await tb.wait_jobs(pair)
+    for job in pair:
+        tb.jobs.remove(job)
+    predictions = [btmodel.SystemModel(tb.sys).run_job(btmodel.Job(desc=job.desc, ring=1, ring_index=job.index))
+                   for job in pair]
+    output = tb.output(pair[0])
+    for offset, value in enumerate(output):
+        assert value in {p.output[offset] for p in predictions}, f"shared output byte {offset} is {value:#04x}"
+    header = tb.sys.read(pair[0].desc.status_addr, 32)
+    assert header in {p.header_bytes for p in predictions}, f"shared header {header.hex()}"
+    word = tb.sys.read(pair[0].desc.status_addr + 32, 4)
+    assert word in {p.blocks[0].word.to_bytes(4, "little") for p in predictions}
+    assert await tb.read(regs.ring(1, regs.RING_HEAD)) == (pair[1].index + 1) % tb.ring_size[1]
+
+    # IRQ_STATUS cleared around the cycle a completion sets it: the completion is never lost
+    await tb.start_ring(2, irq_count=1)
+    await tb.write(regs.IRQ_ENABLE, 0x4)
+    wb = tb.ring_wb_address(2)
+    tb.sys.watch.append((wb, wb + 4))
+    async def measure(offset):
+        tb.sys.b_hold.append((wb, wb + 4))
+        job = await small_job(bench, 2)
+        await wait_until(tb, lambda: tb.sys.held(wb, wb + 4), "the head write")
+        rises_before = len(rises(tb))
+        tb.sys.release(wb, wb + 4, delay=10)
+        await ClockCycles(tb.dut.clk, offset)
+        await tb.write(regs.IRQ_STATUS, 0x4)
+        await ClockCycles(tb.dut.clk, 20)
+        bit = (await tb.read(regs.IRQ_STATUS)) >> 2 & 1
+        rose = len(rises(tb)) > rises_before
+        assert bit or rose, f"completion lost: IRQ_STATUS cleared {offset} cycles after the head write's release"
+        assert bit == high(tb.dut.irq)
+        await tb.write(regs.IRQ_STATUS, 0x4)
+        await tb.wait_jobs([job])
+        return bit
+
+    outcomes = await sweep(measure, 0, 40)
+    LOG.info("IRQ_STATUS clear against a completion (offset, bit still set): %s", outcomes)
+    await sb.check([job for job in tb.jobs if job.ring == 2])
+
+
+@cocotb.test()
+async def test_requests_meet_harq(dut):
+    """Slot clears swept across a write-back retire and a read-stage decision, and a job end across a write error."""
+    bench = await bring_up(dut, seed=231, watchdog=1_500_000, latency=40, stall=0.0)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+    slots = iter(range(1, 256))
+
+    # clear against the retire of a write-back: the retransmission never combines
+    firsts = []
+    for offset in range(0, 12):
+        slot = next(slots)
+        desc, transport = failing_harq_job(bench, slot, a=200)
+        span = harq_span(desc)
+        tb.harq.b_hold.append(span)
+        job = await bench.submit(0, desc, transport)
+        await tb.wait_jobs([job])
+        await wait_until(tb, lambda: tb.harq.held(*span), "the write-back")
+        await tb.write(regs.SLOT_SEL, slot)
+        tb.harq.release(*span)
+        await ClockCycles(tb.dut.clk, offset)
+        await tb.write(regs.SLOT_CMD, 1)
+        sb.clear_slot(slot, after=job)
+        firsts.append(job)
+    await sb.check(firsts)
+    retx = []
+    for job in firsts:
+        desc, transport = bench.prepare(200, 1, rate=0.5, rv=2, snr_db=1.0, bits=job.transport.a, harq_en=1,
+                                        new_data=0, harq_slot=job.desc.harq_slot, harq_addr=job.desc.harq_addr)
+        retx.append(await bench.submit(0, desc, transport, doorbell=False))
+    await tb.doorbell(0)
+    await tb.wait_jobs(retx)
+    await sb.check(retx)
+    assert all(tb.header(job)["restarted"] for job in retx)
+
+    # clear against the decision of a retransmission that waits for the write-back
+    async def measure(offset):
+        slot = next(slots)
+        desc, transport = failing_harq_job(bench, slot, a=200)
+        span = harq_span(desc)
+        tb.harq.b_hold.append(span)
+        first = await bench.submit(0, desc, transport)
+        await wait_until(tb, lambda: tb.harq.held(*span), "the write-back")
+        more, more_transport = bench.prepare(200, 1, rate=0.5, rv=2, snr_db=1.0, bits=transport.a, harq_en=1,
+                                             new_data=0, harq_slot=slot, harq_addr=desc.harq_addr)
+        waiting = await bench.submit(0, more, more_transport)
+        await ClockCycles(tb.dut.clk, 600)
+        assert not harq_reads(tb, *span), "the retransmission read before the write-back's response"
+        await tb.write(regs.SLOT_SEL, slot)
+        tb.harq.release(*span, delay=10)
+        await ClockCycles(tb.dut.clk, offset)
+        await tb.write(regs.SLOT_CMD, 1)
+        await tb.wait_jobs([first, waiting])
+        restarted = tb.header(waiting)["restarted"]
+        sb.clear_slot(slot, after=first if restarted else waiting)
+        await sb.check([first, waiting])
+        return restarted
+
+    outcomes = await sweep(measure, 0, 60)
+    LOG.info("slot clear against a decision (offset, restarted): %s", outcomes)
+
+    # job end against a write-back error response: the slot ends INVALID
+    jobs = []
+    for offset in range(-6, 7):
+        slot = next(slots)
+        desc, transport = failing_harq_job(bench, slot, a=200)
+        out, span = output_span(desc), harq_span(desc)
+        tb.harq.write_errors.append((span[0], span[0] + 64))
+        tb.sys.b_hold.append(out)
+        tb.harq.b_hold.append(span)
+        job = await bench.submit(0, desc, transport, harq_write_errors=(0,))
+        await wait_until(tb, lambda: tb.sys.held(*out) and tb.harq.held(*span), "the data write and the write-back")
+        first_release, second_release = (tb.harq, span), (tb.sys, out)
+        if offset < 0:
+            first_release, second_release = second_release, first_release
+        first_release[0].release(*first_release[1])
+        await ClockCycles(tb.dut.clk, abs(offset))
+        second_release[0].release(*second_release[1])
+        await tb.wait_jobs([job])
+        await tb.quiesce(settle=50)
+        tb.harq.write_errors.clear()
+        info = await tb.slot_info(slot)
+        assert info["state"] == regs.SLOT_INVALID, f"data response {offset} cycles after the write error: {info}"
+        jobs.append(job)
+    await sb.check(jobs)
+    assert (await tb.read(regs.HARQ_ERR)) & 1
+
+
+BAD_FIELDS = (dict(a=1004), dict(qm=3, g=600), dict(layers=5), dict(iter_limit=0), dict(g=601), dict(tbs_lbrm=100),
+              dict(out_offset=16), dict(harq_offset=32))
+
+
+def soft_hole(desc, r=0):
+    """A 32-byte beat inside block r's soft bits for a read error, or None where none fits."""
+    seg = segment_of(desc)
+    start = desc.soft_addr + sum(seg.e[:r])
+    hole = (start + seg.e[r] // 2) & ~31
+    if hole < start or hole + 32 > start + seg.e[r]:
+        return None
+    return hole, hole + 32
+
+
+class MixedTraffic:
+    """Random jobs with faults on four rings, one wave at a time."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.tb = bench.tb
+        self.rng = bench.rng
+        self.slots = iter(range(1, 256))
+        self.harq_jobs = []
+        self.aborted = []
+        self.cleared = []
+
+    def fresh(self, ring):
+        fields = random_job(self.rng, [0])
+        while fields["a"] > 1200 and self.rng.random() < 0.7:
+            fields = random_job(self.rng, [0])
+        if fields.get("harq_en"):
+            fields["harq_slot"] = next(self.slots)
+        return ring, fields
+
+    async def descriptor_error(self, ring):
+        fields = dict(BAD_FIELDS[int(self.rng.integers(0, len(BAD_FIELDS)))])
+        a, g = fields.pop("a", 400), fields.pop("g", 600)
+        offsets = {name: fields.pop(name, 0) for name in ("out_offset", "harq_offset")}
+        desc = Descriptor(tag=0x700, bg2=1, tbs=a, g=g, harq_en=1, harq_slot=next(self.slots), **fields)
+        self.tb.allocate(desc, bytes(64), harq_bytes=0x1000)
+        desc.out_addr += offsets["out_offset"]
+        desc.harq_addr += offsets["harq_offset"]
+        return await self.bench.submit(ring, desc, doorbell=False)
+
+    async def wave(self, specs, aborts=0, clears=0):
+        """Submits a wave, adds its faults, aborts and clears while it runs, and checks it."""
+        tb, rng = self.tb, self.rng
+        jobs = []
+        for ring, fields, fault in specs:
+            if fault == "desc_err":
+                jobs.append(await self.descriptor_error(ring))
+                continue
+            fields = dict(fields)
+            a, bg2 = fields.pop("a"), fields.pop("bg2")
+            bits, harq_addr = fields.pop("bits", None), fields.pop("harq_addr", None)
+            desc, transport = self.bench.prepare(a, bg2, bits=bits, harq_addr=harq_addr, **fields)
+            extra = {}
+            if fault == "soft_err" and soft_hole(desc) is not None:
+                tb.sys.write(soft_hole(desc)[0], bytes(32))
+                tb.sys.read_errors.append(soft_hole(desc))
+                extra["soft_errors"] = (0,)
+            elif fault == "harq_rd_err":
+                start = desc.harq_addr
+                tb.harq.read_errors.append((start + 64, start + 128))
+                extra["harq_read_errors"] = {0: (1,)}
+            elif fault == "harq_wr_err":
+                tb.harq.write_errors.append((desc.harq_addr, desc.harq_addr + 64))
+                extra["harq_write_errors"] = (0,)
+            job = await self.bench.submit(ring, desc, transport, doorbell=False, **extra)
+            if fault == "out_err":
+                tb.sys.write_errors.append((desc.out_addr, desc.out_addr + 32))
+                job.expected["header"] = {"bus_err": 1}
+                job.expected["output_skip"] = [(0, 32)]
+            if desc.harq_en:
+                self.harq_jobs.append(job)
+            jobs.append(job)
+        for ring in range(4):
+            await tb.doorbell(ring)
+
+        # aborts and clears at random times while the wave runs
+        quiet = [job for job, (_, _, fault) in zip(jobs, specs) if fault is None]
+        events = [("abort", job) for job in rng.permutation(len(quiet))[:aborts]]
+        harq = [index for index in range(len(quiet)) if quiet[index].desc.harq_en and index not in
+                [job for _, job in events]]
+        events += [("clear", index) for index in rng.permutation(harq)[:clears]]
+        for kind, index in sorted(events, key=lambda event: rng.random()):
+            await ClockCycles(tb.dut.clk, int(rng.integers(50, 3000)))
+            job = quiet[int(index)]
+            if kind == "abort":
+                await abort_job(tb, job)
+                self.aborted.append(job)
+            else:
+                await tb.write(regs.SLOT_SEL, job.desc.harq_slot)
+                await tb.write(regs.SLOT_CMD, 1)
+                self.bench.sb.clear_slot(job.desc.harq_slot, around=job)
+                self.cleared.append(job)
+        return jobs
+
+    async def finish(self, jobs, limit=2_000_000):
+        tb = self.tb
+        await tb.wait_jobs(jobs, limit=limit)
+        await self.bench.sb.check(jobs)
+        tb.sys.read_errors.clear()
+        tb.sys.write_errors.clear()
+        tb.harq.read_errors.clear()
+        tb.harq.write_errors.clear()
+
+        # an output write error halts its ring: clear the halt
+        for ring in range(4):
+            if (await tb.read(regs.ring(ring, regs.RING_STATUS))) & 1:
+                await tb.write(regs.ring(ring, regs.RING_STATUS), 0xE)
+                await tb.start_ring(ring)
+        await tb.write(regs.IRQ_STATUS, 0x1FF)
+        await tb.write(regs.HARQ_ERR, 1)
+
+    def retransmissions(self, jobs, count, faults=()):
+        specs = []
+        candidates = [job for job in jobs if job.desc.harq_en and job not in self.aborted and job.transport is not None
+                      and job not in self.cleared]
+        for job in candidates[:count]:
+            desc = job.desc
+            first = dict(a=desc.tbs, bg2=desc.bg2, g=desc.g, qm=desc.qm, layers=desc.layers, rv=desc.rv,
+                         tbs_lbrm=desc.tbs_lbrm, iter_limit=desc.iter_limit, et_en=desc.et_en, adapt_en=desc.adapt_en,
+                         norm=list(desc.norm), harq_en=1, harq_slot=desc.harq_slot)
+            again = retransmission(self.rng, first)
+            if again is None:
+                continue
+            again.update(bits=job.transport.a, harq_addr=desc.harq_addr)
+            fault = None
+            if faults and self.rng.random() < 0.4:
+                fault = faults[int(self.rng.integers(0, len(faults)))]
+            specs.append((int(self.rng.integers(0, 4)), again, fault))
+        return specs
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    """Random jobs mixed with aborts, descriptor, soft-bit, HARQ and output errors, slot clears and a reset."""
+    seed = run_seed(241)
+    LOG.info("seed %d", seed)
+    bench = await bring_up(dut, seed=seed, watchdog=4_000_000)
+    tb, sb, rng = bench.tb, bench.sb, bench.rng
+    for ring in range(4):
+        await tb.start_ring(ring)
+    traffic = MixedTraffic(bench)
+
+    # new transmissions with descriptor, soft-bit and output errors
+    specs = []
+    for _ in range(12):
+        ring, fields = traffic.fresh(int(rng.integers(0, 3)))
+        fault = rng.choice([None, None, None, None, "desc_err", "soft_err"])
+        specs.append((ring, fields, None if fault is None else str(fault)))
+    specs.append((3, traffic.fresh(3)[1], "out_err" if rng.random() < 0.5 else None))
+    first = await traffic.wave(specs, aborts=2, clears=1)
+    await traffic.finish(first)
+
+    # retransmissions with HARQ read and write errors, beside new jobs
+    specs = traffic.retransmissions(first, 6, faults=("harq_rd_err", "harq_wr_err"))
+    specs += [traffic.fresh(int(rng.integers(0, 4))) + (None,) for _ in range(10 - len(specs))]
+    second = await traffic.wave(specs, aborts=1, clears=1)
+    await traffic.finish(second)
+
+    # a reset while a wave is in flight, whose jobs are then left unchecked
+    specs = [traffic.fresh(int(rng.integers(0, 4))) + (None,) for _ in range(6)]
+    specs += traffic.retransmissions(first + second, 2)
+    lost = await traffic.wave(specs)
+    await ClockCycles(dut.clk, int(rng.integers(200, 6000)))
+    for job in lost:
+        tb.jobs.remove(job)
+        if job.desc.harq_en:
+            sb.forget_harq(*harq_span(job.desc))
+    await tb.reset(8)
+    sb.reset()
+    tb.ring_sequence = [0] * 4
+    for ring in range(4):
+        await tb.start_ring(ring)
+
+    # after the reset every slot is INVALID, so retransmissions restart
+    specs = traffic.retransmissions(first + second, 4)
+    specs += [traffic.fresh(int(rng.integers(0, 4))) + (None,) for _ in range(8 - len(specs))]
+    after = await traffic.wave(specs)
+    await traffic.finish(after)
+    restarted = [tb.header(job)["restarted"] for job in after if job.desc.harq_en and not job.desc.new_data]
+    assert all(restarted), f"a retransmission after the reset combined: {restarted}"
+    LOG.info("seed %d: %d jobs checked, %d aborted, %d slot clears", seed, len(first + second + after),
+             len(traffic.aborted), len(traffic.cleared))
+
+
+@cocotb.test()
+async def test_abort_at_handover(dut):
+    """Aborts swept one cycle at a time across the end of a block's decode and its handover to the output."""
+    bench = await bring_up(dut, seed=251, watchdog=1_500_000, latency=40, stall=0.0)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+
+    # identical timing in every probe: same sizes and offsets, fixed iterations, an idle block
+    async def probe(slot, delay):
+        desc, transport = failing_harq_job(bench, slot, a=200)
+        job = await bench.submit(0, desc, transport)
+        rung = tb.cycles
+        if delay is not None:
+            await ClockCycles(tb.dut.clk, delay)
+            assert await abort_job(tb, job), "the abort did not find the job"
+        await tb.wait_jobs([job])
+        await tb.quiesce(settle=100)
+        return job, rung
+
+    # the first job after reset waits for the slot table's sweep, so the second one calibrates
+    warm, _ = await probe(1, None)
+    calibration, rung = await probe(2, None)
+    handover = last_output_aw(tb, calibration) - rung
+    jobs = [warm, calibration]
+    slots = iter(range(3, 256))
+
+    async def outcome(delay):
+        job, _ = await probe(next(slots), delay)
+        aborted = tb.block_status(job, 0)["aborted"]
+        bursts = len(harq_writes_to(tb, *harq_span(job.desc)))
+        assert aborted == (not bursts), f"abort {delay} cycles in: aborted {aborted} with {bursts} write bursts"
+        jobs.append(job)
+        return aborted
+
+    # the last delay whose abort still catches the block, by bisection, then every cycle around it
+    outcomes = await sweep(outcome, max(handover - 300, 80), handover, margin=6)
+    LOG.info("abort across the handover, data AW at %d (delay, aborted): %s", handover, outcomes)
+    await sb.check(jobs)
+    for job in jobs[2:]:
+        info = await tb.slot_info(job.desc.harq_slot)
+        assert info["state"] == regs.SLOT_INVALID, f"slot {job.desc.harq_slot} after an abort: {info}"
+
