@@ -17,7 +17,7 @@ include tools/tools.mk
 -include tools/sim2.mk
 include tools/synth.mk
 
-.PHONY: lint test perf elab model accuracy coverage formal mutants synth pnr
+.PHONY: lint test perf regress elab model accuracy coverage formal mutants synth pnr
 
 # a build must name its files and tops, and every file it names must exist
 define check_build
@@ -41,6 +41,16 @@ test:
 # long top-level runs (largest blocks, throughput), left out of test
 perf:
 	BT_PERF=1 python3 -m pytest -q -s dv/top
+
+# the two random top-level tests over seeds 1 to SEEDS, one log per seed
+SEEDS ?= 20
+regress:
+	@mkdir -p build/regress
+	@failed=0; for seed in $$(seq 1 $(SEEDS)); do \
+	  BT_SEED=$$seed python3 -m pytest -q -rA -n $(JOBS) dv/top -k "test_random_jobs or test_random_mixed" \
+	    > build/regress/seed_$$seed.log 2>&1 || failed=1; \
+	  echo "seed $$seed: $$(grep -E '^(PASSED|FAILED|XFAIL|XPASS|ERROR) ' build/regress/seed_$$seed.log | tr '\n' ' ')"; \
+	done; exit $$failed
 
 elab:
 	$(foreach build,$(BUILDS),$(call check_build,$(build))$(newline)$(call synth_lint,$($(build)_FILES),$($(build)_TOPS))$(newline))
