@@ -1730,7 +1730,10 @@ class MixedTraffic:
         specs = []
         candidates = [job for job in jobs if job.desc.harq_en and job not in self.aborted and job.transport is not None
                       and job not in self.cleared]
-        for job in candidates[:count]:
+
+        # one retransmission per slot, so none of them combines behind another of the same wave
+        latest = {job.desc.harq_slot: job for job in candidates}
+        for job in list(latest.values())[:count]:
             desc = job.desc
             first = dict(a=desc.tbs, bg2=desc.bg2, g=desc.g, qm=desc.qm, layers=desc.layers, rv=desc.rv,
                          tbs_lbrm=desc.tbs_lbrm, iter_limit=desc.iter_limit, et_en=desc.et_en, adapt_en=desc.adapt_en,
