@@ -170,7 +170,8 @@ def test_abort_invalidates_slot_and_truncates_output():
     assert result.header["aborted"] and not result.header["tb_pass"]
     assert result.output_exact_bytes == seg.info_bits // 8 == len(result.output)
     assert model.slot_info(5)["state"] == btmodel.SLOT_INVALID
-    assert len(result.harq_unknown) == 3
+    assert not result.harq_unknown
+    assert [address for address, _ in result.harq_writes] == [desc["harq_addr"]]
 
 
 def test_soft_read_error_invalidates_slot():
