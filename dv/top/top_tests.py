@@ -997,7 +997,7 @@ async def test_irq_coalescing(dut):
     await tb.start_ring(3, wb=False, irq_count=3, irq_timer=4000)
     jobs = []
 
-    # count of three with head write-back, one job at a time and then three together
+    # count of three, head write-back
     await tb.write(regs.IRQ_ENABLE, 0x1)
     for _ in range(2):
         jobs.append(await small_job(bench, 0))
@@ -1022,7 +1022,7 @@ async def test_irq_coalescing(dut):
         f"o_irq rose at {rise}, head write covering the sixth completion answered at {covering}"
     await clear_irq(tb, 0x1)
 
-    # count of two without head write-back: the header's response counts
+    # count of two, no head write-back
     await tb.write(regs.IRQ_ENABLE, 0x2)
     first = await small_job(bench, 1)
     await tb.wait_jobs([first])
@@ -1045,7 +1045,7 @@ async def test_irq_coalescing(dut):
     jobs.append(timed)
     await clear_irq(tb, 0x4)
 
-    # count and timer together without head write-back: the count fires first, then the timer
+    # count and timer together
     await tb.write(regs.IRQ_ENABLE, 0x8)
     batch = []
     for _ in range(3):
@@ -1112,7 +1112,7 @@ async def test_core_counters(dut):
     await tb.write(regs.CNT_CTRL, 1)
     assert await counters(tb) == {name: [0] * 4 for name in ("busy", "iterations", "blocks")}
 
-    # one block at a time, so the core that moved is the one that decoded it
+    # one block at a time
     jobs = []
     for bg2, fields in ((1, dict(snr_db=8.0)), (1, dict(snr_db=-2.0, iter_limit=6, et_en=0)),
                         (0, dict(snr_db=3.0, iter_limit=12)), (1, dict(snr_db=-2.0, iter_limit=3))):
@@ -1138,7 +1138,7 @@ async def test_core_counters(dut):
         jobs.append(job)
     await sb.check(jobs)
 
-    # parallel traffic, checked as sums over the cores
+    # sums under parallel traffic
     await tb.write(regs.CNT_CTRL, 1)
     cleared = tb.cycles
     batch = []
@@ -1160,7 +1160,7 @@ async def test_core_counters(dut):
     assert sum(values["busy"]) >= sum(iterations) * min(LAYERS.values())
     await sb.check(batch)
 
-    # a clear while every core decodes a long block: the clear wins over the count in its cycle
+    # clear while every core decodes
     await tb.write(regs.CNT_CTRL, 1)
     long = []
     for _ in range(4):
@@ -1209,7 +1209,7 @@ async def test_slot_inspection(dut):
         await sb.check_slot(slot)
     sb.report()
 
-    # a two-block job fills the record, a clear empties it, and a retransmission then restarts
+    # record, clear and restart
     spec = c2_job_fields()
     first = await bench.run(0, spec["a"], spec["bg2"], g=spec["g"], qm=spec["qm"], snr_db=0.0, harq_en=1,
                             harq_slot=90, tbs_lbrm=6000)
@@ -1242,7 +1242,7 @@ async def test_slot_inspection(dut):
     await sb.check([retx])
     assert tb.header(retx)["restarted"] == 1 and tb.header(retx)["generation"] == 3
 
-    # a clear while a job of the slot decodes drops the job's updates but not its write-back
+    # clear while the slot's job decodes
     desc, transport = bench.prepare(400, 0, rate=0.5, snr_db=-3.0, iter_limit=31, et_en=0, harq_en=1, harq_slot=92)
     busy = await bench.submit(0, desc, transport)
     await wait_cores_busy(tb, count=1)
@@ -1421,7 +1421,7 @@ async def test_abort_after_header(dut):
     mismatched = [offset for offset, found in outcomes if found != tb.header(probes[offset])["aborted"]]
     assert not mismatched, f"found and the header's aborted bit differ at offsets {mismatched}"
 
-    # retransmissions combine exactly where the abort found nothing
+    # retransmission of every probe
     retx = []
     for job in jobs:
         desc, transport = bench.prepare(200, 1, rate=0.5, rv=2, snr_db=1.0, bits=job.transport.a, harq_en=1,
@@ -1441,7 +1441,7 @@ async def test_requests_meet_registers(dut):
     tb, sb = bench.tb, bench.sb
     await tb.start_ring(1)
 
-    # a doorbell per descriptor while the ring fetches: no descriptor is read before its doorbell
+    # doorbells against fetches
     jobs = []
     for _ in range(20):
         desc, transport = bench.prepare(int(bench.rng.integers(3, 40)) * 8, 1, rate=0.5, snr_db=6.0)
@@ -1457,7 +1457,7 @@ async def test_requests_meet_registers(dut):
             f"descriptor {job.index} read at cycle {read}, its doorbell started at {job.expected['doorbell_start']}"
     await sb.check(jobs)
 
-    # a second ABORT written while the first is busy is ignored
+    # two ABORT writes while busy
     await tb.start_ring(0)
     held = await blockers(bench, 0, 8)
     await wait_dispatched(tb, held)
@@ -1474,7 +1474,7 @@ async def test_requests_meet_registers(dut):
     await sb.check(held + targets)
     assert tb.header(targets[0])["aborted"] == 1 and tb.header(targets[1])["aborted"] == 0
 
-    # two jobs sharing output and status areas: every byte is one of theirs
+    # shared output and status areas
     pair = []
     for tag in (0x801, 0x802):
         desc, transport = bench.prepare(320, 1, rate=0.5, snr_db=6.0, tag=tag)
@@ -1496,7 +1496,7 @@ async def test_requests_meet_registers(dut):
     assert word in {p.blocks[0].word.to_bytes(4, "little") for p in predictions}
     assert await tb.read(regs.ring(1, regs.RING_HEAD)) == (pair[1].index + 1) % tb.ring_size[1]
 
-    # IRQ_STATUS cleared around the cycle a completion sets it: the completion is never lost
+    # IRQ_STATUS clear against a completion
     await tb.start_ring(2, irq_count=1)
     await tb.write(regs.IRQ_ENABLE, 0x4)
     wb = tb.ring_wb_address(2)
@@ -1531,7 +1531,7 @@ async def test_requests_meet_harq(dut):
     await tb.start_ring(0)
     slots = iter(range(1, 256))
 
-    # clear against the retire of a write-back: the retransmission never combines
+    # clear against a retire
     firsts = []
     for offset in range(0, 12):
         slot = next(slots)
@@ -1558,7 +1558,7 @@ async def test_requests_meet_harq(dut):
     await sb.check(retx)
     assert all(tb.header(job)["restarted"] for job in retx)
 
-    # clear against the decision of a retransmission that waits for the write-back
+    # clear against a decision
     async def measure(offset):
         slot = next(slots)
         desc, transport = failing_harq_job(bench, slot, a=200)
@@ -1584,7 +1584,7 @@ async def test_requests_meet_harq(dut):
     outcomes = await sweep(measure, 0, 60)
     LOG.info("slot clear against a decision (offset, restarted): %s", outcomes)
 
-    # job end against a write-back error response: the slot ends INVALID
+    # job end against a write error
     jobs = []
     for offset in range(-6, 7):
         slot = next(slots)
@@ -1690,7 +1690,7 @@ class MixedTraffic:
         for ring in range(4):
             await tb.doorbell(ring)
 
-        # aborts and clears at random times while the wave runs
+        # aborts and clears in flight
         quiet = [job for job, (_, _, fault) in zip(jobs, specs) if fault is None]
         events = [("abort", job) for job in rng.permutation(len(quiet))[:aborts]]
         harq = [index for index in range(len(quiet)) if quiet[index].desc.harq_en and index not in
@@ -1718,7 +1718,7 @@ class MixedTraffic:
         tb.harq.read_errors.clear()
         tb.harq.write_errors.clear()
 
-        # an output write error halts its ring: clear the halt
+        # clear an output error's halt
         for ring in range(4):
             if (await tb.read(regs.ring(ring, regs.RING_STATUS))) & 1:
                 await tb.write(regs.ring(ring, regs.RING_STATUS), 0xE)
@@ -1731,7 +1731,7 @@ class MixedTraffic:
         candidates = [job for job in jobs if job.desc.harq_en and job not in self.aborted and job.transport is not None
                       and job not in self.cleared]
 
-        # one retransmission per slot, so none of them combines behind another of the same wave
+        # one retransmission per slot and wave
         latest = {job.desc.harq_slot: job for job in candidates}
         for job in list(latest.values())[:count]:
             desc = job.desc
@@ -1760,7 +1760,7 @@ async def test_random_mixed(dut):
         await tb.start_ring(ring)
     traffic = MixedTraffic(bench)
 
-    # new transmissions with descriptor, soft-bit and output errors
+    # new jobs with errors
     specs = []
     for _ in range(12):
         ring, fields = traffic.fresh(int(rng.integers(0, 3)))
@@ -1770,13 +1770,13 @@ async def test_random_mixed(dut):
     first = await traffic.wave(specs, aborts=2, clears=1)
     await traffic.finish(first)
 
-    # retransmissions with HARQ read and write errors, beside new jobs
+    # retransmissions with HARQ errors
     specs = traffic.retransmissions(first, 6, faults=("harq_rd_err", "harq_wr_err"))
     specs += [traffic.fresh(int(rng.integers(0, 4))) + (None,) for _ in range(10 - len(specs))]
     second = await traffic.wave(specs, aborts=1, clears=1)
     await traffic.finish(second)
 
-    # a reset while a wave is in flight, whose jobs are then left unchecked
+    # reset in mid-wave
     specs = [traffic.fresh(int(rng.integers(0, 4))) + (None,) for _ in range(6)]
     specs += traffic.retransmissions(first + second, 2)
     lost = await traffic.wave(specs)
@@ -1791,7 +1791,7 @@ async def test_random_mixed(dut):
     for ring in range(4):
         await tb.start_ring(ring)
 
-    # after the reset every slot is INVALID, so retransmissions restart
+    # retransmissions after the reset
     specs = traffic.retransmissions(first + second, 4)
     specs += [traffic.fresh(int(rng.integers(0, 4))) + (None,) for _ in range(8 - len(specs))]
     after = await traffic.wave(specs)
@@ -1809,7 +1809,7 @@ async def test_abort_at_handover(dut):
     tb, sb = bench.tb, bench.sb
     await tb.start_ring(0)
 
-    # identical timing in every probe: same sizes and offsets, fixed iterations, an idle block
+    # every probe has the same sizes, offsets and iteration count, so its timing repeats
     async def probe(slot, delay):
         desc, transport = failing_harq_job(bench, slot, a=200)
         job = await bench.submit(0, desc, transport)
@@ -1821,7 +1821,7 @@ async def test_abort_at_handover(dut):
         await tb.quiesce(settle=100)
         return job, rung
 
-    # the first job after reset waits for the slot table's sweep, so the second one calibrates
+    # calibrate on the second job, because the first waits for the slot table's sweep after reset
     warm, _ = await probe(1, None)
     calibration, rung = await probe(2, None)
     handover = last_output_aw(tb, calibration) - rung
@@ -1836,7 +1836,7 @@ async def test_abort_at_handover(dut):
         jobs.append(job)
         return aborted
 
-    # the last delay whose abort still catches the block, by bisection, then every cycle around it
+    # sweep across the handover
     outcomes = await sweep(outcome, max(handover - 300, 80), handover, margin=6)
     LOG.info("abort across the handover, data AW at %d (delay, aborted): %s", handover, outcomes)
     await sb.check(jobs)
