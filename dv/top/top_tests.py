@@ -1686,6 +1686,10 @@ class MixedTraffic:
                 job.expected["output_skip"] = [(0, 32)]
             if desc.harq_en:
                 self.harq_jobs.append(job)
+            LOG.info("ring %d index %d tag %#x: %s, fault %s", ring, job.index, desc.tag,
+                     {name: getattr(desc, name) for name in ("tbs", "bg2", "g", "qm", "layers", "rv", "tbs_lbrm",
+                                                             "iter_limit", "et_en", "adapt_en", "harq_en", "new_data",
+                                                             "harq_slot", "soft_addr")}, fault)
             jobs.append(job)
         for ring in range(4):
             await tb.doorbell(ring)
@@ -1699,6 +1703,7 @@ class MixedTraffic:
         for kind, index in sorted(events, key=lambda event: rng.random()):
             await ClockCycles(tb.dut.clk, int(rng.integers(50, 3000)))
             job = quiet[int(index)]
+            LOG.info("%s of ring %d index %d at cycle %d", kind, job.ring, job.index, tb.cycles)
             if kind == "abort":
                 await abort_job(tb, job)
                 self.aborted.append(job)
