@@ -46,51 +46,162 @@ Top-level tests
 ``make test`` runs every top-level test but the two long ones, which ``make perf`` runs.
 ``make test-sim2`` runs ``test_smoke`` and ``test_random_jobs`` on the second simulator.
 
-==================================== ======================================================== =========
-Test                                 Content                                                  Findings
-==================================== ======================================================== =========
-``test_smoke``                       one noise-free block on base graph 2 decodes to its
-                                     transmitted bits
-``test_random_jobs``                 small lifting sizes chosen at run time, both base
-                                     graphs, C = 1 and C > 1, every Qm, layers 1 to 4,
-                                     RV 0 to 3, limited buffer, noise that fails some
-                                     blocks, on four rings, then retransmissions of the
-                                     HARQ jobs at other RVs and modulations
-``test_large_blocks`` (perf)         Zc = 384 blocks on both base graphs, C = 2, and one
-                                     combined retransmission
-``test_rings_interleaved``           four rings, priority while a twelve-block job holds the
-                                     cores, aging of a ring 0 head, completion order
-``test_harq_multiblock``             C = 2 at RV0 with one block passing, then RV2           R8
-                                     combining both, HARQ memory against the model
-``test_harq_retx_behind_writeback``  a retransmission behind a slow write-back and two       R1
-                                     combining jobs on other slots whose reads exceed the
-                                     landing buffer, HARQ reads in dispatch order
-``test_harq_slot_reuse``             slot reused with another size while the older           R2
-                                     write-back is in flight, then a retransmission
-``test_harq_mismatch``               mismatched retransmission, then a matching one          R3
-``test_harq_newdata_behind_retx``    new-data job dispatched behind a waiting                 D1
-                                     retransmission of the same slot
-``test_abort_stages``                abort before fetch, queued, in the front end, in a      R4
-                                     core, after completion
-``test_harq_write_error``            write error response, slot INVALID, HARQ_ERR and         R4, R10
-                                     the interrupt, for C = 1 and C = 2
-``test_errors``                      descriptor range errors, soft-bit read, descriptor
-                                     read and output write errors, doorbell errors,
-                                     PSLVERR and write strobes
-``test_irq_after_head_write``        slow head write, interrupt only after its response,     D3
-                                     and after the header's without head write-back
-``test_header_after_data``           output data responses delayed, header after them         D4
-``test_reset_mid_traffic``           reset with jobs in flight, quiet ports in reset, APB
-                                     read and write in the first cycle after reset, reset
-                                     values, then a clean job and a restarted one
-``test_throughput`` (perf)           48 blocks of K = 8448 at eight iterations, half at RV2  R9
-                                     with HARQ reads, cores busy fraction
-==================================== ======================================================== =========
+========================================== ========================================================== ========
+Test                                       Content                                                    Findings
+========================================== ========================================================== ========
+``test_smoke``                             one noise-free block on base graph 2 decodes to its
+                                           transmitted bits
+``test_random_jobs``                       small lifting sizes chosen at run time, both base
+                                           graphs, C = 1 and C > 1, every Qm, layers 1 to 4,
+                                           RV 0 to 3, limited buffer, noise that fails some
+                                           blocks, on four rings, then retransmissions of the
+                                           HARQ jobs at other RVs and modulations
+``test_large_blocks`` (perf)               Zc = 384 blocks on both base graphs, C = 2, and one
+                                           combined retransmission
+``test_rings_interleaved``                 four rings, priority while a twelve-block job holds the
+                                           cores, aging of a ring 0 head, completion order
+``test_harq_multiblock``                   C = 2 at RV0 with one block passing, then RV2              R8
+                                           combining both, HARQ memory against the model
+``test_harq_retx_behind_writeback``        a retransmission behind a slow write-back and two          R1
+                                           combining jobs on other slots whose reads exceed the
+                                           landing buffer, HARQ reads in dispatch order
+``test_harq_slot_reuse``                   slot reused with another size while the older              R2
+                                           write-back is in flight, then a retransmission
+``test_harq_mismatch``                     mismatched retransmission, then a matching one             R3
+``test_harq_newdata_behind_retx``          new-data job dispatched behind a waiting                   D1
+                                           retransmission of the same slot
+``test_abort_stages``                      abort before fetch, queued, in the front end, in a         R4
+                                           core, after completion
+``test_harq_write_error``                  write error response, slot INVALID, HARQ_ERR and           R4, R10
+                                           the interrupt, for C = 1 and C = 2
+``test_errors``                            descriptor range errors, soft-bit read, descriptor
+                                           read and output write errors, doorbell errors,
+                                           PSLVERR and write strobes
+``test_irq_after_head_write``              slow head write, interrupt only after its response,        D3
+                                           and after the header's without head write-back
+``test_header_after_data``                 output data responses delayed, header after them           D4
+``test_reset_mid_traffic``                 reset with jobs in flight, quiet ports in reset, APB
+                                           read and write in the first cycle after reset, reset
+                                           values, then a clean job and a restarted one
+``test_throughput`` (perf)                 48 blocks of K = 8448 at eight iterations, half at RV2  R9
+                                           with HARQ reads, cores busy fraction
+``test_irq_coalescing``                    ``IRQ_COUNT`` of 3 with head write-back and 2 without,     D3
+                                           ``IRQ_TIMER`` alone, a count and a timer together,
+                                           every rise after the response that completes the count
+``test_core_counters``                     per-core counters one block at a time, sums over cores
+                                           under parallel traffic, ``CNT_CTRL`` while every core
+                                           decodes
+``test_slot_inspection``                   ``SLOT_SEL``, ``SLOT_INFO`` and ``SLOT_RECORD`` with a
+                                           limited buffer, clears of an idle and of a decoding
+                                           slot, retransmissions that restart
+``test_harq_abort_writeback_after_header`` abort found while the write-back is held past the
+                                           header, slot INVALID at job end, write-back still lands
+``test_harq_clear_before_read_stage``      slot clear while a retransmission and a new-data job       D1
+                                           of the slot wait ahead of the read stage
+``test_abort_after_header``                abort swept across the header write, retransmissions
+                                           that combine exactly where the abort found nothing
+``test_abort_at_handover``                 abort swept in one-cycle steps across the end of a
+                                           block's decode and its handover
+``test_requests_meet_registers``           rows of the interface chapter's table of requests that
+                                           meet, see below
+``test_requests_meet_harq``                the same, for the HARQ rows
+``test_random_mixed``                      random jobs with aborts, descriptor, soft-bit, HARQ read,
+                                           HARQ write and output errors, slot clears and a reset
+========================================== ========================================================== ========
 
-Two cases from the HARQ ordering models are planned for the top level: an abort whose
-job's write-back is still in flight after its header is written, and a slot clear while a
-new-data job of that slot waits ahead of the read stage. The HARQ unit bench covers the
-other cases the models reached.
+The two cases planned from the HARQ ordering models run in
+``test_harq_abort_writeback_after_header`` and ``test_harq_clear_before_read_stage``. The
+HARQ unit bench covers the other cases the models reached.
+
+Timed cases hold a write response in the memory model until the test releases it, with a
+memory latency of 40 cycles and no random stalls, so a probe can be repeated with the same
+timing. A sweep moves one request in steps of one or two cycles against a held response
+and checks every outcome the specification allows, that the outcome changes only once
+over the sweep, and that the sweep reaches both sides.
+
+A decoded block that waits at its core to hand over its result cannot be held there from
+the ports. With the AW or the W channel of the HARQ port held for 6,000 cycles, every
+decoded block was still handed over at once. ``test_abort_at_handover`` therefore sweeps
+the abort in one-cycle steps across the end of the decode and the handover and checks
+that an aborted block issues no write-back and a block handed over is written back, but
+the abort rule's own case, an abort while the block waits, is left to the dispatch
+unit's bench.
+
+Random regression
+-----------------
+
+``test_random_mixed`` runs four waves on four rings. The first wave mixes new jobs with
+descriptor errors, soft-bit read errors and an output write error, which halts ring 3
+until the test clears the halt. The second retransmits the HARQ jobs of the first, some
+with a HARQ read or write error, beside new jobs. Both waves take aborts and a slot clear
+at random times. The third wave is cut by a reset and left unchecked, and the fourth
+retransmits after the reset, where every retransmission must restart. Every wave but the
+third is checked by the scoreboard and the invariants.
+
+``make regress SEEDS=N`` runs ``test_random_jobs`` and ``test_random_mixed`` for each seed
+from 1 to N, which reaches the tests in the environment variable ``BT_SEED``, two runs at a
+time, with one log per seed in ``build/regress``. Without ``BT_SEED`` the tests keep seeds
+21 and 241, which ``make test`` runs.
+
+One run of ``make regress SEEDS=20`` was stopped after seed 4, so seeds 5 to 20 have not
+run yet. Both failures are open known issues and stay in the list until they are fixed.
+
+==== ======================== ========================================================
+Seed ``test_random_jobs``     ``test_random_mixed``
+==== ======================== ========================================================
+1    pass                     pass
+2    pass                     fail, an assertion of the decoder scheduler fires in
+                              core 1 ("prefetched order entry does not match write
+                              circulant 32") in the first wave
+3    pass                     fail, ring 1 index 1 (tag 0x5): block 0 runs 5
+                              iterations where the model runs 4, with both passing
+4    pass                     pass
+==== ======================== ========================================================
+
+Requests that meet
+------------------
+
+Each row of the interface chapter's table of requests that meet is driven as below. Where
+the ports cannot make the two requests fall in one cycle, the row is stressed at the top
+and its exact cycle is left to the unit bench of the unit that takes both requests.
+
+============================================ ===================================== ===========================================
+Requests                                     Test                                  How the cycles meet
+============================================ ===================================== ===========================================
+doorbell write and a fetch of the same ring  ``test_requests_meet_registers``      stressed with a doorbell per descriptor
+                                                                                   while the ring fetches, no descriptor
+                                                                                   read before its doorbell and none lost
+ABORT for a job that completes in that cycle ``test_abort_after_header``           swept across the header write, every cycle
+                                                                                   within four of where ``found`` changes
+two ABORT writes while busy                  ``test_requests_meet_registers``      back-to-back APB writes, the second two
+                                                                                   cycles after the first, inside busy
+slot clear and a write-back retire on that   ``test_requests_meet_harq``           every cycle of the twelve after the
+slot                                                                               write-back's response is released
+slot clear and a read-stage decision         ``test_requests_meet_harq``           swept across the decision, every cycle
+                                                                                   within four of where the outcome changes
+job end and a write-back error on its slot   ``test_requests_meet_harq``           the error response six cycles before to six
+                                                                                   cycles after the last data response, in
+                                                                                   steps of one
+HARQ regions of two jobs that overlap        ``test_harq_retx_behind_writeback``   ordering by dispatch over whole runs
+                                             ``test_harq_slot_reuse``
+                                             ``test_harq_newdata_behind_retx``
+                                             ``test_harq_clear_before_read_stage``
+output or status regions of two jobs that    ``test_requests_meet_registers``      two jobs share both areas, every byte and
+overlap                                                                            word is one of the two jobs' own
+two cores finishing in one cycle             ``test_random_jobs``                  stressed with four busy cores, output
+                                             ``test_random_mixed``                 order by dispatch
+CNT_CTRL write and a count in one cycle      ``test_core_counters``                the clear is written while every core
+                                                                                   decodes, so every counter counts in its
+                                                                                   cycle
+completion and an IRQ_STATUS write of 1 to   ``test_requests_meet_registers``      swept across the head write's response,
+the same bit                                                                       every cycle within four of where the
+                                                                                   outcome changes
+============================================ ===================================== ===========================================
+
+Two rows cannot be made to meet from the ports: a doorbell against a fetch of the same
+ring, because the fetch decision is internal, and two cores finishing in one cycle,
+because decode start times depend on the front end. Their exact cycles are left to the
+benches of the job queue and the dispatch unit.
 
 The throughput test reads the four ``BUSY_CYCLES`` counters over APB every 64 cycles. The
 sustained window runs from the first decode start to the last decode end, both taken from
@@ -113,9 +224,18 @@ marker byte, so every byte written is accounted for.
 Where the outcome depends on timing, only what the specification fixes is checked. An
 aborted block must report ``aborted``, no pass and its index, the aborted blocks must be
 the tail of the job, and no output byte past the one holding the first aborted bit may be
-written. A job aborted before dispatch may leave its slot untouched or take a generation
-and become INVALID. Blocks after a HARQ read or write error are checked for their index
-only, and for their transmitted bits when they report a pass.
+written. An aborted block issues no write-back, so its HARQ region must keep its earlier
+contents, while the blocks handed over before the abort are written back as predicted. An
+abort whose ``ABORT`` write starts after the job's header AW handshake must read ``found``
+0, and an abort that reads ``found`` 1 must leave ``aborted`` set in the header. A job
+aborted before dispatch may leave its slot untouched or take a generation and become
+INVALID. Blocks after a HARQ read or write error are checked for their index only, and for
+their transmitted bits when they report a pass.
+
+A slot clear written while a job of that slot is in flight is placed in the model before
+or after the job's read-stage decision. A clear before the decision gives the job the
+generation after the clear's, which it takes in no other case, so the job's header tells
+which side the clear fell on, and everything else is then checked exactly.
 
 Invariants
 ----------
