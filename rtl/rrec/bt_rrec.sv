@@ -228,14 +228,23 @@ module bt_rrec
   end
 
   always_ff @(posedge i_clk) begin
-    if (fill_start) begin
-      beats_r[fill_sel_r] <= params.beats;
+    if (!i_rst_n) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        beats_r[buffer] <= '0;
+      end
+      err_r <= '0;
+      read_last_r <= 1'b0;
+      read_err_r <= 1'b0;
+    end else begin
+      if (fill_start) begin
+        beats_r[fill_sel_r] <= params.beats;
+      end
+      if (err_valid) begin
+        err_r[err_buf] <= err;
+      end
+      read_last_r <= read_last;
+      read_err_r  <= err_r[drain_sel_r];
     end
-    if (err_valid) begin
-      err_r[err_buf] <= err;
-    end
-    read_last_r <= read_last;
-    read_err_r  <= err_r[drain_sel_r];
   end
 
   bt_fifo #(

@@ -91,7 +91,7 @@ module bt_rrec_bank
 
   always_ff @(posedge i_clk) begin
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-      if (i_clear && i_clear_buf == buffer[0]) begin
+      if (!i_rst_n || (i_clear && i_clear_buf == buffer[0])) begin
         written_r[buffer] <= '0;
       end else if (ram_we[buffer]) begin
         written_r[buffer][s4_row_r] <= 1'b1;

@@ -165,7 +165,19 @@ module bt_rrec_place
 
   // block parameters
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      buf_r <= 1'b0;
+      last_row_r <= '0;
+      last_symbols_r <= '0;
+      filler_start_r <= '0;
+      filler_end_r <= '0;
+      f_r <= '0;
+      span_r <= '0;
+      tail_room_r <= '0;
+      wrap_room_r <= '0;
+      has_filler_r <= 1'b0;
+      tail_empty_r <= 1'b0;
+    end else if (start) begin
       buf_r <= i_fill_buf;
       last_row_r <= BIT_ROW_W'(i_params.qm - 1'b1);
       last_symbols_r <= i_params.last_symbols;
@@ -182,7 +194,9 @@ module bt_rrec_place
 
   // the cursors rotate so the row being loaded is always in slot 0
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (!i_rst_n) begin
+      cursor_r <= '0;
+    end else if (load) begin
       for (int slot = 0; slot < QM_MAX; slot++) begin
         if (slot == 32'(last_slot)) begin
           cursor_r[slot] <= cursor_nxt;
@@ -195,14 +209,20 @@ module bt_rrec_place
 
   // runs split at the filler gap and at the wrap
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (!i_rst_n) begin
+      run_rem_r <= '0;
+      run_room_r <= '0;
+      run_pos_r <= '0;
+      run_offset_r <= '0;
+      run_pre_filler_r <= 1'b0;
+      run_end_r <= 1'b0;
+    end else if (load) begin
       run_rem_r <= symbols;
       run_room_r <= pre_filler ? filler_start - cursor : span - cursor;
       run_pos_r <= pre_filler ? cursor : cursor + f;
       run_offset_r <= '0;
       run_pre_filler_r <= pre_filler;
       run_end_r <= i_tile_last && last_row;
-      run_data_r <= i_row_data;
     end else if (run_valid_r && !last_segment) begin
       run_rem_r <= run_rem_r - length;
       run_offset_r <= run_offset_r + length;
@@ -215,6 +235,12 @@ module bt_rrec_place
         run_pos_r <= '0;
         run_room_r <= wrap_room_r;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      run_data_r <= i_row_data;
     end
   end
 

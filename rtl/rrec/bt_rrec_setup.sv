@@ -151,7 +151,15 @@ module bt_rrec_setup
 
   // block fields
   always_ff @(posedge i_clk) begin
-    if (capture) begin
+    if (!i_rst_n) begin
+      qm_r <= '0;
+      k0_r <= '0;
+      f_r <= '0;
+      filler_start_r <= '0;
+      filler_end_r <= '0;
+      span_r <= '0;
+      beats_r <= '0;
+    end else if (capture) begin
       qm_r <= i_blk.qm;
       k0_r <= i_blk.k0;
       f_r <= i_blk.f;
@@ -164,34 +172,44 @@ module bt_rrec_setup
 
   // division, reduction and row starts
   always_ff @(posedge i_clk) begin
-    case (state_r)
-      SETUP_IDLE: begin
-        quotient_r  <= i_blk.e;
-        remainder_r <= '0;
-      end
-      SETUP_DIVIDE: begin
-        quotient_r  <= {quotient_r[E_W-2:0], quotient_bit};
-        remainder_r <= quotient_bit ? REM_W'(partial - qm_r) : partial[REM_W-1:0];
-        if (step_r == '0) begin
-          row_step_r <= {1'b0, quotient_r[E_W-2:0], quotient_bit};
-          modulus_r <= MOD_W'({span_r, 4'b0000});
-          last_symbols_r <= {quotient_r[LANE_W-2:0], quotient_bit} == '0 ?
+    if (!i_rst_n) begin
+      quotient_r <= '0;
+      remainder_r <= '0;
+      row_step_r <= '0;
+      modulus_r <= '0;
+      last_symbols_r <= '0;
+      row_start_r <= '0;
+      previous_r <= '0;
+    end else begin
+      case (state_r)
+        SETUP_IDLE: begin
+          quotient_r  <= i_blk.e;
+          remainder_r <= '0;
+        end
+        SETUP_DIVIDE: begin
+          quotient_r  <= {quotient_r[E_W-2:0], quotient_bit};
+          remainder_r <= quotient_bit ? REM_W'(partial - qm_r) : partial[REM_W-1:0];
+          if (step_r == '0) begin
+            row_step_r <= {1'b0, quotient_r[E_W-2:0], quotient_bit};
+            modulus_r <= MOD_W'({span_r, 4'b0000});
+            last_symbols_r <= {quotient_r[LANE_W-2:0], quotient_bit} == '0 ?
               RUN_W'(LLR_PER_BEAT) : RUN_W'({quotient_r[LANE_W-2:0], quotient_bit});
+          end
         end
-      end
-      SETUP_REDUCE: begin
-        if (row_step_r >= modulus_r) begin
-          row_step_r <= row_step_r - modulus_r;
+        SETUP_REDUCE: begin
+          if (row_step_r >= modulus_r) begin
+            row_step_r <= row_step_r - modulus_r;
+          end
+          modulus_r <= modulus_r >> 1;
         end
-        modulus_r <= modulus_r >> 1;
-      end
-      SETUP_ROWS: begin
-        row_start_r[row_r] <= row_value;
-        previous_r <= row_value;
-      end
-      default: begin
-      end
-    endcase
+        SETUP_ROWS: begin
+          row_start_r[row_r] <= row_value;
+          previous_r <= row_value;
+        end
+        default: begin
+        end
+      endcase
+    end
   end
 
   always_comb begin

@@ -79,18 +79,33 @@ module bt_rrec_tile
     end
   end
 
-  // tile storage
+  // tile format
   always_ff @(posedge i_clk) begin
-    if (o_start_take) begin
-      qm_r <= i_start_qm;
+    if (!i_rst_n) begin
+      qm_r   <= '0;
+      last_r <= '0;
+      err_r  <= '0;
+      for (int tile = 0; tile < TILES; tile++) begin
+        tile_qm_r[tile] <= '0;
+      end
+    end else begin
+      if (o_start_take) begin
+        qm_r <= i_start_qm;
+      end
+      if (tile_done) begin
+        tile_qm_r[write_sel_r] <= qm_r;
+        last_r[write_sel_r] <= i_llr_last;
+        err_r[write_sel_r] <= i_llr_last && i_llr_err;
+      end
     end
+  end
+
+  // Soft bits are data and are not reset. A short last tile leaves stale beats behind its
+  // end, which the placement never reads because its runs stop at the last symbol of each
+  // row. The assertion block_length checks that the tile holds exactly those symbols.
+  always_ff @(posedge i_clk) begin
     if (accept) begin
       tile_r[write_sel_r][beat_r*LLR_PER_BEAT+:LLR_PER_BEAT] <= i_llr;
-    end
-    if (tile_done) begin
-      tile_qm_r[write_sel_r] <= qm_r;
-      last_r[write_sel_r] <= i_llr_last;
-      err_r[write_sel_r] <= i_llr_last && i_llr_err;
     end
   end
 
