@@ -89,13 +89,16 @@ other are read. ``o_llr_ready`` is low while both tiles are full and while the n
 parameters are not ready. The next block's intake starts with the current block's last
 beat.
 
-Each row of a tile is one run of up to 32 values on consecutive virtual indices, starting
-at the row's cursor, which then advances by the run length modulo the span. A run is split
-into segments of consecutive positions at the filler start and at ``Ncb``, and one segment
-is placed per cycle. A block with a span of 32 or more has at most three segments per run
-(A = 24, BG2, Zc = 7, RV3, QPSK, E = 88 gives positions 345 to 349, 0 to 25 and 56).
-Only limited buffers of A = 24 have a smaller span (down to 26), and their runs can take
-four or five segments, with the same position placed twice within one run.
+Each row of a tile is one run of up to 32 values on consecutive virtual indices, starting at
+the row's cursor, which then advances by the run length modulo the span. The advance is
+computed both for the cursor of the running block and for the first row start of the next
+block, and the result is selected by whether a block is active, so the run compare that
+starts a block stays off the cursor path. A run is split into segments of consecutive
+positions at the filler start and at ``Ncb``, and one segment is placed per cycle. A block
+with a span of 32 or more has at most three segments per run (A = 24, BG2, Zc = 7, RV3,
+QPSK, E = 88 gives positions 345 to 349, 0 to 25 and 56). Only limited buffers of A = 24
+have a smaller span (down to 26), and their runs can take four or five segments, with the
+same position placed twice within one run.
 
 Staging
 -------
@@ -107,10 +110,10 @@ both. Every bank and buffer is a ``bt_ram_1r1w`` of 396 words of 384 bits. The f
 buffer and the read-out buffer are always different RAMs, so each RAM has one reader at a
 time.
 
-A written flag per word replaces clearing. The flags of a buffer are cleared when a block
-starts filling it, and a word whose flag is clear reads as zero to the read-modify-write
-and to the read-out. As the first write of a word in a block adds to zero, positions that
-receive nothing stay 0.
+A written flag per word replaces clearing. The flags of a buffer are cleared at reset and
+when a block starts filling it, and a word whose flag is clear reads as zero to the
+read-modify-write and to the read-out. As the first write of a word in a block adds to zero,
+positions that receive nothing stay 0.
 
 Each bank runs the same read-modify-write pipeline:
 
