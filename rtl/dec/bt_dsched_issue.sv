@@ -72,6 +72,9 @@ module bt_dsched_issue
   logic [CTX_W-1:0] write_context_r;
   logic [CIRC_W-1:0] write_circulant_r;
   order_write_t write_entry_r;
+  order_write_t write_entry_next_r;
+  logic [CIRC_W-1:0] fetch_circulant_r;
+  logic [POOL_W-1:0] write_slot_r;
   logic pass_active_r;
   logic pass_update_r;
   logic check_done_r;
@@ -229,8 +232,19 @@ module bt_dsched_issue
   assign read_meta.down = (i_cand.down == '0) ? '0 : i_cand.up;
   assign read_meta.up = (i_cand.down == '0) ? i_zc : i_cand.down;
 
+  // Both tables hold pointers that the write-back issue uses to free pool entries and clear
+  // scoreboard bits, so they are reset rather than left to the masking of ready_r.
   always_ff @(posedge i_clk) begin
-    if (issue_update) begin
+    if (!i_rst_n) begin
+      for (int unsigned e = 0; e < POOL_ENTRIES; e++) begin
+        pool_meta_r[e] <= '0;
+      end
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        for (int unsigned p = 0; p < MAX_ROW_DEGREE; p++) begin
+          slot_table_r[c][p] <= '0;
+        end
+      end
+    end else if (issue_update) begin
       pool_meta_r[free_slot] <= read_meta;
       slot_table_r[read_context][i_cand.position] <= free_slot;
     end
@@ -241,13 +255,24 @@ module bt_dsched_issue
   logic write;
   logic [POOL_W-1:0] write_slot;
   pool_meta_t write_meta;
+  logic [CTX_W-1:0] head_context;
+  logic [POS_W-1:0] head_position;
 
-  assign write_circulant_next = (write_circulant_r == last_circulant) ? '0 :
-      write_circulant_r + 1'b1;
+  function automatic logic [CIRC_W-1:0] next_circulant(input logic [CIRC_W-1:0] value,
+                                                       input logic [CIRC_W-1:0] last);
+    return (value == last) ? '0 : value + 1'b1;
+  endfunction
+
+  assign write_circulant_next = next_circulant(write_circulant_r, last_circulant);
   assign write = (ready_r != '0) && !loading_r;
-  assign write_slot = (write_entry_r.position < POS_W'(MAX_ROW_DEGREE)) ?
-      slot_row[write_context_r][write_entry_r.position] : '0;
+  assign write_slot = write_slot_r;
   assign write_meta = pool_meta_padded[write_slot];
+
+  // the oldest closed layer's next column, as it stands after this cycle
+  assign head_context = (write && write_entry_r.last) ? next_ring(
+      write_context_r
+  ) : write_context_r;
+  assign head_position = write ? write_entry_next_r.position : write_entry_r.position;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -257,13 +282,28 @@ module bt_dsched_issue
     end
   end
 
-  // the order table is read a cycle ahead, when the previous write-back issues, so that only
-  // the slot and pool lookups remain in the issue cycle
+  // The order table is read two write-backs ahead and the slot table one cycle ahead, so
+  // that only the pool lookup remains in the issue cycle. The slot of a layer is final once
+  // the layer is ready, at least READ_TO_WRITE cycles after its last read, so the early
+  // lookup never misses a slot that the issue would see.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_block_start) begin
       write_entry_r <= order_write(i_bg2, '0);
+      write_entry_next_r <= order_write(i_bg2, CIRC_W'(1));
+      fetch_circulant_r <= CIRC_W'(2);
     end else if (write) begin
-      write_entry_r <= order_write(i_bg2, write_circulant_next);
+      write_entry_r <= write_entry_next_r;
+      write_entry_next_r <= order_write(i_bg2, fetch_circulant_r);
+      fetch_circulant_r <= next_circulant(fetch_circulant_r, last_circulant);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_slot_r <= '0;
+    end else begin
+      write_slot_r <= (head_position < POS_W'(MAX_ROW_DEGREE)) ?
+          slot_row[head_context][head_position] : '0;
     end
   end
 
@@ -416,8 +456,22 @@ module bt_dsched_issue
   write_entry_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> write_entry_r == order_write(
       i_bg2, write_circulant_r
+  ) && write_entry_next_r == order_write(
+      i_bg2, write_circulant_next
   ))
   else $error("prefetched order entry does not match write circulant %0d", write_circulant_r);
+
+  fetch_two_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write |-> fetch_circulant_r == next_circulant(
+      write_circulant_next, last_circulant
+  ))
+  else $error("order-table fetch out of step at write circulant %0d", write_circulant_r);
+
+  write_slot_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write |-> write_slot_r == slot_table_r[write_context_r][write_entry_r.position])
+  else $error("prefetched slot does not match the slot table at circulant %0d", write_circulant_r);
 
   pool_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_update |-> free_r[free_slot])
