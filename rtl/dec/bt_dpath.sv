@@ -265,9 +265,14 @@ module bt_dpath
   logic bypass_old_r;
 
   always_ff @(posedge i_clk) begin
-    bypass_new_r <= (wd_valid_r && wd_column_r == i_read.column) ||
-        (load_c_valid_r && load_c_r.column == i_read.column);
-    bypass_old_r <= app_we && app_waddr == i_read.column;
+    if (!i_rst_n) begin
+      bypass_new_r <= 1'b0;
+      bypass_old_r <= 1'b0;
+    end else begin
+      bypass_new_r <= (wd_valid_r && wd_column_r == i_read.column) ||
+          (load_c_valid_r && load_c_r.column == i_read.column);
+      bypass_old_r <= app_we && app_waddr == i_read.column;
+    end
   end
 
   always_comb begin
@@ -519,6 +524,7 @@ module bt_dpath
   owed_t owed_r[MAX_COLS];
   logic [MAX_COLS-1:0] loaded_r;
   logic [POOL_ENTRIES-1:0] pool_full_r;
+  logic [CONTEXTS-1:0] context_normalized_r;
 
   // every value comes in as an argument, so the assertion samples all of them; a free
   // variable read inside the function would be taken after the clock edge by some simulators
@@ -547,6 +553,7 @@ module bt_dpath
       end
       loaded_r <= '0;
       pool_full_r <= '0;
+      context_normalized_r <= '0;
     end else begin
       for (int unsigned c = 0; c < MAX_COLS; c++) begin
         owed_r[c] <= owed_r[c] +
@@ -564,6 +571,12 @@ module bt_dpath
       end
       if (i_write_valid) begin
         pool_full_r[i_write.slot] <= 1'b0;
+      end
+      if (i_read_valid && i_read.update && i_read.first) begin
+        context_normalized_r[i_read.context_slot] <= 1'b0;
+      end
+      if (row_we) begin
+        context_normalized_r[rf_op_r.context_slot] <= 1'b1;
       end
     end
   end
@@ -593,6 +606,13 @@ module bt_dpath
   pool_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_we |-> !pool_full_r[re_op_r.slot])
   else $error("pool entry %0d overwritten before write-back", re_op_r.slot);
+
+  // the layer contexts of the check-node lanes are not reset, so a write-back must select
+  // one that its own layer has normalized
+  context_normalized :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_valid_r |-> context_normalized_r[wb_context_r])
+  else $error("write-back selects layer context %0d before its layer closed", wb_context_r);
 
   owed_never_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(app_we && owed_r[app_waddr] == '0))

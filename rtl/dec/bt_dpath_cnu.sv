@@ -147,7 +147,8 @@ module bt_dpath_cnu
     end
   end
 
-  // normalization into the layer context
+  // Contexts are data and are not reset, because a write-back only selects the context of a
+  // layer that has closed. The assertion context_normalized of bt_dpath checks this.
   context_t context_r  [CONTEXTS];
   context_t normalized;
 

@@ -124,7 +124,9 @@ module bt_dsched_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (!i_rst_n) begin
+      next_blk_r <= '0;
+    end else if (accept) begin
       next_blk_r <= i_start;
     end
   end
@@ -164,7 +166,10 @@ module bt_dsched_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (promote) begin
+    if (!i_rst_n) begin
+      block_r <= '0;
+      half_r  <= 1'b0;
+    end else if (promote) begin
       block_r <= next_blk_r;
       half_r  <= fill_half_r;
     end
@@ -232,15 +237,21 @@ module bt_dsched_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_layer_valid && i_layer_pass_last) begin
-      if (i_layer_update) begin
-        unsat_r <= unsat_sum;
-      end else begin
-        check_syndrome_ok_r <= unsat_sum == '0;
+    if (!i_rst_n) begin
+      unsat_r <= '0;
+      check_syndrome_ok_r <= 1'b0;
+      changed_r <= 1'b0;
+    end else begin
+      if (i_layer_valid && i_layer_pass_last) begin
+        if (i_layer_update) begin
+          unsat_r <= unsat_sum;
+        end else begin
+          check_syndrome_ok_r <= unsat_sum == '0;
+        end
       end
-    end
-    if (i_write_valid && i_write_pass_last) begin
-      changed_r <= changed_acc_r || i_write_changed;
+      if (i_write_valid && i_write_pass_last) begin
+        changed_r <= changed_acc_r || i_write_changed;
+      end
     end
   end
 
@@ -261,7 +272,13 @@ module bt_dsched_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_block_start) begin
+    if (!i_rst_n) begin
+      alpha_r[0] <= '0;
+      alpha_r[1] <= '0;
+      alpha_current_r <= '0;
+      alpha_pass_r <= '0;
+      unsat_prev_r <= '0;
+    end else if (o_block_start) begin
       alpha_r[0] <= norm[0];
       alpha_current_r <= norm[0];
       alpha_pass_r <= '0;
@@ -389,19 +406,21 @@ module bt_dsched_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (iteration_event) begin
+    if (!i_rst_n) begin
       crc_for_check_r <= 1'b0;
-      crc_pass_r <= event_pass_r;
-    end
-    if (check_event) begin
+      crc_pass_r <= '0;
+    end else if (check_event) begin
       crc_for_check_r <= 1'b1;
       crc_pass_r <= limit;
+    end else if (iteration_event) begin
+      crc_for_check_r <= 1'b0;
+      crc_pass_r <= event_pass_r;
     end
   end
 
   // end record
   always_ff @(posedge i_clk) begin
-    if (promote) begin
+    if (!i_rst_n || promote) begin
       result_bank_r <= 1'b0;
       result_iterations_r <= '0;
       result_pass_r <= 1'b0;

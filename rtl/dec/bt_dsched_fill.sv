@@ -78,7 +78,12 @@ module bt_dsched_fill
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n) begin
+      bg2_r  <= 1'b0;
+      ils_r  <= '0;
+      zc_r   <= '0;
+      half_r <= 1'b0;
+    end else if (i_start) begin
       bg2_r  <= i_bg2;
       ils_r  <= i_ils;
       zc_r   <= i_zc;

@@ -116,7 +116,11 @@ module bt_dsched_front
   end
 
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (!i_rst_n) begin
+      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+        queue_r[entry] <= '0;
+      end
+    end else if (push) begin
       queue_r[write_ptr_r] <= fetched;
     end
   end
