@@ -106,10 +106,19 @@ column written in each slot, so that the columns that the next layers read first
 written first. One write-back is issued per cycle, starting 5 cycles after the layer's last
 read or after the previous layer's last write-back, whichever is later.
 
-The issue of a write-back looks up the slot table of its context and then the pool entry.
-The order-table entry of the next write-back (position, circulant and last flag) is read
-and registered in the cycle of the current write-back, or at the block start, so the order
-table is kept out of that cycle. The schedule is unchanged by this.
+The write-back issue takes three dependent look-ups (order table, slot table of the
+context, pool entry), and only the last of them is made in the issue cycle. The order-table
+entries (position, circulant and last flag) of the next two write-backs are held in
+registers, and each write-back reads the entry two places ahead. The slot of the next
+write-back is read from the slot table one cycle ahead, from the context and position that
+the oldest closed layer will have after the current cycle. That slot is already final,
+because a layer's slots are written at its reads and its first write-back comes at least 5
+cycles after its last read. The schedule is unchanged by this.
+
+The pool and slot tables are reset, because their entries select the pool entry that a
+write-back frees and the scoreboard bit that it clears. The layer contexts of the lanes are
+data and are not reset. A write-back selects only the context of its own layer, which has
+been normalized by then, and a testbench assertion checks this.
 
 Order table
 -----------
