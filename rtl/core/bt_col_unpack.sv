@@ -227,17 +227,29 @@ module bt_col_unpack #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (!run_r) begin
-      zc_r <= i_start_zc;
+    if (!i_rst_n) begin
+      zc_r <= '0;
+      col_r <= '0;
+      words_left_r <= '0;
+      col_start_r <= '0;
+      col_end_r <= '0;
+      data_end_r <= '0;
+      gap_r <= '0;
+      col_loaded_r <= 1'b0;
+      data_done_r <= 1'b0;
+    end else begin
+      if (!run_r) begin
+        zc_r <= i_start_zc;
+      end
+      col_r <= col_nxt;
+      words_left_r <= words_left_nxt;
+      col_start_r <= col_start_nxt;
+      col_end_r <= col_end_nxt;
+      data_end_r <= data_end_nxt;
+      gap_r <= gap_nxt;
+      col_loaded_r <= col_loaded_nxt;
+      data_done_r <= data_done_nxt;
     end
-    col_r <= col_nxt;
-    words_left_r <= words_left_nxt;
-    col_start_r <= col_start_nxt;
-    col_end_r <= col_end_nxt;
-    data_end_r <= data_end_nxt;
-    gap_r <= gap_nxt;
-    col_loaded_r <= col_loaded_nxt;
-    data_done_r <= data_done_nxt;
   end
 
   // stage 1: a new column goes from the ram into the column register

@@ -241,16 +241,25 @@ module bt_load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_state_r <= FILL_IDLE;
+      fill_col_r <= '0;
+      col_end_r <= '0;
+      fill_first_r <= 1'b0;
     end else begin
       fill_state_r <= fill_state_nxt;
+      fill_col_r <= fill_col_nxt;
+      col_end_r <= col_end_nxt;
+      fill_first_r <= fill_first_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    fill_col_r <= fill_col_nxt;
-    col_end_r <= col_end_nxt;
-    fill_first_r <= fill_first_nxt;
-    if (fill_state_r == FILL_IDLE && i_blk_valid) begin
+    if (!i_rst_n) begin
+      fill_buffer_r <= 1'b0;
+      fill_zc_r <= '0;
+      fill_last_col_r <= '0;
+      fill_place_r <= '0;
+      zc_mask_r <= '0;
+    end else if (fill_state_r == FILL_IDLE && i_blk_valid) begin
       fill_buffer_r <= i_blk.buffer;
       fill_zc_r <= i_blk.task_info.job.zc;
       fill_last_col_r <= i_blk.task_info.job.bg2 ? BUF_ADDR_W'(BG2_COLS - 3) : BUF_ADDR_W'(BG1_COLS - 3);
@@ -263,7 +272,12 @@ module bt_load
 
   // block parameters kept per buffer for the read-out
   always_ff @(posedge i_clk) begin
-    if (fill_state_r == FILL_IDLE && i_blk_valid) begin
+    if (!i_rst_n) begin
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        buf_zc_r[buffer]  <= '0;
+        buf_ncb_r[buffer] <= '0;
+      end
+    end else if (fill_state_r == FILL_IDLE && i_blk_valid) begin
       buf_zc_r[i_blk.buffer]  <= i_blk.task_info.job.zc;
       buf_ncb_r[i_blk.buffer] <= i_blk.task_info.job.ncb;
     end
@@ -382,7 +396,9 @@ module bt_load
   assign wb_col_data = ram_rdata[wb_buffer_r];
 
   always_ff @(posedge i_clk) begin
-    if (wb_start) begin
+    if (!i_rst_n) begin
+      wb_buffer_r <= 1'b0;
+    end else if (wb_start) begin
       wb_buffer_r <= i_wbrd_start_buffer;
     end
   end
