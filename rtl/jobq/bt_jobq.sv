@@ -34,6 +34,8 @@ module bt_jobq
     // job identifiers returned by bt_out
     input logic    i_job_free_valid,
     input job_id_t i_job_free_id,
+    input logic    i_hdr_issue_valid,
+    input job_id_t i_hdr_issue_job,
 
     // code-block tasks
     output logic  o_task_valid,
@@ -122,6 +124,8 @@ module bt_jobq
       .i_drop_job       (drop_job),
       .i_job_free_valid (i_job_free_valid),
       .i_job_free_id    (i_job_free_id),
+      .i_hdr_issue_valid(i_hdr_issue_valid),
+      .i_hdr_issue_job  (i_hdr_issue_job),
       .i_abort_req_valid(i_abort_req_valid),
       .i_abort_req_ring (i_abort_req_ring),
       .i_abort_req_index(i_abort_req_index),

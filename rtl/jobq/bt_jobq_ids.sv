@@ -21,6 +21,10 @@ module bt_jobq_ids
     input logic    i_job_free_valid,
     input job_id_t i_job_free_id,
 
+    // header issued by bt_out, the job is complete
+    input logic    i_hdr_issue_valid,
+    input job_id_t i_hdr_issue_job,
+
     // abort lookup
     input  logic                 i_abort_req_valid,
     input  ring_t                i_abort_req_ring,
@@ -38,6 +42,7 @@ module bt_jobq_ids
   logic    [JOB_SLOTS-1:0]             free_nxt;
   logic    [JOB_SLOTS-1:0]             live_r;
   logic    [JOB_SLOTS-1:0]             live_nxt;
+  logic    [JOB_SLOTS-1:0]             complete_r;
   ring_t   [JOB_SLOTS-1:0]             ring_r;
   logic    [JOB_SLOTS-1:0][RIDX_W-1:0] index_r;
 
@@ -46,6 +51,7 @@ module bt_jobq_ids
   logic    [   RIDX_W-1:0]             abort_index_r;
   logic    [JOB_SLOTS-1:0]             match;
   logic    [JOB_SLOTS-1:0]             leaving;
+  logic    [JOB_SLOTS-1:0]             completing;
   job_id_t                             match_job;
 
   // lowest free identifier
@@ -93,6 +99,15 @@ module bt_jobq_ids
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      complete_r <= '0;
+    end else begin
+      if (i_take) complete_r[o_id] <= 1'b0;
+      if (i_hdr_issue_valid) complete_r[i_hdr_issue_job] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_take) begin
       ring_r[o_id]  <= i_take_ring;
       index_r[o_id] <= i_take_index;
@@ -103,16 +118,22 @@ module bt_jobq_ids
     end
   end
 
-  // abort lookup over the live jobs; a job returned in the answer cycle is not found, so the
-  // broadcast never names an identifier that is already free
+  // abort lookup over the live jobs. a job whose header is issued in the answer cycle or before
+  // is complete and not found, because the header image has already taken its abort bit. a job
+  // returned in the answer cycle is not found either, so the broadcast never names a free
+  // identifier.
   always_comb begin
     leaving = '0;
+    completing = '0;
     if (i_job_free_valid) begin
       leaving[i_job_free_id] = 1'b1;
     end
+    if (i_hdr_issue_valid) begin
+      completing[i_hdr_issue_job] = 1'b1;
+    end
     for (int job = 0; job < JOB_SLOTS; job++) begin
-      match[job] = live_r[job] && !leaving[job] && ring_r[job] == abort_ring_r
-          && index_r[job] == abort_index_r;
+      match[job] = live_r[job] && !complete_r[job] && !completing[job] && !leaving[job]
+          && ring_r[job] == abort_ring_r && index_r[job] == abort_index_r;
     end
     match_job = '0;
     for (int job = JOB_SLOTS - 1; job >= 0; job--) begin
@@ -151,6 +172,11 @@ module bt_jobq_ids
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_live_valid |-> !free_r[i_live_job] && !live_r[i_live_job])
   else $error("job identifier %0d made live twice", i_live_job);
+
+  header_of_live_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hdr_issue_valid |-> live_r[i_hdr_issue_job] && !complete_r[i_hdr_issue_job])
+  else $error("header issued for job identifier %0d, which is not in flight", i_hdr_issue_job);
 
   live_is_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & free_r) == '0)

@@ -46,6 +46,8 @@ module bt_out
     output logic      o_jobend_valid,
     output job_id_t   o_jobend_job,
     output logic      o_jobend_pass,
+    output logic      o_hdr_issue_valid,
+    output job_id_t   o_hdr_issue_job,
 
     // ring head writes
     input  logic         i_hwb_valid,
@@ -307,6 +309,10 @@ module bt_out
       .i_sys_bvalid,
       .o_sys_bready
   );
+
+  // the header image is fixed here, so the job is complete for an abort from this cycle on
+  assign o_hdr_issue_valid = hdr_valid && hdr_ready;
+  assign o_hdr_issue_job = hdr_job;
 
   // response routing
   assign o_hwb_done_valid = resp_valid && resp_tag.kind == WR_HEAD;
