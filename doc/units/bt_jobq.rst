@@ -126,8 +126,9 @@ Abort lookup
 
 ``i_abort_req_valid`` is registered, and the answer follows in the next cycle with
 ``o_abort_rsp_valid``. The job is found when a job of that ring and index was handed to the
-parser before the request cycle and its identifier has not been returned by the end of the
-answer cycle, so a return in the answer cycle means not found. When found,
+parser before the request cycle and ``bt_out`` has not issued its header by the end of the
+answer cycle (``i_hdr_issue_valid``), so a header issued in the answer cycle means not
+found. A job whose identifier is returned in the answer cycle is not found either. When found,
 ``o_abort_valid`` and ``o_abort_job`` are raised in the answer cycle. Should two jobs in
 flight share a ring and index, which software prevents, the lower identifier is named.
 
@@ -161,6 +162,8 @@ i_desc_rsp_last           in     1
 i_desc_rsp_err            in     1            error response on this beat
 i_job_free_valid          in     1            job identifier returned by bt_out
 i_job_free_id             in     4
+i_hdr_issue_valid         in     1            job header issued by bt_out, job complete
+i_hdr_issue_job           in     4
 o_task_valid              out    1            code-block task
 i_task_ready              in     1
 o_task                    out    task_t

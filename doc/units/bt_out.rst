@@ -107,6 +107,10 @@ generation   the generation ``bt_harq`` reported for the job, otherwise 0
 c            0 for a descriptor-error job
 ============ ====================================================================================
 
+The header image is fixed when the write port accepts the header, and in that cycle the
+unit raises ``o_hdr_issue_valid`` with the job's identifier. From that cycle on the job is
+complete, and ``bt_jobq`` no longer finds it for an abort.
+
 On the header's write response the unit raises ``o_job_done_valid``,
 ``o_job_free_valid`` and, for a HARQ job that reached ``bt_harq``, ``o_jobend_valid``, all
 in that cycle and without a ready. ``job_done_t.error`` is set when the header reports
@@ -163,6 +167,9 @@ o_job_free_id        out    4
 o_jobend_valid       out    1                   to ``bt_harq``
 o_jobend_job         out    4
 o_jobend_pass        out    1                   the header's ``tb_pass``
+o_hdr_issue_valid    out    1                   header accepted by the write port, to
+                                                ``bt_jobq``
+o_hdr_issue_job      out    4
 i_hwb_valid          in     1                   head write from ``bt_csr``
 o_hwb_ready          out    1
 i_hwb_addr           in     40                  4-byte aligned
@@ -189,7 +196,5 @@ drain order over 4 cores, ``C = 1`` and ``C > 1`` jobs of both base graphs, CRC 
 descriptor errors, 4 KB crossings, head writes, the header-after-response rule (with data
 responses delayed 500 cycles more than headers), aborts before, during and after a job's
 drain, write errors on data, status, header and head writes, throughput and a reset in
-mid-traffic. Six tests pass.
-
-A job that is aborted after its header was issued but before the header's response is
-found by ``bt_jobq``, yet its header, already written, does not show ``aborted``.
+mid-traffic. In every test the bench also checks that ``o_hdr_issue_valid`` names each job
+once, in job order, before the header's address is offered on AW. Six tests pass.

@@ -134,6 +134,7 @@ class Env:
         self.job_done = []
         self.job_free = []
         self.jobend = []
+        self.hdr_issue = []
         self.wr_err = []
         self.rob_free = 0
         self.errors = []
@@ -447,6 +448,8 @@ class Env:
             self.job_free.append(int(dut.job_free_id.value))
         if int(dut.jobend_valid.value):
             self.jobend.append((int(dut.jobend_job.value), int(dut.jobend_pass.value)))
+        if int(dut.hdr_issue_valid.value):
+            self.hdr_issue.append((now, int(dut.hdr_issue_job.value)))
         if int(dut.wr_err_valid.value):
             self.wr_err.append(int(dut.wr_err_ring.value))
         if int(dut.hwb_done_valid.value):
@@ -547,12 +550,18 @@ class Env:
 
     def check_header_order(self):
         errors = []
-        for job in self.jobs:
+        issued = [job for _, job in self.hdr_issue]
+        if issued != [job.job_id for job in self.jobs]:
+            errors.append(f"header issue reported for jobs {issued}, expected {[j.job_id for j in self.jobs]}")
+        for order, job in enumerate(self.jobs):
             headers = [i for i, aw in enumerate(self.aw_log) if aw["addr"] == job.status_addr]
             if len(headers) != 1:
                 errors.append(f"job {job.job_id}: {len(headers)} header writes")
                 continue
             header = self.aw_log[headers[0]]
+            if order < len(self.hdr_issue) and self.hdr_issue[order][0] >= header["start"]:
+                errors.append(f"job {job.job_id}: header issue reported at cycle {self.hdr_issue[order][0]}, "
+                              f"its AW offered at cycle {header['start']}")
             data_end = job.out_addr + job.a // 8
             for aw in self.aw_log[: headers[0]]:
                 mine = job.out_addr <= aw["addr"] < data_end or \

@@ -64,6 +64,8 @@ module tb_bt_out
     output logic                 jobend_valid,
     output job_id_t              jobend_job,
     output logic                 jobend_pass,
+    output logic                 hdr_issue_valid,
+    output job_id_t              hdr_issue_job,
 
     input  logic         hwb_valid,
     output logic         hwb_ready,
@@ -171,6 +173,8 @@ module tb_bt_out
       .o_jobend_valid(jobend_valid),
       .o_jobend_job(jobend_job),
       .o_jobend_pass(jobend_pass),
+      .o_hdr_issue_valid(hdr_issue_valid),
+      .o_hdr_issue_job(hdr_issue_job),
       .i_hwb_valid(hwb_valid),
       .o_hwb_ready(hwb_ready),
       .i_hwb_addr(hwb_addr),
