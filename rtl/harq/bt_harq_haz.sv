@@ -24,32 +24,28 @@ module bt_harq_haz
 
   logic [ROB_SLOTS-1:0] read_active_r;
   logic [ROB_SLOTS-1:0] write_active_r;
-  unit_t [ROB_SLOTS-1:0] read_start_r;
-  unit_end_t [ROB_SLOTS-1:0] read_end_r;
-  unit_t [ROB_SLOTS-1:0] write_start_r;
-  unit_end_t [ROB_SLOTS-1:0] write_end_r;
+  // both entries of a slot belong to one block and share its range
+  unit_t [ROB_SLOTS-1:0] start_r;
+  unit_end_t [ROB_SLOTS-1:0] end_r;
+  logic [ROB_SLOTS-1:0] overlap;
 
   // row q lists the older entries that entry q waits for
   logic [ROB_SLOTS-1:0][ROB_SLOTS-1:0] read_on_write_r;
   logic [ROB_SLOTS-1:0][ROB_SLOTS-1:0] write_on_read_r;
   logic [ROB_SLOTS-1:0][ROB_SLOTS-1:0] write_on_write_r;
 
-  logic [ROB_SLOTS-1:0] read_overlap;
-  logic [ROB_SLOTS-1:0] write_overlap;
   logic [ROB_SLOTS-1:0] older_reads;
   logic [ROB_SLOTS-1:0] older_writes;
 
   // range compare against every entry
   always_comb begin
     for (int e = 0; e < ROB_SLOTS; e++) begin
-      read_overlap[e] = {1'b0, i_alloc_start} < read_end_r[e] && {1'b0, read_start_r[e]} < i_alloc_end;
-      write_overlap[e] = {1'b0, i_alloc_start} < write_end_r[e]
-          && {1'b0, write_start_r[e]} < i_alloc_end;
+      overlap[e] = {1'b0, i_alloc_start} < end_r[e] && {1'b0, start_r[e]} < i_alloc_end;
     end
   end
 
-  assign older_reads  = read_active_r & ~i_read_retire & read_overlap;
-  assign older_writes = write_active_r & ~i_write_retire & write_overlap;
+  assign older_reads  = read_active_r & ~i_read_retire & overlap;
+  assign older_writes = write_active_r & ~i_write_retire & overlap;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -66,19 +62,28 @@ module bt_harq_haz
   end
 
   always_ff @(posedge i_clk) begin
-    for (int q = 0; q < ROB_SLOTS; q++) begin
-      read_on_write_r[q]  <= read_on_write_r[q] & ~i_write_retire;
-      write_on_read_r[q]  <= write_on_read_r[q] & ~i_read_retire;
-      write_on_write_r[q] <= write_on_write_r[q] & ~i_write_retire;
+    if (!i_rst_n) begin
+      read_on_write_r  <= '0;
+      write_on_read_r  <= '0;
+      write_on_write_r <= '0;
+    end else begin
+      for (int q = 0; q < ROB_SLOTS; q++) begin
+        read_on_write_r[q]  <= read_on_write_r[q] & ~i_write_retire;
+        write_on_read_r[q]  <= write_on_read_r[q] & ~i_read_retire;
+        write_on_write_r[q] <= write_on_write_r[q] & ~i_write_retire;
+      end
+      if (i_alloc_valid) begin
+        read_on_write_r[i_alloc_rob]  <= i_alloc_read ? older_writes : '0;
+        write_on_read_r[i_alloc_rob]  <= i_alloc_write ? older_reads : '0;
+        write_on_write_r[i_alloc_rob] <= i_alloc_write ? older_writes : '0;
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
-      read_on_write_r[i_alloc_rob] <= i_alloc_read ? older_writes : '0;
-      write_on_read_r[i_alloc_rob] <= i_alloc_write ? older_reads : '0;
-      write_on_write_r[i_alloc_rob] <= i_alloc_write ? older_writes : '0;
-      read_start_r[i_alloc_rob] <= i_alloc_start;
-      read_end_r[i_alloc_rob] <= i_alloc_end;
-      write_start_r[i_alloc_rob] <= i_alloc_start;
-      write_end_r[i_alloc_rob] <= i_alloc_end;
+      start_r[i_alloc_rob] <= i_alloc_start;
+      end_r[i_alloc_rob]   <= i_alloc_end;
     end
   end
 

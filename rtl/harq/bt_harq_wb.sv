@@ -188,9 +188,14 @@ module bt_harq_wb
     end
   end
 
+  // the job of an entry is compared with every abort and job end, so it is reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) job_r <= '0;
+    else if (i_alloc_valid) job_r[i_alloc_rob] <= i_alloc_job;
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
-      job_r[i_alloc_rob] <= i_alloc_job;
       slot_r[i_alloc_rob] <= i_alloc_slot;
       r_r[i_alloc_rob] <= i_alloc_r;
       ncb_r[i_alloc_rob] <= i_alloc_ncb;
@@ -393,8 +398,12 @@ module bt_harq_wb
   assign b_retire = bresp_fire && bq_head.last;
 
   always_ff @(posedge i_clk) begin
-    if (engine_start) error_r[pick] <= 1'b0;
-    if (bresp_fire && i_harq_bresp[1]) error_r[bq_head.entry] <= 1'b1;
+    if (!i_rst_n) begin
+      error_r <= '0;
+    end else begin
+      if (engine_start) error_r[pick] <= 1'b0;
+      if (bresp_fire && i_harq_bresp[1]) error_r[bq_head.entry] <= 1'b1;
+    end
   end
 
   // retire queue, one slot update or release per cycle
