@@ -133,6 +133,8 @@ module tb_jobq
       .i_desc_rsp_err     (desc_rsp_err),
       .i_job_free_valid   (job_free_valid),
       .i_job_free_id      (job_free_id),
+      .i_hdr_issue_valid  (1'b0),
+      .i_hdr_issue_job    ('0),
       .o_task_valid       (task_valid),
       .i_task_ready       (task_ready),
       .o_task             (task_info),
