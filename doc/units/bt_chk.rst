@@ -50,6 +50,13 @@ accepted, and it holds until ``i_done_ready``. An aborted block writes no words,
 done reports ``aborted``. The other done fields come from the decoder's end record and the
 block's identifiers, except ``core``, which ``bt_core`` sets to its ``CORE_ID``.
 
+The decoder no longer applies an abort once it offers the end record, so the unit watches
+the abort broadcast itself. An abort of the block's job while its end waits makes the end
+aborted, and the block writes no words. An abort in the cycle the end is taken, or while
+the words are written, lets the words complete and sets ``aborted`` and clears ``pass`` in
+the done. The done record is not changed once it is offered. An abort that arrives later
+is applied by the abort masks of ``bt_disp`` and ``bt_out``.
+
 Ports
 -----
 
@@ -79,6 +86,8 @@ i_end_crc_ok         in     1              CRC matched in the last check
 i_end_syndrome_ok    in     1              every check satisfied
 i_end_check_pass     in     1              pass decided by the check pass
 i_end_aborted        in     1              block aborted
+i_abort_valid        in     1              abort broadcast
+i_abort_job          in     job_id_t       aborted job
 o_rob_valid          out    1              reorder-buffer word valid
 i_rob_ready          in     1              word accepted
 o_rob_slot           out    rob_t          reorder slot
@@ -99,4 +108,7 @@ flipped, and blocks whose parity is altered so that only the upper bits of the C
 end up set. It covers ``K'`` from 40 to 8448, ``K' = 22 Zc`` and final words of 1 to 256 bits.
 Every block's words and done record are checked with random stalls on both outputs,
 including aborted blocks, the decoder taking the next block during CRC checks, a bank being
-written while the other is packed, and a reset during packing.
+written while the other is packed, and a reset during packing. ``test_late_abort`` aborts
+a block whose end waits behind a held done, one in the cycle its end is taken and one after
+six of its 33 words, and aborts the job of a done that is offered, which must stay
+unchanged.

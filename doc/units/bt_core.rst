@@ -40,6 +40,10 @@ ends at once with ``aborted`` set. A live abort of another job has the port to i
 flagged start that has not yet been offered waits one cycle for it. An offered start is
 never withdrawn. An aborted block writes no reorder-buffer words.
 
+Once the decoder has ended a block, ``bt_chk`` applies the abort. A block aborted while its
+words wait for the reorder-buffer port still writes them, and its done reports ``aborted``
+with ``pass`` clear. A done that is already offered holds unchanged (see ``bt_chk``).
+
 Ports
 -----
 
@@ -98,4 +102,8 @@ while it is being filled and another in the cycle of its dispatch, and checks th
 report ``aborted`` without words while the blocks before and after them, and an abort of a
 job the core does not hold, leave the other results unchanged. A third test resets the core
 while one block decodes and the next fills, dispatches a block in the first cycle after the
-reset, and checks that only that block completes, as the model decodes it.
+reset, and checks that only that block completes, as the model decodes it. A fourth test
+holds the reorder-buffer port while a decoded block that passes in the model has its first
+word offered, aborts its job, and checks that the done reports ``aborted`` with ``pass``
+clear and the words equal the model's. It also aborts the job of a done that is held by
+``i_done_ready`` and checks that this done is delivered unchanged.

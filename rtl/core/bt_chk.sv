@@ -34,6 +34,9 @@ module bt_chk
     input  logic                    i_end_syndrome_ok,
     input  logic                    i_end_check_pass,
     input  logic                    i_end_aborted,
+    // abort broadcast
+    input  logic                    i_abort_valid,
+    input  job_id_t                 i_abort_job,
     // reorder-buffer words
     output logic                    o_rob_valid,
     input  logic                    i_rob_ready,
@@ -99,6 +102,10 @@ module bt_chk
 
   // end record
   core_done_t                  done_r;
+  logic                        end_abort_r;
+  logic                        end_abort_now;
+  logic                        end_aborted;
+  logic                        held_abort;
 
   // bank storage
   logic                        hd_read;
@@ -188,12 +195,30 @@ module bt_chk
     start_words = WORDS_W'((start_kp + K_W'(ROB_WORD_W - 1)) >> WORD_SHIFT);
   end
 
+  // The decoder no longer applies an abort once its end record is offered, so an abort of an
+  // ended block is kept here. A block aborted before its end is taken writes no words, and one
+  // aborted while it packs still writes them. Both report the abort in the done. The done record
+  // holds while it is offered, so a later abort is left to the abort masks of bt_disp and bt_out.
+  assign end_abort_now = i_abort_valid && i_abort_job == i_end_blk.task_info.job.job;
+  assign end_aborted = i_end_aborted || end_abort_r;
+  assign held_abort = i_abort_valid && state_r == CHK_PACK && i_abort_job == done_r.job;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_abort_r <= 1'b0;
+    end else if (take_end) begin
+      end_abort_r <= 1'b0;
+    end else if (i_end_valid && end_abort_now) begin
+      end_abort_r <= 1'b1;
+    end
+  end
+
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       CHK_IDLE: begin
         if (take_end) begin
-          state_nxt = i_end_aborted ? CHK_DONE : CHK_PACK;
+          state_nxt = end_aborted ? CHK_DONE : CHK_PACK;
         end else if (take_crc) begin
           state_nxt = CHK_CRC;
         end
@@ -233,14 +258,17 @@ module bt_chk
       done_r.buffer <= i_end_blk.buffer;
       done_r.job <= i_end_blk.task_info.job.job;
       done_r.iterations <= i_end_iterations;
-      done_r.pass <= i_end_pass;
+      done_r.pass <= i_end_pass && !end_aborted && !end_abort_now;
       done_r.crc_ok <= i_end_crc_ok;
       done_r.syndrome_ok <= i_end_syndrome_ok;
       done_r.check_pass <= i_end_check_pass;
-      done_r.aborted <= i_end_aborted;
+      done_r.aborted <= end_aborted || end_abort_now;
     end else if (take_crc) begin
       bank_r <= i_crc_req_bank;
       kind_r <= dec_code.kind;
+    end else if (held_abort) begin
+      done_r.pass <= 1'b0;
+      done_r.aborted <= 1'b1;
     end
   end
 
@@ -256,7 +284,7 @@ module bt_chk
   ) u_unpack (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_start_valid (take_end && !i_end_aborted || take_crc),
+      .i_start_valid (take_end && !end_aborted || take_crc),
       .o_start_ready (unpack_start_ready),
       .i_start_zc    (start_zc),
       .i_start_length(start_kp),
@@ -390,6 +418,17 @@ module bt_chk
   aborted_no_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_end && i_end_aborted |-> !i_end_pass)
   else $error("aborted block reported as passed");
+
+  done_aborted_no_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid && o_done.aborted |-> !o_done.pass)
+  else $error("done reports a pass for an aborted block");
+
+  end_held_for_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_end_valid && !o_end_ready |=> i_end_valid && $stable(
+      i_end_blk.task_info.job.job
+  ))
+  else $error("block end withdrawn or changed while an abort may be kept for it");
 
   rob_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

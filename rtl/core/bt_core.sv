@@ -263,6 +263,8 @@ module bt_core
       .i_end_syndrome_ok(dec_end.syndrome_ok),
       .i_end_check_pass (dec_end.check_pass),
       .i_end_aborted    (dec_end.aborted),
+      .i_abort_valid    (i_abort_valid),
+      .i_abort_job      (i_abort_job),
       .o_rob_valid      (o_rob_valid),
       .i_rob_ready      (i_rob_ready),
       .o_rob_slot       (o_rob_slot),

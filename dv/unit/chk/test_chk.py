@@ -22,6 +22,8 @@ WORD = 256
 BANK_COLS = 22
 WATCHDOG_CYCLES = 200_000
 CRC_LENGTH = {"24A": 24, "24B": 24, "16": 16}
+DONE_FIELDS = ("rob", "core", "buffer", "job", "iterations", "pass", "crc_ok", "syndrome_ok", "check_pass",
+               "aborted")
 
 
 def make_block(rng, kind=None, kp=None, zc=None, mode=None):
@@ -114,7 +116,8 @@ class ChkBench:
         for name in ("start_valid", "start_zc", "start_kp", "start_c", "start_crc16", "hd_valid", "hd_bank",
                      "hd_col", "hd_bits", "crc_req_valid", "crc_req_bank", "end_valid", "end_zc", "end_kp",
                      "end_rob", "end_core", "end_buffer", "end_job", "end_bank", "end_iterations", "end_pass",
-                     "end_crc_ok", "end_syndrome_ok", "end_check_pass", "end_aborted", "rob_ready", "done_ready"):
+                     "end_crc_ok", "end_syndrome_ok", "end_check_pass", "end_aborted", "rob_ready", "done_ready",
+                     "abort_valid", "abort_job"):
             getattr(self.dut, name).value = 0
 
     async def watchdog(self):
@@ -226,6 +229,29 @@ class ChkBench:
         dut.rob_ready.value = 0
         dut.done_ready.value = 0
         return words, done, self.cycle - start
+
+    async def finish_collect(self, aborted):
+        """Collects the words and done of a block whose end has been taken."""
+        dut = self.dut
+        start = self.cycle
+        self.collected = []
+        while True:
+            rob_ready = int(self.rng.random() >= self.rob_gap)
+            done_ready = int(self.rng.random() >= self.done_gap)
+            dut.rob_ready.value = rob_ready
+            dut.done_ready.value = done_ready
+            await ReadOnly()
+            if int(dut.rob_valid.value) and rob_ready:
+                self.collected.append((int(dut.rob_slot.value), int(dut.rob_word.value), int(dut.rob_data.value)))
+            done = None
+            if int(dut.done_valid.value) and done_ready:
+                done = {name: int(getattr(dut, "done_" + name).value) for name in DONE_FIELDS}
+            await RisingEdge(dut.clk)
+            if done is not None:
+                break
+        dut.rob_ready.value = 0
+        dut.done_ready.value = 0
+        return self.collected, done, self.cycle - start
 
     def check_finish(self, block, fields, words, done):
         assert done == fields, f"done fields {done}, expected {fields}"
@@ -368,6 +394,111 @@ async def test_reset_mid_pack(dut):
     bench.check_finish(block, fields, words, done)
 
 
+async def present_end(dut, bank, block, fields):
+    await RisingEdge(dut.clk)
+    dut.end_valid.value = 1
+    dut.end_zc.value = block.zc
+    dut.end_kp.value = block.kp
+    dut.end_bank.value = bank
+    for name, value in fields.items():
+        getattr(dut, "end_" + name).value = value
+
+
+async def pulse_abort(dut, job):
+    dut.abort_valid.value = 1
+    dut.abort_job.value = job
+    await RisingEdge(dut.clk)
+    dut.abort_valid.value = 0
+
+
+async def wait_until(dut, name, value):
+    while True:
+        await ReadOnly()
+        if int(getattr(dut, name).value) == value:
+            return
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def test_late_abort(dut):
+    """Aborts that reach a block after the decoder ended it: while its end waits, in the cycle
+    its end is taken and while its words are packed, each reported in the done. An abort of a
+    block whose done is offered leaves the offered done unchanged."""
+    bench = ChkBench(dut, seed=26)
+    await bench.reset()
+    rng = bench.rng
+    offered = make_block(rng, kind="16", kp=200, zc=10)
+    waiting = make_block(rng, kind="24B", kp=3840, zc=176)
+    offered_fields = dict(bench.random_fields(), job=1, rob=1)
+    waiting_fields = dict(bench.random_fields(), job=2, rob=2, **{"pass": 1})
+    await bench.start(offered)
+    await bench.start(waiting)
+    await bench.write_bank(0, offered)
+    await bench.write_bank(1, waiting)
+
+    # the first done is held, so the second end waits behind it
+    dut.rob_ready.value = 1
+    dut.done_ready.value = 0
+    await present_end(dut, 0, offered, offered_fields)
+    await wait_until(dut, "end_ready", 1)
+    await RisingEdge(dut.clk)
+    dut.end_valid.value = 0
+    await wait_until(dut, "done_valid", 1)
+    await RisingEdge(dut.clk)
+    await present_end(dut, 1, waiting, waiting_fields)
+    for job in (2, 9, 1):
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        await pulse_abort(dut, job)
+    await ReadOnly()
+    assert not int(dut.end_ready.value), "end taken while the previous done was held"
+    done = {name: int(getattr(dut, "done_" + name).value) for name in offered_fields}
+    assert done == offered_fields, f"offered done changed to {done}, was {offered_fields}"
+    await RisingEdge(dut.clk)
+    dut.done_ready.value = 1
+    await wait_until(dut, "end_ready", 1)
+    await RisingEdge(dut.clk)
+    dut.end_valid.value = 0
+    dut.done_ready.value = 0
+    words, done, _ = await bench.finish_collect(aborted=True)
+    expected = dict(waiting_fields, aborted=1, **{"pass": 0})
+    assert done == expected, f"done {done}, expected {expected}"
+    assert words == [], "a block aborted while its end waited wrote words"
+
+    # an abort in the cycle the end is taken, and one while the words are packed
+    for abort_at in (0, 6):
+        block = make_block(rng, kind="24B", kp=8448, zc=384)
+        fields = dict(bench.random_fields(), job=3 + abort_at, rob=3, **{"pass": 1})
+        await bench.start(block)
+        await bench.write_bank(0, block)
+        await RisingEdge(dut.clk)
+        dut.rob_ready.value = 0
+        dut.end_valid.value = 1
+        dut.end_zc.value = block.zc
+        dut.end_kp.value = block.kp
+        dut.end_bank.value = 0
+        for name, value in fields.items():
+            getattr(dut, "end_" + name).value = value
+        if abort_at == 0:
+            dut.abort_valid.value = 1
+            dut.abort_job.value = fields["job"]
+        await ReadOnly()
+        assert int(dut.end_ready.value), "end not taken at once by an idle unit"
+        await RisingEdge(dut.clk)
+        dut.end_valid.value = 0
+        dut.abort_valid.value = 0
+        collect = cocotb.start_soon(bench.finish_collect(aborted=False))
+        if abort_at:
+            while len(bench.collected) < abort_at:
+                await RisingEdge(dut.clk)
+            await pulse_abort(dut, fields["job"])
+        words, done = (await collect)[:2]
+        expected = dict(fields, aborted=1, **{"pass": 0})
+        assert done == expected, f"abort at word {abort_at}: done {done}, expected {expected}"
+        assert [index for _, index, _ in words] == list(range(len(block.rob_words)))
+        assert [data for _, _, data in words] == block.rob_words, "words of a block aborted while packing differ"
+
+
 def test_chk():
     from cocotb_tools.runner import get_results, get_runner
 
@@ -384,5 +515,5 @@ def test_chk():
     results = runner.test(hdl_toplevel="tb_chk", test_module="test_chk", test_dir=Path(__file__).parent,
                           build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1)
     total, failed = get_results(results)
-    assert total == 5, f"expected 5 cocotb tests, found {total}"
+    assert total == 6, f"expected 6 cocotb tests, found {total}"
     assert failed == 0, f"{failed} of {total} cocotb tests failed"

@@ -48,7 +48,7 @@ def make_block(seed, a, bg2, g, qm, snr_db, iter_limit, et_en, adapt_en=False, j
     stream[:seg.ncb] = h
     return SimpleNamespace(seg=seg, h=h, stream=stream, beats=beats, result=result, rob_words=rob_words,
                            iter_limit=iter_limit, et_en=et_en, adapt_en=adapt_en, job=job, rob=rob, buffer=buffer,
-                           done=Event(), done_fields=None, words=[], aborted=False)
+                           done=Event(), done_fields=None, words=[], aborted=False, packed_abort=False)
 
 
 class CoreBench:
@@ -58,6 +58,8 @@ class CoreBench:
         self.cycle = 0
         self.words = {}
         self.pending = {}
+        self.hold_rob = False
+        self.hold_done = False
         cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
         cocotb.start_soon(self.watchdog())
         for name in ("blk_valid", "fill_valid", "fill_data", "fill_last", "wbrd_start_valid", "wbrd_start_buffer",
@@ -127,7 +129,7 @@ class CoreBench:
     async def rob_monitor(self):
         dut = self.dut
         while True:
-            ready = int(self.rng.random() >= 0.3)
+            ready = int(self.rng.random() >= 0.3 and not self.hold_rob)
             dut.rob_ready.value = ready
             await ReadOnly()
             if ready and int(dut.rob_valid.value):
@@ -142,7 +144,7 @@ class CoreBench:
         names = ("rob", "core", "buffer", "job", "iterations", "pass", "crc_ok", "syndrome_ok", "check_pass",
                  "aborted")
         while True:
-            ready = int(self.rng.random() >= 0.3)
+            ready = int(self.rng.random() >= 0.3 and not self.hold_done)
             dut.done_ready.value = ready
             await ReadOnly()
             if ready and int(dut.done_valid.value):
@@ -188,9 +190,12 @@ class CoreBench:
         label = f"rob {block.rob} (zc {block.seg.zc}, kp {block.seg.kp})"
         assert fields["rob"] == block.rob and fields["job"] == block.job and fields["buffer"] == block.buffer
         assert fields["core"] == 0
-        if block.aborted:
+        if block.aborted or block.packed_abort:
             assert fields["aborted"] == 1 and fields["pass"] == 0, f"{label}: done {fields}"
-            assert block.words == [], f"{label}: aborted block wrote {len(block.words)} words"
+            if block.aborted:
+                assert block.words == [], f"{label}: aborted block wrote {len(block.words)} words"
+                return
+            assert [data for _, data in block.words] == block.rob_words, f"{label}: words differ from the model's"
             return
         expected = {"iterations": result.iterations, "pass": int(result.passed), "crc_ok": int(result.crc_ok),
                     "syndrome_ok": int(result.syndrome_ok), "check_pass": int(result.check_pass), "aborted": 0}
@@ -325,6 +330,52 @@ async def test_reset_mid_decode(dut):
     assert not first.done.is_set() and not second.done.is_set(), "a block from before the reset completed"
 
 
+@cocotb.test()
+async def test_abort_after_decode(dut):
+    """A decoded block aborted while its words wait for the reorder-buffer port reports the abort
+    in its done. A done already offered when its job is aborted stays as it was."""
+    bench = CoreBench(dut, seed=34)
+    await bench.reset()
+    first = make_block(12, 200, True, 900, 2, 3.0, 8, True, job=1, rob=11, buffer=0)
+    second = make_block(15, 800, True, 2400, 2, 4.0, 8, True, job=3, rob=13, buffer=1)
+    second.packed_abort = True
+    assert second.result.passed and len(second.rob_words) > 1
+
+    async def pulse_abort(job):
+        await RisingEdge(dut.clk)
+        dut.abort_valid.value = 1
+        dut.abort_job.value = job
+        await RisingEdge(dut.clk)
+        dut.abort_valid.value = 0
+        dut.abort_job.value = 15
+
+    async def wait_for(signal):
+        while True:
+            await ReadOnly()
+            seen = int(signal.value)
+            await RisingEdge(dut.clk)
+            if seen:
+                return
+
+    bench.hold_done = True
+    await bench.dispatch(first)
+    await bench.fill(first)
+    await wait_for(dut.done_valid)
+    await pulse_abort(1)
+    bench.hold_done = False
+    await first.done.wait()
+    bench.check(first)
+
+    bench.hold_rob = True
+    await bench.dispatch(second)
+    await bench.fill(second)
+    await wait_for(dut.rob_valid)
+    await pulse_abort(3)
+    bench.hold_rob = False
+    await second.done.wait()
+    bench.check(second)
+
+
 def test_core():
     from cocotb_tools.runner import get_results, get_runner
 
@@ -345,5 +396,5 @@ def test_core():
     results = runner.test(hdl_toplevel="tb_core", test_module="test_core", test_dir=Path(__file__).parent,
                           build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1)
     total, failed = get_results(results)
-    assert total == 3, f"expected 3 cocotb tests, found {total}"
+    assert total == 4, f"expected 4 cocotb tests, found {total}"
     assert failed == 0, f"{failed} of {total} cocotb tests failed"
