@@ -104,6 +104,8 @@ bt_harq, bt_core     wbrd_*            start (buffer, beat count) and a ``pos_be
 bt_harq, bt_disp     release_*         core and buffer free again
 bt_out, bt_harq      jobend_*          job identifier and transport-block pass at header
 bt_out, bt_csr       job_done_*        ``job_done_t`` after the header's write response
+bt_out, bt_jobq      hdr_issue_*       job identifier when the write port accepts the
+                                       job's header, after which an abort no longer finds it
 bt_csr, bt_out       hwb_*             head write request (address, 32-bit value) and its
                                        response (done, error)
 bt_core, bt_csr      busy, iter_pulse  counter inputs
@@ -125,3 +127,13 @@ order. ``bt_load`` writes the combined stream into the buffer that ``bt_disp`` a
 and the core starts the block once the buffer is complete. A buffer belongs to its block
 from dispatch until its write-back has completed or been cancelled, so the write-back
 source is always present.
+
+Top-level ports
+---------------
+
+``bt_top`` holds every ready and valid of its ports low while ``i_rst_n`` is low. Its
+assertions check, outside reset, that every AXI channel of the system read port, the
+system write port and the HARQ port keeps VALID and its payload stable until READY, in
+both directions, so the memory models are checked as well. On APB they check that an
+access phase completes with PREADY in its first cycle and that PSLVERR is raised only in
+that cycle. In reset they check that no handshake signal is offered.

@@ -649,4 +649,104 @@ module bt_top
   assign o_harq_wvalid  = harq_wvalid_unit && i_rst_n;
   assign o_harq_bready  = harq_bready_unit && i_rst_n;
 
+`ifndef SYNTHESIS
+  property held_until_ready(valid, ready, payload);
+    @(posedge i_clk) disable iff (!i_rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  // system port
+  sys_ar_held :
+  assert property (held_until_ready(
+      o_sys_arvalid,
+      i_sys_arready,
+      {
+        o_sys_arid, o_sys_araddr, o_sys_arlen, o_sys_arsize, o_sys_arburst
+      }
+  ))
+  else $error("system AR changed before ARREADY");
+
+  sys_r_held :
+  assert property (held_until_ready(
+      i_sys_rvalid, o_sys_rready, {i_sys_rid, i_sys_rdata, i_sys_rresp, i_sys_rlast}
+  ))
+  else $error("system R changed before RREADY");
+
+  sys_aw_held :
+  assert property (held_until_ready(
+      o_sys_awvalid,
+      i_sys_awready,
+      {
+        o_sys_awid, o_sys_awaddr, o_sys_awlen, o_sys_awsize, o_sys_awburst
+      }
+  ))
+  else $error("system AW changed before AWREADY");
+
+  sys_w_held :
+  assert property (held_until_ready(
+      o_sys_wvalid, i_sys_wready, {o_sys_wdata, o_sys_wstrb, o_sys_wlast}
+  ))
+  else $error("system W changed before WREADY");
+
+  sys_b_held :
+  assert property (held_until_ready(i_sys_bvalid, o_sys_bready, {i_sys_bid, i_sys_bresp}))
+  else $error("system B changed before BREADY");
+
+  // harq port
+  harq_ar_held :
+  assert property (held_until_ready(
+      o_harq_arvalid,
+      i_harq_arready,
+      {
+        o_harq_arid, o_harq_araddr, o_harq_arlen, o_harq_arsize, o_harq_arburst
+      }
+  ))
+  else $error("HARQ AR changed before ARREADY");
+
+  harq_aw_held :
+  assert property (held_until_ready(
+      o_harq_awvalid,
+      i_harq_awready,
+      {
+        o_harq_awid, o_harq_awaddr, o_harq_awlen, o_harq_awsize, o_harq_awburst
+      }
+  ))
+  else $error("HARQ AW changed before AWREADY");
+
+  harq_b_held :
+  assert property (held_until_ready(i_harq_bvalid, o_harq_bready, {i_harq_bid, i_harq_bresp}))
+  else $error("HARQ B changed before BREADY");
+
+  harq_r_held :
+  assert property (held_until_ready(
+      i_harq_rvalid, o_harq_rready, {i_harq_rid, i_harq_rdata, i_harq_rresp, i_harq_rlast}
+  ))
+  else $error("HARQ R changed before RREADY");
+
+  harq_w_held :
+  assert property (held_until_ready(
+      o_harq_wvalid, i_harq_wready, {o_harq_wdata, o_harq_wstrb, o_harq_wlast}
+  ))
+  else $error("HARQ W changed before WREADY");
+
+  // register port
+  apb_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable |-> o_apb_pready)
+  else $error("APB access phase without PREADY");
+
+  apb_error_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_apb_pslverr |-> i_apb_psel && i_apb_penable && o_apb_pready)
+  else $error("PSLVERR outside the last cycle of an access");
+
+  // reset
+  quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_apb_pready || o_sys_arvalid || o_sys_rready
+      || o_sys_awvalid || o_sys_wvalid || o_sys_bready || o_harq_arvalid || o_harq_rready
+      || o_harq_awvalid || o_harq_wvalid || o_harq_bready))
+  else $error("handshake offered during reset");
+`endif
+
 endmodule
