@@ -195,9 +195,9 @@ module bt_chk
     start_words = WORDS_W'((start_kp + K_W'(ROB_WORD_W - 1)) >> WORD_SHIFT);
   end
 
-  // The decoder no longer applies an abort once its end record is offered, so an abort of an
-  // ended block is kept here. A block aborted before its end is taken writes no words, and one
-  // aborted while it packs still writes them. Both report the abort in the done. The done record
+  // the decoder no longer applies an abort once its end record is offered, so an abort of an
+  // ended block is kept here. a block aborted before its end is taken writes no words, and one
+  // aborted while it packs still writes them. both report the abort in the done. the done record
   // holds while it is offered, so a later abort is left to the abort masks of bt_disp and bt_out.
   assign end_abort_now = i_abort_valid && i_abort_job == i_end_blk.task_info.job.job;
   assign end_aborted = i_end_aborted || end_abort_r;
