@@ -29,9 +29,10 @@ Operation
 
 A block is accepted from ``bt_disp`` when the stage queue has room and its reorder slot
 holds no active hazard entry. One cycle later its entries are allocated: a read entry for a
-combining job, a write entry for every HARQ-enabled block. At allocation each entry records
-which older active entries overlap its address range ``[addr, addr + S)``: a read waits for
-older writes, and a write waits for older reads and writes. These wait bits clear as the
+combining job, a write entry for every HARQ-enabled block. Both entries of a block share one
+stored address range ``[addr, addr + S)``. At allocation each entry records which older
+active entries overlap that range: a read waits for older writes, and a write waits for
+older reads and writes. These wait bits clear as the
 older entries retire, so a blocked check is one OR over ``ROB_SLOTS`` bits.
 
 The read stage takes one block at a time. At a job's first block it reads the slot and
@@ -48,9 +49,11 @@ above ``Ncb`` to 0. Its flags for the block (combined, restarted, HARQ read erro
 error) go to ``bt_out`` with the last beat.
 
 A write-back request arrives with the core's done. A cancel or an aborted block retires its
-write entry without traffic. Otherwise, once the entry waits on nothing, the core's input
-buffer is read out and written in 16-beat bursts. At the last write response the slot
-update is queued under the generation rule and the buffer is released to ``bt_disp``.
+write entry without traffic. An abort also marks every write entry of its job that has not
+started, so a decoded block that still waits at its core when the abort arrives issues no
+write-back. Otherwise, once the entry waits on nothing, the core's input buffer is read out
+and written in 16-beat bursts. At the last write response the slot update is queued under
+the generation rule and the buffer is released to ``bt_disp``.
 
 Ports
 -----

@@ -119,6 +119,7 @@ class Harness:
         self.pending_clears = []
         self.jobend_log = []
         self.hold_jobend = set()
+        self.hold_wb = set()
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
         self.mem = SlowAxiRam(AxiBus.from_prefix(dut, "harq"), dut.clk, dut.rst_n, HARQ_MEMORY,
@@ -256,7 +257,7 @@ class Harness:
 
         # write-back requests, one per cycle in the cycle of the done
         d.wb_valid.value = 0
-        if self.wb_queue:
+        if self.wb_queue and self.wb_queue[0].job.job not in self.hold_wb:
             block = self.wb_queue[0]
             job = block.job
             d.wb_valid.value = 1

@@ -400,3 +400,37 @@ async def clear_while_reader_waits(dut):
     assert [harness.gens[j][0] for j in range(2)] == [1, 3], harness.gens
     check_region(harness, j1.blocks[0], h1)
     assert_slot(await harness.slot_info(63), SLOT_HELD, 3, seg)
+
+
+@cocotb.test()
+async def abort_while_done_waits(dut):
+    """Decoded blocks that still wait to hand over their result when their job is aborted issue
+    no write-back, and their slots end INVALID: the passing block of a C = 1 combining job and
+    both blocks of a C = 2 job."""
+    harness = await start(dut, seed=16)
+    seg = seg_of(*SMALL)
+    first = harness.add_job(Job(job=0, slot=42, seg=seg, harq_addr=0x78000, passes=[False]))
+    await harness.finish()
+    h0 = check_fill(first.blocks[0])
+
+    single = harness.add_job(Job(job=1, slot=42, seg=seg, harq_addr=0x78000, new_data=False, passes=[True]))
+    pair_seg = seg_of(*TWO_BLOCKS)
+    pair = harness.add_job(Job(job=2, slot=43, seg=pair_seg, harq_addr=0x7A000, passes=[False, False]))
+    assert pair_seg.c == 2
+    harness.hold_wb.update({1, 2})
+    harness.hold_jobend.update({1, 2})
+    waiting = single.blocks + pair.blocks
+    await harness.run(lambda: all(block.done for block in waiting))
+    harness.pending_aborts += [single, pair]
+    await harness.run(lambda: not harness.pending_aborts)
+    harness.hold_wb.clear()
+    harness.hold_jobend.clear()
+    await harness.finish()
+
+    check_fill(single.blocks[0], prev_h=h0)
+    writes = [address for _, _, address, _ in harness.mem.aw_log if 0x78000 <= address < 0x7C000]
+    assert len(writes) == (seg.harq_bytes + 1023) // 1024, f"aborted blocks were written back: {writes}"
+    check_region(harness, first.blocks[0], h0)
+    assert all(block.released for block in waiting), "a buffer of an aborted block was not released"
+    assert_slot(await harness.slot_info(42), SLOT_INVALID, 1)
+    assert_slot(await harness.slot_info(43), SLOT_INVALID, 1)

@@ -35,6 +35,7 @@ TESTS = (
     "younger_soft_error_behind_reader",
     "mismatched_job_behind_reader",
     "clear_while_reader_waits",
+    "abort_while_done_waits",
 )
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
