@@ -8,11 +8,11 @@ SYNTH_STAGES ?=
 SYNTH_KEEP ?=
 synth_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
-# The ram wrappers are black boxes until they map arrays above 4,096 bits to macros. With
-# SYNTH_RAMS=mock they are built instead, each large array cut to one word, so that paths
-# at the ram ports are timed.
+# The ram wrappers are black boxes by default. With SYNTH_RAMS=mock they are built instead,
+# each large array cut to one word, so that paths at the ram ports are timed. With
+# SYNTH_RAMS=macros they are built as they are, with arrays above 4,096 bits in PDK macros.
 SYNTH_RAMS ?= boxes
-SYNTH_BOXES = $(if $(filter mock,$(SYNTH_RAMS)),,bt_ram_1rw bt_ram_1r1w)
+SYNTH_BOXES = $(if $(filter mock macros,$(SYNTH_RAMS)),,bt_ram_1rw bt_ram_1r1w)
 SYNTH_MOCK = $(if $(filter mock,$(SYNTH_RAMS)),1,0)
 
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -55,7 +55,7 @@ core_TOP := bt_core
 core_FILES := $(SYNTH_CORE_FILES)
 
 SYNTH_NAME ?= $(SYNTH_TOP)
-synth_dir = $(SYNTH_OUT)/$(SYNTH_NAME)$(if $(filter mock,$(SYNTH_RAMS)),_mock)
+synth_dir = $(SYNTH_OUT)/$(SYNTH_NAME)$(if $(filter mock macros,$(SYNTH_RAMS)),_$(SYNTH_RAMS))
 
 .PHONY: synth-run synth-units synth-top synth-summary
 
