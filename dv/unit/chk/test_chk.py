@@ -372,8 +372,9 @@ def test_chk():
     from cocotb_tools.runner import get_results, get_runner
 
     sources = [ROOT / "rtl/pkg/bt_pkg.sv"]
-    for name in ("bt_fifo", "bt_ram_1r1w", "bt_crc"):
+    for name in ("bt_fifo", "bt_crc"):
         sources.append(ROOT / "rtl/common" / f"{name}.sv")
+    sources += [ROOT / path for path in (ROOT / "rtl/common/ram.f").read_text().split()]
     for name in ("bt_lane_shift", "bt_col_unpack", "bt_chk"):
         sources.append(ROOT / "rtl/core" / f"{name}.sv")
     sources.append(ROOT / "dv/unit/chk/tb_chk.sv")
