@@ -323,8 +323,9 @@ def test_load():
     from cocotb_tools.runner import get_results, get_runner
 
     sources = [ROOT / "rtl/pkg/bt_pkg.sv"]
-    for name in ("bt_fifo", "bt_reg_slice", "bt_ram_1rw"):
+    for name in ("bt_fifo", "bt_reg_slice"):
         sources.append(ROOT / "rtl/common" / f"{name}.sv")
+    sources += [ROOT / path for path in (ROOT / "rtl/common/ram.f").read_text().split()]
     for name in ("bt_lane_shift", "bt_col_unpack", "bt_load"):
         sources.append(ROOT / "rtl/core" / f"{name}.sv")
     sources.append(ROOT / "dv/unit/load/tb_load.sv")
