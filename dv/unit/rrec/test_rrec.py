@@ -26,7 +26,7 @@ if str(HERE) not in sys.path:
 
 
 def sources():
-    shared = ["rtl/pkg/bt_pkg.sv", "rtl/common/bt_fifo.sv", "rtl/common/bt_ram_1r1w.sv"]
+    shared = ["rtl/pkg/bt_pkg.sv", "rtl/common/bt_fifo.sv"] + (REPO / "rtl/common/ram.f").read_text().split()
     listed = (REPO / "rtl" / "rrec" / "rrec.f").read_text().split()
     return [REPO / name for name in shared + listed] + [HERE / "tb_rrec.sv"]
 
