@@ -21,8 +21,7 @@ foreach line [split [read $list_channel] "\n"] {
 }
 close $list_channel
 
-# The behavioural ram wrappers stay black boxes until they map large arrays to macros,
-# because the flow refuses memories above 4,096 bits.
+# the ram wrappers are black boxes unless SYNTH_RAMS builds them
 set box_options {}
 foreach module $env(SYNTH_BOXES) {
   lappend box_options -blackbox $module
