@@ -1,5 +1,6 @@
 """Build and run helpers shared by the common-module benches."""
 
+import fcntl
 import json
 from pathlib import Path
 
@@ -23,18 +24,27 @@ def common_sources(*modules):
     return [RTL / "common" / f"{module}.sv" for module in modules]
 
 
+def ram_sources():
+    """The RAM wrappers with their macro maps and macro models."""
+    return [REPO / path for path in (RTL / "common" / "ram.f").read_text().split()]
+
+
 def run(name, toplevel, sources, test_module, parameters=None, settings=None, expect_tests=1, seed=1):
     """Build one configuration, run its cocotb tests and fail unless all of them ran and passed."""
     build_dir = BUILD / name
+    build_dir.mkdir(parents=True, exist_ok=True)
     sim = cocotb_runner.get_runner("verilator")
-    sim.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        parameters=parameters or {},
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
-        timescale=("1ns", "1ps"),
-    )
+    # runs that share a build take turns building it
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        sim.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            parameters=parameters or {},
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+            timescale=("1ns", "1ps"),
+        )
     results = sim.test(
         test_module=test_module,
         hdl_toplevel=toplevel,

@@ -2,7 +2,7 @@
 
 import pytest
 
-from common_tb import HERE, common_sources, run
+from common_tb import HERE, common_sources, ram_sources, run
 
 STREAM_TESTS = 3
 
@@ -25,7 +25,7 @@ def test_fifo_ram(depth):
     run(
         f"fifo_ram_d{depth}",
         "bt_fifo_ram",
-        common_sources("bt_fifo_ram", "bt_fifo", "bt_ram_1r1w"),
+        common_sources("bt_fifo_ram", "bt_fifo") + ram_sources(),
         "common_stream",
         parameters={"WIDTH": 16, "DEPTH": depth},
         settings={"kind": "fifo_ram", "capacity": depth, "width": 16},
@@ -80,9 +80,52 @@ def test_ram(module, ports):
     run(
         module,
         module,
-        common_sources(module),
+        ram_sources(),
         "common_ram",
         parameters={"WIDTH": 12, "DEPTH": 10},
         settings={"width": 12, "depth": 10, "ports": ports},
+        expect_tests=1,
+    )
+
+
+# ports, depth and width of each instance of tb_ram, in its order: the design's arrays above
+# 4,096 bits, then arrays that pick other macros, with several rows, a padded last column or a
+# depth that is not a multiple of the macro's
+RAM_TILINGS = [
+    (1, 66, 3072),
+    (2, 68, 3072),
+    (2, 46, 5760),
+    (2, 316, 384),
+    (2, 38, 3456),
+    (2, 80, 72),
+    (2, 44, 384),
+    (2, 396, 384),
+    (2, 512, 256),
+    (2, 528, 256),
+    (2, 64, 289),
+    (2, 16, 464),
+    (2, 256, 183),
+    (2, 256, 31),
+    (2, 512, 513),
+    (1, 600, 300),
+    (1, 300, 40),
+    (1, 1000, 20),
+    (2, 32, 138),
+    (1, 200, 100),
+]
+
+
+@pytest.mark.parametrize(
+    "select, ports, depth, width",
+    [(select, *tiling) for select, tiling in enumerate(RAM_TILINGS)],
+    ids=[f"{ports}p_{depth}x{width}" for ports, depth, width in RAM_TILINGS],
+)
+def test_ram_tiled(select, ports, depth, width):
+    run(
+        "ram_tiled",
+        "tb_ram",
+        ram_sources() + [HERE / "tb_ram.sv"],
+        "common_ram",
+        settings={"width": width, "depth": depth, "ports": ports, "select": select},
         expect_tests=1,
     )
