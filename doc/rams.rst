@@ -9,8 +9,10 @@ built of the ASAP7 macros of the reference flow's platform, tiled by depth and w
 
 The choice between flops and macros is a generate branch on ``WIDTH`` and ``DEPTH``, so
 synthesis and simulation build the same structure. Synthesis takes each macro from its
-Liberty file, and simulation takes the behavioural models in ``rtl/macros``. Both file sets
-are listed in ``rtl/common/common.f``.
+Liberty file, and simulation takes the behavioural models in ``rtl/macros``.
+``rtl/common/ram.f`` lists the wrappers, their macro maps (``bt_ram_macro_1rw`` and
+``bt_ram_macro_1r1w``) and the models. Every file list that builds a wrapper holds these
+files, ``rtl/common/common.f`` among them.
 
 Ports
 -----
@@ -36,8 +38,9 @@ Port             Direction Width          Function
 Read data are valid in the cycle after the read (``i_en`` and not ``i_we``, or ``i_re``)
 and only in that cycle. The flop arrays hold ``o_rdata`` until the next read, but the macro
 arrays do not, so a caller must register the word if it needs it later. In ``bt_ram_1r1w`` a
-read and a write of the same word in the same cycle return the old word. An address at or
-past ``DEPTH`` is an error, which an assertion reports.
+read and a write of the same word in the same cycle return the old word, and a read in the
+cycle after a write returns the new one. An address at or past ``DEPTH`` is an error, which
+an assertion reports.
 
 Macros
 ------
@@ -47,16 +50,18 @@ the Liberty file. Each file has one corner, with read data 218 ps after the cloc
 setup and hold time of 50 ps on every input. A ``fakeregfile`` has the pins ``rclk``,
 ``wclk``, ``ren_in``, ``wen_in``, ``raddr_in``, ``waddr_in``, ``wdata_in``, ``wmask_in`` and
 ``rdata_out``, and a ``fakeram`` the pins ``clk``, ``ce_in``, ``we_in``, ``addr_in``,
-``wd_in`` and ``rd_out``, with no write mask. The enables are active high.
+``wd_in`` and ``rd_out``, with no write mask. The enables are active high. Area grows with
+the bits provided, at about 0.042 µm² a bit for every shape, so an empty word costs as much
+as a used one.
 
-====================== ===== ===== ==== =======
-Macro                  Ports Words Bits     µm²
-====================== ===== ===== ==== =======
-``fakeregfile_128x64`` 1R1W    128   64   275.2
-``fakeregfile_64x64``  1R1W     64   64   229.3
+====================== ===== ===== ==== ======= =============
+Macro                  Ports Words Bits     µm² Used
+====================== ===== ===== ==== ======= =============
+``fakeregfile_128x64`` 1R1W    128   64   275.2 448 instances
+``fakeregfile_64x64``  1R1W     64   64   229.3 613 instances
 ``fakeregfile_32x46``  1R1W     32   46    82.4
 ``fakeram7_2048x39``   1RW   2,048   39 3,353.9
-``fakeram7_256x256``   1RW     256  256 2,751.9
+``fakeram7_256x256``   1RW     256  256 2,751.9 96 instances
 ``fakeram7_64x256``    1RW      64  256 1,517.4
 ``fakeram_256x128``    1RW     256  128 1,375.9
 ``fakeram_256x64``     1RW     256   64   688.0
@@ -70,10 +75,11 @@ Macro                  Ports Words Bits     µm²
 ``fakeram_64x22``      1RW      64   22    59.1
 ``fakeram7_64x21``     1RW      64   21    56.4
 ``fakeram_64x20``      1RW      64   20    53.7
-====================== ===== ===== ==== =======
+====================== ===== ===== ==== ======= =============
 
-Both wrappers may pick any shape of their kind. ``bt_ram_1r1w`` runs both clocks of a
-``fakeregfile`` from ``i_clk`` and ties ``wmask_in`` high.
+Both wrappers may pick any shape of their kind, so every shape has a model, although the
+design uses three. ``bt_ram_1r1w`` runs both clocks of a ``fakeregfile`` from ``i_clk`` and
+ties ``wmask_in`` high.
 
 Tiling
 ------
@@ -90,27 +96,49 @@ read is registered and selects the row's read data in the next cycle, so the rea
 the macro's output and a ``ROWS``-to-1 multiplexer. Before the first read this register may
 hold a row past the last, which selects row 0.
 
-The instances of the design map as follows. The figures come from the selection rule and
-the instance parameters listed in ``implementation.rst``.
+The instances of the design map as follows. Fill is the bits of the array over the bits of
+its macros.
 
-================================================ ===== ===== ===== ===================================
-Instance                                         Ports Depth Width Macros
-================================================ ===== ===== ===== ===================================
-``bt_dec u_dpath.u_app_ram``                     1R1W  68    3,072 1 x 48 ``fakeregfile_128x64``
-``bt_dec u_dpath.u_row_ram``                     1R1W  46    5,760 1 x 90 ``fakeregfile_64x64``
-``bt_dec u_dpath.u_sign_ram``                    1R1W  316   384   3 x 6 ``fakeregfile_128x64``
-``bt_dec u_dpath.u_pool_ram``                    1R1W  38    3,456 1 x 54 ``fakeregfile_64x64``
-``bt_dec u_dsched.u_shift_table``                1R1W  80    72    1 x 2 ``fakeregfile_128x64``
-``bt_load g_buffer[0..1].u_ram``                 1RW   66    3,072 1 x 12 ``fakeram7_256x256`` each
-``bt_chk u_banks``                               1R1W  44    384   1 x 6 ``fakeregfile_64x64``
-``bt_rrec g_bank[0..1].u_bank.g_buffer[0..1]``   1R1W  396   384   4 x 6 ``fakeregfile_128x64`` each
-``bt_ingest u_stream.u_buffer``                  1R1W  512   256   4 x 4 ``fakeregfile_128x64``
-``bt_out rob.ram``                               1R1W  528   256   5 x 4 ``fakeregfile_128x64``
-``bt_out burst_former.wdata_fifo.u_ram``         1R1W  64    289   1 x 5 ``fakeregfile_64x64``
-``bt_jobq u_sched.u_jobs``                       1R1W  16    464   1 x 8 ``fakeregfile_64x64``
-================================================ ===== ===== ===== ===================================
+==================================================== ===== ===== ===== ================================= ====
+Instance                                             Ports Depth Width Macros                            Fill
+==================================================== ===== ===== ===== ================================= ====
+``bt_dec u_dpath.u_app_ram``                         1R1W     68 3,072 1 x 48 ``fakeregfile_128x64``      53%
+``bt_dec u_dpath.u_row_ram``                         1R1W     46 5,760 1 x 90 ``fakeregfile_64x64``       72%
+``bt_dec u_dpath.u_sign_ram``                        1R1W    316   384 3 x 6 ``fakeregfile_128x64``       82%
+``bt_dec u_dpath.u_pool_ram``                        1R1W     38 3,456 1 x 54 ``fakeregfile_64x64``       59%
+``bt_dec u_dsched.u_shift_table``                    1R1W     80    72 1 x 2 ``fakeregfile_128x64``       35%
+``bt_load g_buffer[0..1].u_ram``                     1RW      66 3,072 1 x 12 ``fakeram7_256x256`` each   26%
+``bt_chk u_banks``                                   1R1W     44   384 1 x 6 ``fakeregfile_64x64``        69%
+``bt_rrec g_bank[0..1].u_bank.g_buffer[0..1].u_ram`` 1R1W    396   384 4 x 6 ``fakeregfile_128x64`` each  77%
+``bt_ingest u_stream.u_buffer``                      1R1W    512   256 4 x 4 ``fakeregfile_128x64``      100%
+``bt_harq slots.slot_ram``                           1R1W    256   183 2 x 3 ``fakeregfile_128x64``       95%
+``bt_harq slots.view_ram``                           1R1W    256    31 2 x 1 ``fakeregfile_128x64``       48%
+``bt_harq reads.land_ram``                           1R1W    512   513 4 x 9 ``fakeregfile_128x64``       89%
+``bt_out rob.ram``                                   1R1W    528   256 5 x 4 ``fakeregfile_128x64``       82%
+``bt_out burst_former.wdata_fifo.u_ram``             1R1W     64   289 1 x 5 ``fakeregfile_64x64``        90%
+``bt_jobq u_sched.u_jobs``                           1R1W     16   464 1 x 8 ``fakeregfile_64x64``        23%
+==================================================== ===== ===== ===== ================================= ====
 
-The rows are given first. A core holds 242 macros, and the four cores 968.
+The rows are given first. A core holds 242 macros (218 ``fakeregfile`` and 24 ``fakeram``),
+the four cores 968, and the block 1,157, of about 528,000 µm² in all.
+
+Fill
+----
+
+Most empty words lie in arrays that are wide and shallow, and a reshape would cost cycles
+there. The decoder reads a word of ``u_row_ram`` (5,760 bits), ``u_pool_ram`` (3,456 bits)
+and ``u_app_ram`` (3,072 bits) for each circulant, which is in 316 of the 348 cycles of a
+BG1 iteration. A macro gives 64 bits a cycle, so these arrays need 90, 54 and 48 macros
+whatever their depth. Folding two words into one macro word would halve the macros but take
+two cycles for each read, and the ``fakeregfile`` shapes are no shallower than 64 words (the
+32-word shape is 46 bits wide, which takes more macros). ``u_jobs`` and ``u_shift_table``
+are bound by their width in the same way. The arrays were therefore left as they are.
+
+``bt_load`` is the exception. Its buffers read 3,072 bits a cycle, which 12
+``fakeram7_256x256`` give at a fill of 26%, and 48 ``fakeram7_128x64`` at 52% with the same
+cycles. The rule of fewest macros picks the first, which takes 264,000 µm² in the four cores,
+half of the block's macro area. The second would save 132,000 µm² for 288 more macros to
+place. The rule was kept, because the count of macros bears on layout.
 
 Read and write of one word
 --------------------------
@@ -144,7 +172,9 @@ Simulation models
 ``rtl/macros`` holds one model for each macro, with the macro's name and pins. Each
 instantiates ``bt_fakeram_model`` or ``bt_fakeregfile_model`` with its shape. The models
 are written from the pin lists of the LEF and Liberty files and from the behaviour below,
-which the wrappers rely on.
+which the wrappers rely on. The platform's own Verilog models of the ``fakeregfile`` shapes
+have the pins of a one-port ``fakeram``, unlike their Liberty and LEF files, and are not
+used.
 
 - A write stores ``wd_in`` (``fakeram``) or the bits of ``wdata_in`` selected by
   ``wmask_in`` (``fakeregfile``) at the rising edge with the write enable.
@@ -176,9 +206,21 @@ flops         ``g_flops.memory_r``
 macros        ``g_macros.g_row_macros[r].g_column[c].u_macro.g_<macro>.u_macro.u_model.memory_r``
 ============= ================================================================================
 
+Checks
+------
+
+``test_ram_tiled`` in ``dv/unit/common``, which ``make test`` runs, checks the wrappers
+against an array in Python. Its bench ``tb_ram`` holds one instance of each array of the
+design above 4,096 bits, and five more that tile ``fakeram7_256x256`` in three rows or pick
+``fakeram_256x64``, ``fakeram7_2048x39``, ``fakeram_256x128`` and ``fakeregfile_32x46``.
+Each instance writes and reads back every word, then runs 3,000 cycles of random reads and
+writes with idle gaps. It draws 30% of the addresses from the ends of the array and of the
+macro rows, and in ``bt_ram_1r1w`` 30% of the reads are of the word written in the same
+cycle. Read data are compared only in the cycle after a read.
+
 Synthesis
 ---------
 
 ``make synth-<unit> SYNTH_RAMS=macros`` builds a unit with its macros, in
 ``build/syn/<unit>_macros``. The default (``SYNTH_RAMS=boxes``) still leaves the wrappers
-as black boxes, and ``implementation.rst`` reports from that mode.
+as black boxes, and the Implementation document reports from that mode.
