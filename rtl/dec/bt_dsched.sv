@@ -217,4 +217,10 @@ module bt_dsched
       .o_in_rd_col   (o_in_rd_col)
   );
 
+`ifndef SYNTHESIS
+  read_only_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_ready |-> o_busy)
+  else $error("circulant %0d read while no block is decoding", cand.circulant);
+`endif
+
 endmodule

@@ -336,7 +336,9 @@ module bt_dsched_ctrl
         S_IDLE: begin
           if (promote) begin
             state_r <= next_abort_r ? S_END : S_RUN;
-            stop_r <= 1'b0;
+            // a block aborted while waiting never starts, so the stop must hold until the next
+            // start flushes the candidates that the previous block left queued
+            stop_r <= next_abort_r;
             check_go_r <= 1'b0;
             resolved_r <= '0;
             event_pass_r <= '0;
