@@ -132,6 +132,35 @@ async def abort(dut):
 
 
 @cocotb.test()
+async def abort_while_waiting(dut):
+    """A waiting block aborted behind one that stops in mid-pass, on the other base graph."""
+    rng = np.random.default_rng(16)
+    bench = Bench(dut, seed=16, end_stall=0.2)
+    await bench.start()
+    sizes = small_sizes(settings()["lanes"])
+    for trial in range(8):
+        bg2 = bool(trial % 2)
+        zc = int(rng.choice(sizes))
+
+        # the running block stops at a layer boundary, by early termination or by its own abort
+        if trial < 4:
+            running = codeword_block(rng, bg2, zc, 8, True, False, snr_db=6.0, name=f"early stop {trial}")
+        else:
+            running = codeword_block(rng, bg2, zc, 8, False, False, snr_db=1.0, name=f"stopped {trial}")
+            running.abort_after = int(rng.integers(150, 700))
+        bench.submit(running)
+        waiting = random_block(rng, not bg2, zc, 2, False, False, name=f"aborted while waiting {trial}")
+        waiting.abort_after = 2
+        bench.submit(waiting)
+        bench.submit(codeword_block(rng, bool(rng.integers(0, 2)), zc, 8, True, False, snr_db=4.0,
+                                    name=f"after the waiting abort {trial}"))
+    await bench.run_until_done()
+    summary(dut, bench)
+    if sum(1 for _, r in bench.results if r["aborted"]) != 12:
+        raise AssertionError("not every abort was reported")
+
+
+@cocotb.test()
 async def reset_in_block(dut):
     """Reset in mid-decode, then blocks decode as after power-up."""
     rng = np.random.default_rng(15)

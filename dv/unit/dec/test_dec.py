@@ -63,6 +63,7 @@ SMALL_TESTS = [
     "iteration_limits",
     "crc_mismatch",
     "abort",
+    "abort_while_waiting",
     "reset_in_block",
     "rom_contention",
     "lanes_above_zc",
