@@ -31,7 +31,8 @@ Bench                                Content                                    
 ``dv/unit/dec``                      decoder bit-true against the model, every lifting   R7, R11,
                                      set including Zc 2 to 6 and 384, normalization      D2
                                      modes, early termination, limits, abort,
-                                     iteration time
+                                     abort of a waiting block behind a block that
+                                     stops in mid-pass, iteration time
 ``dv/unit/load``, ``dv/unit/chk``    input-buffer placement and read-out, CRC and
                                      packing
 ``dv/unit/out``                      drain order, output packing, transport-block CRC,   D4
@@ -143,20 +144,30 @@ from 1 to N, which reaches the tests in the environment variable ``BT_SEED``, tw
 time, with one log per seed in ``build/regress``. Without ``BT_SEED`` the tests keep seeds
 21 and 241, which ``make test`` runs.
 
-One run of ``make regress SEEDS=20`` was stopped after seed 4, so seeds 5 to 20 have not
-run yet. Both failures are open known issues and stay in the list until they are fixed.
+The latest run of ``make regress SEEDS=20`` was stopped after seed 4, so seeds 5 to 20
+have not run yet. It ran with the fix for a block aborted while it waits at its core,
+which cleared the assertion of seed 2. The failure of seed 3 is an open known issue and
+stays in the list until it is fixed.
 
 ==== ======================== ========================================================
 Seed ``test_random_jobs``     ``test_random_mixed``
 ==== ======================== ========================================================
 1    pass                     pass
-2    pass                     fail, an assertion of the decoder scheduler fires in
-                              core 1 ("prefetched order entry does not match write
-                              circulant 32") in the first wave
-3    pass                     fail, ring 1 index 1 (tag 0x5): block 0 runs 5
-                              iterations where the model runs 4, with both passing
+2    pass                     pass
+3    pass                     fail, see below
 4    pass                     pass
 ==== ======================== ========================================================
+
+Seed 3 fails in the first wave. The job at ring 1 index 1 (tag 0x5, ``A`` = 8992, base
+graph 1, ``G`` = 13644, ``Qm`` 2, ``NL`` 3, RV 3, iteration limit 9, early termination
+on, HARQ new data on slot 3) had its slot cleared at cycle 4510 while in flight. Its
+block 0 ends after 5 iterations where the model stops after 4, and both pass. The
+scoreboard reports it at the first wave's check, near cycle 9,390. The HARQ bytes written
+back for the block match the model, so the core's input buffer held the model's values. On that input the
+model's unsatisfied-check counts are 3796, 1144, 41 and 0, and iteration 3 is clean with a
+matching CRC, which stops the block by the early-termination rule of the decoder chapter
+(section Iteration control). The model follows that rule, so the extra iteration is a
+fault of the design. Its cause has not been found.
 
 Requests that meet
 ------------------
