@@ -159,15 +159,15 @@ Seed ``test_random_jobs``     ``test_random_mixed``
 ==== ======================== ========================================================
 
 Seed 3 fails in the first wave. The job at ring 1 index 1 (tag 0x5, ``A`` = 8992, base
-graph 1, ``G`` = 13644, ``Qm`` 2, ``NL`` 3, RV 3, iteration limit 9, early termination
-on, HARQ new data on slot 3) had its slot cleared at cycle 4510 while in flight. Its
-block 0 ends after 5 iterations where the model stops after 4, and both pass. The
-scoreboard reports it at the first wave's check, near cycle 9,390. The HARQ bytes written
-back for the block match the model, so the core's input buffer held the model's values. On that input the
-model's unsatisfied-check counts are 3796, 1144, 41 and 0, and iteration 3 is clean with a
-matching CRC, which stops the block by the early-termination rule of the decoder chapter
-(section Iteration control). The model follows that rule, so the extra iteration is a
-fault of the design. Its cause has not been found.
+graph 1, ``G`` = 13644, ``Qm`` 2, ``NL`` 3, RV 3, iteration limit 9, early termination on,
+HARQ new data on slot 3) had its slot cleared at cycle 4510 while in flight. Its block 0
+ends after 5 iterations where the model stops after 4, and both pass. The scoreboard
+reports it at the first wave's check, near cycle 9,390. The HARQ bytes written back for
+the block match the model, so the core's input buffer held the model's values. On that
+input the model's unsatisfied-check counts are 3796, 1144, 41 and 0, and iteration 3 is
+clean with a matching CRC, which stops the block by the early-termination rule of the
+decoder chapter (section Iteration control). The model follows that rule, so the extra
+iteration is a fault of the design. Its cause has not been found.
 
 Requests that meet
 ------------------
