@@ -2,10 +2,11 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it, working
-concrete cases through it step by step. A second reading of the plan added cases D1 to D4.
-Each row gives the failing case, its severity, the fix now in the specification, and the
-test or run that covers it. A test marked planned does not exist yet. The test plan lists
-every test by name.
+concrete cases through it step by step. A second reading of the plan added cases D1 to D4,
+and review of the RTL found the abort faults A1 and A2, which are fixed in the RTL. Each row
+gives the failing case, its severity, the fix now in the specification, and the tests or runs
+that cover it. Unit benches are named by their folder in ``dv/unit`` and top-level tests by
+their name in ``dv/top``. The test plan lists every test.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +24,9 @@ every test by name.
      - hang
      - Reads are issued, and landing space reserved, strictly in dispatch order at the
        read stage.
-     - pipeline model in ``make model``; top-level ``test_harq_retx_behind_writeback``
+     - HARQ bench ``r1_retransmission_behind_writeback`` and top-level
+       ``test_harq_retx_behind_writeback``. The pipeline model reaches the case but is too
+       small to show the hang.
    * - R2
      - A slot reused with another block size. An older job's late write-back retires after
        a younger new-data job and sets a bitmap bit for memory the younger block never
@@ -32,21 +35,23 @@ every test by name.
      - data corruption
      - Per-slot generation, taken at the read stage. Entries carry it and stale results are
        dropped.
-     - message model in ``make model``; top-level ``test_harq_slot_reuse``
+     - message model in ``make model``, HARQ bench ``r2_r3_reuse_and_mismatch`` and
+       top-level ``test_harq_slot_reuse``
    * - R3
      - A combining job whose slot record does not match writes back under the old record,
        so a later matching retransmission combines another code's soft bits.
      - data corruption
      - A mismatched or record-less combining job takes a new generation and writes the
        record, and its status says it restarted.
-     - top-level ``test_harq_mismatch``
+     - HARQ bench ``r2_r3_reuse_and_mismatch`` and top-level ``test_harq_mismatch``
    * - R4
      - Job end sets HELD after an abort or a bus error already made the slot INVALID, so
        the final state depends on timing.
      - wrong state
      - INVALID holds until the next generation. Job end updates the state only under its
        own generation and when the slot is not INVALID.
-     - top-level ``test_abort_stages`` and ``test_harq_write_error``
+     - HARQ bench ``r4_abort_vs_jobend`` and top-level ``test_abort_stages`` and
+       ``test_harq_write_error``
    * - R5
      - A 32-value rate-recovery run can have three segments (A = 24, base graph 2, Zc = 7,
        RV3, QPSK, E = 88: positions 345 to 349, 0 to 25, then 56). A two-segment writer
@@ -56,8 +61,8 @@ every test by name.
        but a limited buffer whose non-filler span is below 32 positions (A = 24, Ncb = 57)
        gives four or five and can hit one position twice in a run, so the splitter takes
        as many cycles as a run needs.
-     - rate-recovery bench, three-segment cases with a cover count, and the short
-       limited-buffer cases
+     - rate-recovery bench ``review_cases``, which fails when no three-segment run occurs
+       and holds the spans below 32, and ``limited_buffer_model``
    * - R6
      - Two runs of one interleaver row touch the same staging word one or two cycles apart
        (QPSK, E = 16,500, word 258). Without forwarding, the second write restores stale
@@ -65,15 +70,17 @@ every test by name.
      - data corruption
      - The staging read-modify-write forwards and merges by word address over its whole
        depth.
-     - rate-recovery bench, unaligned row starts at every Qm and repetition with a small
-       Ncb
+     - rate-recovery bench ``review_cases`` (QPSK with E = 16,500, unaligned row starts at
+       every Qm, repetition on spans below 32)
    * - R7
      - A variable-to-check buffer for two layers stalls every short layer, so base graph 2
        needs about 336 cycles per iteration against a target of 236.
      - target missed
      - A pool of 38 column entries freed at write, check-node state for five layers, and an
        order generator that checks occupancy and models the single APP write port.
-     - decoder bench iteration-time measurement; order generator self-check
+     - decoder bench ``test_full_size``, which measures the cycles per iteration. The order
+       generator's own check (``python3 gen/order_table.py --check``) is run by no make
+       target.
    * - R8
      - With C > 1, a block that passes at RV0 skips write-back while the transport block
        fails on another block. At RV2 the passed block has only RV2 soft bits and fails,
@@ -81,7 +88,7 @@ every test by name.
      - data loss
      - Write-back is skipped only when C = 1. Every block of a multi-block HARQ job is
        written back.
-     - HARQ bench; top-level ``test_harq_multiblock``
+     - HARQ bench ``r8_two_blocks`` and top-level ``test_harq_multiblock``
    * - R9
      - Throughput counted from the first doorbell cannot reach 90%, because the cores start
        at least 590 cycles apart and fixed latencies add to that.
@@ -89,7 +96,7 @@ every test by name.
      - The target is measured over the sustained window, from the first decode start to the
        last decode end. The doorbell-to-completion figure is reported too, and the first
        soft-bit reads start as early as possible.
-     - top-level ``test_throughput``
+     - top-level ``test_throughput``, which ``make perf`` runs and ``make test`` leaves out
    * - R10
      - An error response on a HARQ write can arrive after the job's status was written, so
        the status cannot carry it.
@@ -102,7 +109,9 @@ every test by name.
      - minor
      - Budget restated at about 2,950 cycles per block, arrays added, one shared base-graph
        ROM.
-     - decoder bench iteration-time measurement; synthesis macro list (planned)
+     - decoder bench ``test_full_size`` for the budget. The arrays are listed in the RAM
+       chapter and each one above 4,096 bits is built in ``test_ram_tiled``. No synthesis
+       run with the macros is reported, so the macro counts are not covered by a run.
    * - D1
      - A new-data job dispatched behind a waiting retransmission of the same slot took its
        generation at dispatch and cleared the bitmap, so the retransmission combined
@@ -112,24 +121,47 @@ every test by name.
      - Generations are taken, and INVALID from a soft-bit error applied, at the in-order
        read stage, and an abort's INVALID waits until every dispatched block of the job has
        passed it.
-     - message and pipeline models; top-level ``test_harq_newdata_behind_retx``
+     - message and pipeline models, HARQ bench ``j0_j1_j2_same_slot``,
+       ``younger_abort_behind_reader`` and ``younger_soft_error_behind_reader``, and top-level ``test_harq_newdata_behind_retx``
    * - D2
      - A block whose last wrong hard decision is corrected in its final allowed iteration
        reported fail, because that iteration is not clean.
      - accuracy loss
      - After a final iteration that was not clean, a read-only check pass decides the pass
        from the final hard decisions.
-     - decoder bench, iteration limit 1 on a noise-free block
+     - decoder bench ``iteration_limits``, which fails unless a block decides its pass in
+       the check pass
    * - D3
      - The interrupt could be raised before the ring head write reached memory, so software
        found no new completion and the finished job went unnoticed.
      - lost completion
      - A completion counts towards the interrupt only after the head write's response.
-     - register bench interrupt ordering; top-level ``test_irq_after_head_write``
+     - register bench ``test_head_write_order`` and top-level
+       ``test_irq_after_head_write``
    * - D4
      - The job header could be written before the decoded bits were visible, or claim a pass
        for data whose write failed.
      - data corruption
      - The header waits for the write responses of the job's data and block words and
        carries any error.
-     - output bench with delayed data responses; top-level ``test_header_after_data``
+     - output bench ``test_header_after_responses`` and top-level
+       ``test_header_after_data``
+   * - A1
+     - An abort that arrived after a job's header was issued, but before the header's write
+       response, found the job and read ``found`` 1, although the header did not show the
+       abort.
+     - wrong status
+     - A job stops matching an abort once ``bt_out`` issues its header, and an abort in the
+       cycle of the issue is answered not found.
+     - the header-issue check that every test of the output bench runs, and top-level
+       ``test_abort_after_header``, which the top-level test list still marks as a known
+       issue with the reason from before the fix
+   * - A2
+     - An abort that arrived while a decoded block waited at its core to hand over its
+       result left the result unchanged, so the block could report a pass and be written
+       back for an aborted job.
+     - wrong state
+     - ``bt_chk`` takes the abort broadcast and marks the waiting end aborted, and
+       ``bt_harq`` issues no write-back for it.
+     - check bench ``test_late_abort``, core bench ``test_abort_after_decode``, HARQ bench
+       ``abort_while_done_waits`` and top-level ``test_abort_at_handover``

@@ -25,8 +25,8 @@ clear or a reset.
 
 Ghost state records, for every memory cell, the job and block that last wrote it, whether
 that write-back completed with every response OKAY and whether a burst is in flight. Each
-job carries the transport block that software means it to be: a new-data job starts one,
-a combining job continues the slot's last one. The model checks that:
+job carries the transport block that software means it to be. A new-data job starts one,
+and a combining job continues the slot's last one. The model checks that:
 
 * a combining block reads no cell with a write burst in flight, and every cell it reads
   that belongs to its own slot holds the complete write-back of the same transport block,
@@ -107,22 +107,23 @@ harq_pipe     363,781      955,543        34 s     no error
 caught:
 
 =================== ========= ===============================================================
-Mutant              Model     Caught by
+Mutant              Model     Fault and result
 =================== ========= ===============================================================
-gen_at_dispatch     message   generation decided at dispatch: a waiting reader misses the
-                              older write-back (completeness)
-read_no_wait        message   no hazard wait at the read stage: a write lands in a region
-                              being read
-write_no_order      message   writes wait only for older reads: two bursts to one cell in
-                              flight
-abort_at_once       message   an abort invalidates the slot at once: the older reader
+gen_at_dispatch     message   generation decided at dispatch, so a waiting reader misses
+                              the older write-back (completeness)
+read_no_wait        message   no hazard wait at the read stage, and a write lands in a
+                              region being read
+write_no_order      message   writes wait only for older reads, and two bursts to one cell
+                              are in flight
+abort_at_once       message   an abort invalidates the slot at once, and the older reader
                               restarts although its buffer is complete
-abort_early         message   an abort takes effect without waiting for the read stage: the
-                              aborted job leaves its slot valid
-no_forward          pipeline  S1 ignores the forwarding register: a decision misses a bit set
-                              in the cycle before
-head_of_line_write  pipeline  only the first pending write-back may start: liveness fails
-alloc_beside_retire pipeline  allocation counts an entry retiring in the same cycle:
+abort_early         message   an abort takes effect without waiting for the read stage, and
+                              the aborted job leaves its slot valid
+no_forward          pipeline  S1 ignores the forwarding register, and a decision misses a
+                              bit set in the cycle before
+head_of_line_write  pipeline  only the first pending write-back may start, and liveness
+                              fails
+alloc_beside_retire pipeline  allocation counts an entry retiring in the same cycle, and
                               liveness fails
 =================== ========= ===============================================================
 
@@ -135,10 +136,10 @@ same slot with another size (or new data), dispatched while J1 waits for J0's wr
 J2 clears the bitmap, J0's write-back is then dropped and J1 adds zero. Taking the
 generation at the read stage, as the interface chapter does, passes every check.
 
-Soft-bit errors. The interface chapter makes the slot INVALID when the block leaves the
-read stage, but a block leaves the read stage before its sums are complete, so the error is
-not known yet. The unit and the models apply it when the block's last beat is combined,
-under the generation rule. Every older reader has decided by then, and a younger job that
+Soft-bit errors. The plan made the slot INVALID when the block left the read stage, but a
+block leaves the read stage before its sums are complete, and the error is not known then.
+The interface chapter, the unit and the models apply it when the block's last beat is
+combined, under the generation rule. Every older reader has decided by then, and a younger job that
 took a new generation is not touched. HARQ read errors are applied at the same point.
 
 Aborts after the job end. A job's identifier is reused once its header is written, which
@@ -152,7 +153,7 @@ before the last write response.
 Slot clear before the read stage. A clear drops the updates of jobs that already hold a
 generation. A job whose first block has not reached the read stage takes its generation
 after the clear and runs normally, and a combining job waiting at the read stage restarts.
-The interface chapter's sentence on dropped updates holds only for jobs past the read stage.
+The interface chapter therefore drops only the updates of jobs past the read stage.
 
 Redundant rules. Two rules never decide anything in the models: a write-back waiting for
 older overlapping reads (every older read has retired before a younger block is decoded,
@@ -165,9 +166,9 @@ In the pipeline model, freeing it when the retire enters the queue is also safe,
 the slot table serves every queued retire, invalidation and job end before a decision.
 
 Landing deadlock. The pipeline model is too small to show the deadlock of R1 with reads
-issued out of order: it needs three combining blocks whose regions do not overlap. A
+issued out of order, because it needs three combining blocks whose regions do not overlap. A
 mutant that issues reads youngest first survives, and R1 is covered by the unit's bench
-instead.
+(``r1_retransmission_behind_writeback``) instead.
 
 Decisions
 ---------
@@ -214,6 +215,7 @@ r4_abort_vs_jobend                 abort and job end
 r8_two_blocks                      every block of a two-block job written back
 ================================== ============================================
 
-Planned for the top-level testbench: an abort of a job whose write-back is still in flight
-after its header is written, and a slot clear while a new-data job of the slot is queued
-ahead of the read stage.
+Two cases run at the top level, because they need the whole job flow. The top-level test
+``test_harq_abort_writeback_after_header`` aborts a job whose write-back stays in flight
+after its header is written, and ``test_harq_clear_before_read_stage`` clears a slot while a
+retransmission and a new-data job of the slot wait ahead of the read stage.
