@@ -164,8 +164,9 @@ Iteration control
 -----------------
 
 The normalization factor of iteration ``i + 1`` is computed one cycle after the
-unsatisfied-check count ``u_i`` is complete: ``table[min(i + 1, 15)]``, or in adaptive mode
-the previous factor lowered by one (never below 1) when ``i >= 1`` and ``u_i >= u_(i-1)``.
+unsatisfied-check count ``u_i`` is complete. It is ``table[min(i + 1, 15)]``, or in adaptive
+mode the previous factor lowered by one (never below 1) when ``i >= 1`` and
+``u_i >= u_(i-1)``.
 The first layer of an iteration normalizes at least 10 cycles after the last read of the
 previous iteration, because a layer-closing read waits until 4 cycles after that read. The
 two factors in use are held by iteration parity.
@@ -204,47 +205,47 @@ An abort names a job. It stops the decoding block of that job at the next layer 
 marks a waiting next block of the job, which then ends without decoding, and is held for a
 block of the job that waits at the start port. The end record of an aborted block has
 ``aborted`` set and ``pass`` clear, and its iteration count is the number of iterations
-completed. An abort that arrives after the block has finished decoding leaves its end
-record unchanged.
+completed. An abort that arrives once the end record is offered leaves the record unchanged,
+and ``bt_chk`` applies it instead.
 
 Ports
 -----
 
 .. table:: bt_dec ports (parameter LANES, default ``bt_pkg::LANES``)
 
-   ======================= ===== ================ ==================================================
-   Port                    Dir   Type             Description
-   ======================= ===== ================ ==================================================
-   i_clk, i_rst_n          in    logic            clock, synchronous active-low reset
-   i_start_valid           in    logic            a block with a complete input buffer
-   o_start_ready           out   logic            the core has room for the next block
-   i_start                 in    blk_t            the block (job fields, buffer)
-   o_in_rd_valid           out   logic            input-buffer read request
-   o_in_rd_buffer          out   logic            buffer of the request
-   o_in_rd_col             out   [COL_W]          input-buffer column (base-graph column minus 2)
-   i_in_rd_data            in    llr_t [LANES]    data exactly 2 cycles after the request
-   o_hd_valid              out   logic            hard decisions of one column as read
-   o_hd_bank               out   logic            bank (pass parity)
-   o_hd_col                out   [COL_W]          base-graph column, below ``kb``
-   o_hd_bits               out   [LANES]          lane ``z`` = sign of APP value ``z``, zero at Zc and above
-   o_crc_req_valid         out   logic            check the CRC of a bank
-   i_crc_req_ready         in    logic            request accepted
-   o_crc_req_bank          out   logic            bank to check
-   i_crc_done              in    logic            one-cycle pulse with the result
-   i_crc_ok                in    logic            remainder zero, valid with ``i_crc_done``
-   o_end_valid             out   logic            end record valid
-   i_end_ready             in    logic            end record accepted
-   o_end                   out   dec_end_t        block, bank, iterations, pass, crc_ok, syndrome_ok, check_pass, aborted
-   i_abort_valid           in    logic            abort the block of a job
-   i_abort_job             in    job_id_t         job to abort
-   o_rom_req               out   logic            ROM word wanted
-   o_rom_bg2, o_rom_ils    out   logic, [ILS_W]   table of the word
-   o_rom_index             out   [ROM_INDEX_W]    word index (0 to 39 or 0 to 24)
-   i_rom_gnt               in    logic            request taken this cycle
-   i_rom_valid, i_rom_data in    logic, rom_word_t word, in request order
-   o_busy                  out   logic            a block is being decoded
-   o_iter_pulse            out   logic            one pulse per finished update iteration
-   ======================= ===== ================ ==================================================
+   ======================= ===== ================== ==================================================
+   Port                    Dir   Type               Description
+   ======================= ===== ================== ==================================================
+   i_clk, i_rst_n          in    logic              clock, synchronous active-low reset
+   i_start_valid           in    logic              a block with a complete input buffer
+   o_start_ready           out   logic              the core has room for the next block
+   i_start                 in    blk_t              the block (job fields, buffer)
+   o_in_rd_valid           out   logic              input-buffer read request
+   o_in_rd_buffer          out   logic              buffer of the request
+   o_in_rd_col             out   [COL_W]            input-buffer column (base-graph column minus 2)
+   i_in_rd_data            in    llr_t [LANES]      data exactly 2 cycles after the request
+   o_hd_valid              out   logic              hard decisions of one column as read
+   o_hd_bank               out   logic              bank (pass parity)
+   o_hd_col                out   [COL_W]            base-graph column, below ``kb``
+   o_hd_bits               out   [LANES]            lane ``z`` = sign of APP value ``z``, zero at Zc and above
+   o_crc_req_valid         out   logic              check the CRC of a bank
+   i_crc_req_ready         in    logic              request accepted
+   o_crc_req_bank          out   logic              bank to check
+   i_crc_done              in    logic              one-cycle pulse with the result
+   i_crc_ok                in    logic              remainder zero, valid with ``i_crc_done``
+   o_end_valid             out   logic              end record valid
+   i_end_ready             in    logic              end record accepted
+   o_end                   out   dec_end_t          block, bank, iterations, pass, crc_ok, syndrome_ok, check_pass, aborted
+   i_abort_valid           in    logic              abort the block of a job
+   i_abort_job             in    job_id_t           job to abort
+   o_rom_req               out   logic              ROM word wanted
+   o_rom_bg2, o_rom_ils    out   logic, [ILS_W]     table of the word
+   o_rom_index             out   [ROM_INDEX_W]      word index (0 to 39 or 0 to 24)
+   i_rom_gnt               in    logic              request taken this cycle
+   i_rom_valid, i_rom_data in    logic, rom_word_t  word, in request order
+   o_busy                  out   logic              a block is being decoded
+   o_iter_pulse            out   logic              one pulse per finished update iteration
+   ======================= ===== ================== ==================================================
 
 The core holds ``o_start_ready`` low while a next block is waiting. ``i_start`` must stay
 stable while ``i_start_valid`` is high and ``o_start_ready`` low, and the same holds for

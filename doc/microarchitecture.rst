@@ -64,26 +64,29 @@ Job and block flow:
 ==================== ================= ======================================================
 From, to             Signals           Content
 ==================== ================= ======================================================
-bt_csr, bt_jobq      ring_base,        per ring: base address, size, tail, enable, halted;
-                     ring_size,        global enable and ``AGE_LIMIT``; ``desc_rd_err`` pulse
-                     ring_tail, ...    back per ring; ``abort_req`` (ring, index) and
-                                       ``abort_rsp`` (found)
+bt_csr, bt_jobq      ring_base,        base address, size, tail, enable and halt of each
+                     ring_size,        ring, the global enable and ``AGE_LIMIT``, and
+                     ring_tail, ...    ``abort_req`` (ring, index), with ``desc_rd_err``,
+                                       ``idle`` and ``abort_rsp`` (found) back
 bt_jobq, bt_ingest   desc_req_*,       descriptor read request (address, valid/ready) and
                      desc_rsp_*        response beats (256 bits, last, error), in order
 bt_jobq, bt_disp     task_*            ``task_t`` stream, one per code block, a descriptor-
                                        error job as one task with ``desc_err`` set
 bt_out, bt_jobq      job_free_*        job identifier returned at job completion
+bt_out, bt_disp      job_free_*        the same identifier, which clears the job's bit of
+                                       the abort mask
 bt_disp, units       blk_*             ``blk_t`` pushed in the same cycle to bt_ingest,
                                        bt_rrec, bt_harq, bt_out and the chosen bt_core, each
                                        of which keeps its own command queue
 bt_ingest, bt_rrec   llr_*             ``llr_beat_t``, count of valid LLRs (1 to 32), last
                                        beat of the block, error flag on the last beat
 bt_rrec, bt_harq     sum_*             ``acc_beat_t`` of positions ``64b .. 64b+63``, last,
-                                       soft-bit error flag on the last beat; positions at
-                                       or above ``Ncb`` are 0
-bt_harq, bt_core     fill_*            ``pos_beat_t`` of combined values, last, with the
-                                       target core; ready from that core
+                                       and the soft-bit error flag on the last beat, with
+                                       positions at or above ``Ncb`` at 0
+bt_harq, bt_core     fill_*            ``pos_beat_t`` of combined values and last, valid
+                                       to the target core and ready from it
 bt_harq, bt_out      flags_*           ``blk_flags_t`` for a reorder slot
+bt_harq, bt_out      gen_*             slot generation of a HARQ job, for its header
 ==================== ================= ======================================================
 
 Completion and write-back:
@@ -91,14 +94,14 @@ Completion and write-back:
 ==================== ================= ======================================================
 From, to             Signals           Content
 ==================== ================= ======================================================
-bt_core, bt_out      rob_*             reorder-buffer write: slot, word index, 256 data bits
-                                       (bit ``i`` of word ``w`` is hard bit ``256w + i``);
-                                       every word is written before the block's done
+bt_core, bt_out      rob_*             reorder-buffer write of slot, word index and 256
+                                       data bits (bit ``i`` of word ``w`` is hard bit
+                                       ``256w + i``), every word before the block's done
 bt_core, bt_disp     done_*            ``core_done_t``, per core
 bt_disp, bt_out      status_*          reorder slot and ``cb_status_t`` fields of the core
-bt_disp, bt_harq     wb_*              write-back request: reorder slot, core, buffer,
-                                       cancel, aborted; accepted in the same cycle as the
-                                       done, and bt_harq latches the slot's entry then
+bt_disp, bt_harq     wb_*              write-back request with reorder slot, core, buffer,
+                                       cancel and aborted, accepted in the same cycle as
+                                       the done, when bt_harq latches the slot's entry
 bt_harq, bt_core     wbrd_*            start (buffer, beat count) and a ``pos_beat_t``
                                        read-out stream of the buffer, last
 bt_harq, bt_disp     release_*         core and buffer free again
@@ -108,7 +111,12 @@ bt_out, bt_jobq      hdr_issue_*       job identifier when the write port accept
                                        job's header, after which an abort no longer finds it
 bt_csr, bt_out       hwb_*             head write request (address, 32-bit value) and its
                                        response (done, error)
-bt_core, bt_csr      busy, iter_pulse  counter inputs
+bt_out, bt_csr       wr_err_*          ring of an error response on a job's write
+bt_csr, bt_harq      slot_*            selected slot and its state, generation and record,
+                                       and a slot clear
+bt_harq, bt_csr      harq_wr_err_*     slot of an error response on a HARQ write
+bt_core, bt_csr      busy, iter_pulse  counter inputs, with a block pulse at each accepted
+                                       done
 ==================== ================= ======================================================
 
 Inside a core, ``bt_load`` holds the two input buffers (66 columns of ``LANES`` values

@@ -94,3 +94,36 @@ written. The final state equals the one the interface chapter gives.
 
 The ordering rules are model-checked in Murphi (see the chapter on the HARQ ordering
 models), and each counterexample of the models is a directed test of the unit's bench.
+
+Verification
+------------
+
+The bench in ``dv/unit/harq`` (run by ``make test``) drives ``bt_harq`` in place of the
+dispatcher, the cores and the output unit, with a HARQ memory model that answers after 300
+cycles and stalls 10% of cycles on every channel and stream. Expected memory contents, flags
+and slot states come from the model's ``combine`` and ``harq_region``.
+
+===================================== ==========================================================
+Test                                  Case
+===================================== ==========================================================
+reset_state                           every slot INVALID at generation 0 after reset
+combine_and_cancel                    new data written back, then combined, and a passing
+                                      retransmission cancels its write-back
+r8_two_blocks                         both blocks of a two-block job written back and combined
+r1_retransmission_behind_writeback    a retransmission dispatched while the write-back is in
+                                      flight combines it
+r2_r3_reuse_and_mismatch              slot reuse with another size, a mismatched retransmission
+errors                                HARQ read, HARQ write and soft-bit errors
+r4_abort_vs_jobend                    a job end after an abort leaves the slot INVALID
+j0_j1_j2_same_slot                    a reader combines although a younger job takes a new
+                                      generation behind it
+slot_clear                            a clear drops a later retire of the old generation
+unrelated_region_passes               a reader waits only for overlapping writes
+reader_after_adjacent_writeback       a region that starts where an older write-back ends
+younger_abort_behind_reader           a younger job's abort leaves a waiting reader's bitmap
+younger_soft_error_behind_reader      a younger soft-bit error waits for the reader's decision
+mismatched_job_behind_reader          a younger job of another size restarts behind the reader
+clear_while_reader_waits              a clear reaches a waiting reader, which restarts
+abort_while_done_waits                decoded blocks waiting at their core when their job is
+                                      aborted issue no write-back, and their slots end INVALID
+===================================== ==========================================================

@@ -4,8 +4,9 @@ bt_ingest
 ``bt_ingest`` owns the read channels of the system port. It reads the soft bits of every
 dispatched block and streams them as 32 LLRs per cycle, and it carries the descriptor reads
 of ``bt_jobq`` on a path of their own. Soft-bit reads use ARID 1 and descriptor reads
-ARID 0. RREADY is high from the cycle after reset is released, so every read burst is
-issued only when the space for all of its beats is reserved.
+ARID 0. RREADY is driven from a register, low in the first cycle after reset is released
+and high from the second. It never drops, so every read burst is issued only when the space
+for all of its beats is reserved.
 
 Submodules
 ----------
@@ -82,7 +83,7 @@ i_sys_rdata               in     256
 i_sys_rresp               in     2            bit 1 marks an error
 i_sys_rlast               in     1
 i_sys_rvalid              in     1
-o_sys_rready              out    1            high outside reset
+o_sys_rready              out    1            high from the second cycle after reset
 i_desc_req_valid          in     1            descriptor read from bt_jobq
 o_desc_req_ready          out    1
 i_desc_req_addr           in     40

@@ -54,7 +54,8 @@ one is queued. No request is loaded in that cycle. Older descriptors of the ring
 that arrived but still wait for the parser, and the other rings are not affected.
 
 The fetch pointer is left where it was, past the failed descriptor and the dropped ones.
-It is not used again: the ring stays halted until ``i_ring_restart``, which sets it to 0.
+It is not used again, because the ring stays halted until ``i_ring_restart``, which sets it
+to 0.
 The first descriptor not completed is the one at ``RING_HEAD``, because the failed
 descriptor never completes.
 
@@ -195,7 +196,7 @@ test_segmentation_edges        both ends of every lifting size of both base grap
                                ``Kb``, CRC-length and single-block thresholds
 test_range_errors              every range rule on both sides of its limit, and alignment
 test_fetch_four_rings          rings of 5, 7, 16 and 3 entries with doorbells, 300-cycle
-                               latency, 10% stalls, task back-pressure; at most four reads
+                               latency, 10% stalls, task back-pressure, at most four reads
 test_descriptor_read_error     error on a second beat, halt, other rings, restart
 test_error_on_first_beat       error on a first beat with younger reads in flight
 test_error_behind_waiting_jobs error while older descriptors of the ring wait for the parser

@@ -79,7 +79,8 @@ The address channel serves head writes first, then job headers, then data bursts
 data follows the address order through a four-entry order queue. Headers and head writes
 are single beats. Up to 64 writes may be outstanding, and a tag per write records the job,
 the ring, its kind and whether it is the job's last data or status write. AW and W leave
-through register slices, and BREADY is high from the cycle after reset is released.
+through register slices. BREADY is driven from a register, low in the first cycle after
+reset is released and high from the second.
 
 Job header and completion
 -------------------------
@@ -189,7 +190,7 @@ Verification
 The unit bench ``dv/unit/out`` (``python3 -m pytest dv/unit/out``) writes through a
 ``cocotbext-axi`` memory with 10% back-pressure on AW and W, and delays every write
 response by 300 cycles in the testbench, with error injection by address. Expected bytes,
-block words and headers come from the interface and arithmetic chapters: the transport
+block words and headers come from the interface and arithmetic chapters. The transport
 block is built with ``btmodel.crc_attach``, the CRC check uses ``btmodel.crc_remainder``,
 and the words are packed with the model's status and header layouts. The tests cover
 drain order over 4 cores, ``C = 1`` and ``C > 1`` jobs of both base graphs, CRC failures,

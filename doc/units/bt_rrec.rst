@@ -180,8 +180,8 @@ Case                        Content
 ``limited_buffer_model``    every Qm and RV on limited buffers, RV3 wrapping, ``k0`` inside
                             the filler, filler at the end of the buffer, Zc = 384 at RV3
 ``review_cases``            A = 24 RV3 QPSK with E = 88 and 728, QPSK E = 16,500, unaligned
-                            row starts at every Qm, spans below 32, sums of +-2032; asserts
-                            that three-segment runs occur
+                            row starts at every Qm, spans below 32, sums of +-2032, with a
+                            check that three-segment runs occur
 ``heavy_stall``             30 short blocks with 60% input gaps and 70% ready drops
 ``reset_mid_traffic``       reset in the middle of a block, a block offered in the first
                             cycle after reset
