@@ -1,8 +1,8 @@
 Decoder arithmetic
 ==================
 
-This chapter fixes every number that the block computes, so that a model can follow the
-design bit for bit. Segmentation, rate matching and the code itself are those of 3GPP TS
+Every number that the block computes is fixed below, and the reference model follows it
+bit for bit. Segmentation, rate matching and the code itself are those of 3GPP TS
 38.212 ("Multiplexing and channel coding"), sections 5.1 (CRC calculation), 5.2.2 (LDPC
 code block segmentation), 5.3.2 (LDPC coding) and 5.4.2 (rate matching for LDPC code).
 Where this chapter and the standard could be read two ways, this chapter decides.
@@ -44,7 +44,7 @@ rest as follows.
    when ``r <= C - (G' mod C) - 1``, and ``E_r = NL * Qm * ceil(G' / C)`` otherwise.
 
 A descriptor is rejected (descriptor-error status, see the interface chapter) when any of
-these holds: ``A < 24``, ``A`` not a multiple of 8, ``C > MAX_CB``, ``B`` not a multiple of
+these holds: ``A < 24``, ``A`` not a multiple of 8, ``C > 152`` (``MAX_CB``), ``B`` not a multiple of
 ``C`` (``C > 1`` only), ``Qm`` not one of 1, 2, 4, 6, 8, ``NL`` outside 1 to 4, ``G`` not a
 multiple of ``NL * Qm``, ``G' < C``, an iteration limit outside 1 to 31,
 ``Ncb < K - 2 Zc``, ``E_r > 16 * (Ncb - F)`` for any ``r``, or an address that breaks its
@@ -165,10 +165,10 @@ matches, and passes. Otherwise it runs until the iteration limit ``T``. When it 
 updating and computes every check from the final hard decisions. The block passes when
 every check is satisfied and the CRC matches. A block that does not pass fails.
 
-The decoded bits are the hard decisions of the final APP values: those after the
+The decoded bits are the hard decisions of the final APP values, which are those after the
 iteration at which the block stopped. The block status reports whether the CRC of these
-final hard decisions matches, whatever decided the pass. Iterations used is the number of update iterations
-run, from 1 to ``T``. The check pass is not counted. An aborted block reports no pass.
+final hard decisions matches, whatever decided the pass. Iterations used is the number of
+update iterations run, from 1 to ``T``. The check pass is not counted. An aborted block reports no pass.
 
 CRCs
 ----

@@ -52,8 +52,8 @@ Bursts are INCR with the full data width (ARSIZE and AWSIZE 5 on the system port
 HARQ port) and never cross a 4 KB boundary. Every read burst is issued only when the space
 for all of its beats is reserved, so RREADY never stalls a read. RREADY and BREADY are low
 while reset is asserted and in the first cycle after it is released, because they are
-driven from registers, and high from the second cycle on. The system port uses ARID 0 for descriptor reads and ARID 1 for soft-bit reads, and
-AWID 0 for every write. The HARQ port uses ID 0 on both channels. The block accepts
+driven from registers, and high from the second cycle on. The system port uses ARID 0 for
+descriptor reads and ARID 1 for soft-bit reads, and AWID 0 for every write. The HARQ port uses ID 0 on both channels. The block accepts
 responses in any legal AXI order but relies on the ordering that AXI gives within one ID.
 
 Clock and reset
@@ -199,7 +199,7 @@ remaining bytes of the header are written as 0.
 HARQ soft buffer
 ----------------
 
-The block keeps a table of ``HARQ_SLOTS`` slots. Each holds a generation number, a record
+The block keeps a table of 256 slots (``HARQ_SLOTS``). Each holds a generation number, a record
 of the ``C`` and ``Ncb`` of its soft buffer with a valid bit, a bitmap of the code blocks
 whose soft bits are stored, and a state for software (EMPTY, HELD, DONE, INVALID). Every
 combining decision is taken in one in-order stage of the HARQ unit, the read stage, which
@@ -219,8 +219,8 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   overlapping range is active. A job with ``C = 1`` whose block passed cancels its
   write-back instead. Every block of a job with ``C > 1`` is written back.
 * A write-back applies its result when its last write response arrives, and only if its
-  generation is still the slot's: every response OKAY sets the block's bitmap bit, and
-  any error response makes the slot INVALID. A cancel clears the bit under the same rule.
+  generation is still the slot's. When every response is OKAY it sets the block's bitmap
+  bit, and any error response makes the slot INVALID. A cancel clears the bit under the same rule.
 * At job end, when the job header is written, a job whose generation is still the slot's
   and whose slot is not INVALID sets the state to DONE if the transport block passed and
   HELD otherwise.
@@ -247,15 +247,16 @@ A slot clear from software sets the state to EMPTY, increments the generation, a
 the record and bitmap at once. Updates of jobs already past the read stage on that slot are
 then dropped. A job that reaches the read stage after the clear finds no valid record, so it
 takes a new generation, and a combining job restarts.
-Software must not clear a slot more than ``JOB_SLOTS`` times while a job that uses it is in
-flight, because the generation counter could then wrap.
+Software must not clear a slot more than 16 times (``JOB_SLOTS``, the number of jobs in
+flight) while a job that uses it is in flight, because the generation counter could then
+wrap.
 
 Abort
 -----
 
 A write to ``ABORT`` names a ring and a descriptor index. A job is complete once its header
 write has been issued, whether or not its response has arrived. An abort of a job that is
-not yet fetched or already complete finds nothing: ``ABORT_STATUS.found`` reads 0 and
+not yet fetched or already complete finds nothing. ``ABORT_STATUS.found`` then reads 0 and
 nothing changes.
 
 Otherwise ``found`` reads 1 and every block of the job whose result the output unit has not
@@ -319,8 +320,8 @@ Offset Name         Access Fields
 0x038  CNT_CTRL     WO     [0] clear every counter
 ====== ============ ====== ============================================================
 
-``o_irq`` is registered: it is high in the cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE``
-is set, and low in the cycle after the last such bit is cleared. Slot states encode
+``o_irq`` is driven from a register. It is high in the cycle after any bit of
+``IRQ_STATUS & IRQ_ENABLE`` is set, and low in the cycle after the last such bit is cleared. Slot states encode
 EMPTY 0, HELD 1, DONE 2, INVALID 3.
 
 Per-core counters at ``0x080 + 0x10 * core``, wrapping, cleared by ``CNT_CTRL``:

@@ -9,7 +9,7 @@ built of the ASAP7 macros of the reference flow's platform, tiled by depth and w
 
 The choice between flops and macros is a generate branch on ``WIDTH`` and ``DEPTH``, so
 synthesis and simulation build the same structure. Synthesis takes each macro from its
-Liberty file, and simulation takes the behavioural models in ``rtl/macros``.
+Liberty file, and simulation takes the macro models in ``rtl/macros``.
 ``rtl/common/ram.f`` lists the wrappers, their macro maps (``bt_ram_macro_1rw`` and
 ``bt_ram_macro_1r1w``) and the models. Every file list that builds a wrapper holds these
 files, ``rtl/common/common.f`` among them.
@@ -84,8 +84,8 @@ ties ``wmask_in`` high.
 Tiling
 ------
 
-Each wrapper picks one shape for the whole array: the one that needs the fewest macros, and
-of those the one of least area. The array is then ``ROWS`` = ceil(``DEPTH`` / words) by
+Each wrapper picks one shape for the whole array, the one that needs the fewest macros and,
+among those, the least area. The array is then ``ROWS`` = ceil(``DEPTH`` / words) by
 ``COLUMNS`` = ceil(``WIDTH`` / bits) macros. The upper address bits select the row and the
 lower bits the word within the macro. Column ``c`` stores bits ``c`` x bits to (``c`` + 1) x
 bits - 1 of the word, and the bits past ``WIDTH`` in the last column are written as 0 and
@@ -182,8 +182,8 @@ used.
   from that edge to the next.
 - After a ``fakeram`` write, an idle cycle of either macro, or a ``fakeregfile`` read that
   meets a write of the same word, the output is undefined. The models then give a word that
-  differs from the stored one: the inverse of the stored word on a collision, and otherwise
-  the last output shifted left by one with its top bit inverted into bit 0. A caller that
+  differs from the stored one. It is the inverse of the stored word on a collision, and
+  otherwise the last output shifted left by one with its top bit inverted into bit 0. A caller that
   relies on held or colliding read data then fails its checks, also in a two-state
   simulator.
 - A ``fakeregfile`` collision is taken as a read and a write at the same edge of ``rclk``,
@@ -223,4 +223,4 @@ Synthesis
 
 ``make synth-<unit> SYNTH_RAMS=macros`` builds a unit with its macros, in
 ``build/syn/<unit>_macros``. The default (``SYNTH_RAMS=boxes``) still leaves the wrappers
-as black boxes, and the Implementation document reports from that mode.
+as black boxes, and the figures of the implementation chapter come from that mode.

@@ -37,8 +37,8 @@ Each word goes bit-reversed into three 256-bit ``bt_crc`` instances, so that bit
 earliest hard bit, is first in time, and the register starts at zero. The zeros past ``K'``
 in the last word multiply the bit polynomial by a power of ``x``. The generators have an
 ``x^0`` term, so the remainder of the padded stream is zero exactly when the remainder of
-the ``K'`` bits is zero, and ``o_crc_ok`` is that test. ``o_crc_done`` is a one-cycle pulse, and ``o_crc_ok``
-holds its value until the next check.
+the ``K'`` bits is zero, and ``o_crc_ok`` is that test. ``o_crc_done`` is a one-cycle
+pulse, and ``o_crc_ok`` holds its value until the next check.
 
 Block end
 ---------
