@@ -89,10 +89,16 @@ module bt_dsched_ctrl
   logic   held_abort_r;
   logic   accept;
   logic   promote;
+  logic   next_aborted;
 
   assign o_start_ready = !next_valid_r;
   assign accept = i_start_valid && o_start_ready;
   assign promote = (state_r == S_IDLE) && next_valid_r && fill_started_r && i_fill_done;
+
+  // An abort in the promotion cycle itself is taken here, because the running state only
+  // matches aborts against the block it already holds.
+  assign next_aborted = next_abort_r
+      || (next_valid_r && i_abort_valid && i_abort_job == next_blk_r.task_info.job.job);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,7 +167,7 @@ module bt_dsched_ctrl
     if (!i_rst_n) begin
       o_block_start <= 1'b0;
     end else begin
-      o_block_start <= promote && !next_abort_r;
+      o_block_start <= promote && !next_aborted;
     end
   end
 
@@ -352,14 +358,14 @@ module bt_dsched_ctrl
       case (state_r)
         S_IDLE: begin
           if (promote) begin
-            state_r <= next_abort_r ? S_END : S_RUN;
+            state_r <= next_aborted ? S_END : S_RUN;
             // a block aborted while waiting never starts, so the stop must hold until the next
             // start flushes the candidates that the previous block left queued
-            stop_r <= next_abort_r;
+            stop_r <= next_aborted;
             check_go_r <= 1'b0;
             resolved_r <= '0;
             event_pass_r <= '0;
-            result_aborted_r <= next_abort_r;
+            result_aborted_r <= next_aborted;
           end
         end
         S_RUN, S_DRAIN: begin
