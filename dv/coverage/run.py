@@ -1,0 +1,429 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL over the unit benches and the top-level tests."""
+
+import argparse
+import json
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from collections import defaultdict
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+OUTPUT = Path(os.environ.get("BT_COVERAGE_DIR", ROOT / "build" / "coverage")).resolve()
+TOP_FILE_LIST = "rtl/bt_top.f"
+TEST_PLAN = ROOT / "doc" / "test_plan.rst"
+TARGET = 90.0
+TIMEOUT_SECONDS = 45 * 60
+
+# folders under dv/unit that simulate no RTL
+NOT_BENCHES = {"model", "bg_pkg"}
+
+# the top level and the core bench already build the full-width decoder
+DESELECTED = ["dv/unit/dec/test_dec.py::test_full_size"]
+
+# top-level tests run by default; the others add no line or branch to these and the unit benches
+TOP_TESTS = ["test_smoke", "test_random_jobs"]
+
+BRANCH_ARMS = {"if", "else", "cond_then", "cond_else"}
+SECTIONS = ["Runs", "Total", "Units", "Modules", "Exclusions", "Cover points", "Uncovered"]
+
+
+class Point:
+    def __init__(self, fields, count):
+        self.file = fields["f"]
+        self.line = int(fields["l"])
+        self.kind = fields["t"]
+        self.arm = fields.get("o", "")
+        self.column = fields.get("n", "")
+        self.hierarchy = fields.get("h", "")
+        self.bin = fields.get("bin", "")
+        self.lines = spans(fields.get("S", ""))
+        self.count = count
+
+    def key(self):
+        return (self.file, self.line, self.column, self.kind, self.arm, self.bin)
+
+
+def spans(text):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_points(path):
+    points = []
+    for number, raw in enumerate(path.read_bytes().decode().splitlines(), 1):
+        if number == 1 and raw.startswith("# SystemC::Coverage"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", raw)
+        if not match:
+            raise SystemExit(f"coverage: unparsed line {number} of {path}: {raw[:80]!r}")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        points.append(Point(fields, int(match.group(2))))
+    return points
+
+
+def file_list(name):
+    files = []
+    for line in (ROOT / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line.startswith(("-f ", "-F ")):
+            files += file_list(line[3:].strip())
+        elif line and not line.startswith(("+", "-")):
+            files.append(line)
+    return list(dict.fromkeys(files))
+
+
+def read_exclusions(problems):
+    exclusions = []
+    for number, raw in enumerate((HERE / "exclusions").read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = [field.strip() for field in raw.split("|")]
+        if len(fields) != 3 or not fields[2]:
+            problems.append(f"exclusions line {number}: expected 'place | source text | reason'")
+            continue
+        place, text, reason = fields
+        rule = {"place": place, "reason": reason, "used": 0, "first": None, "last": None, "arm": None}
+        if place.endswith("/"):
+            rule["path"] = place
+            exclusions.append(rule)
+            continue
+        match = re.fullmatch(r"([\w/.]+):(\d+)(?:-(\d+))?(?::(\w+))?", place)
+        if not match or (match.group(4) and match.group(4) not in BRANCH_ARMS):
+            problems.append(f"exclusions line {number}: cannot read the place {place!r}")
+            continue
+        rule["path"], first, last, rule["arm"] = match.groups()
+        rule["first"], rule["last"] = int(first), int(last or first)
+        source = ROOT / rule["path"]
+        lines = source.read_text().splitlines() if source.exists() else []
+
+        # the source text keeps a rule from sliding onto other code when the file changes
+        if not text or rule["last"] > len(lines) or text not in lines[rule["first"] - 1]:
+            problems.append(f"exclusions line {number}: line {first} of {rule['path']} does not hold {text!r}")
+            continue
+        exclusions.append(rule)
+    return exclusions
+
+
+def excluded_point(point, exclusions):
+    for rule in exclusions:
+        if rule["first"] is None:
+            hit = point.file.startswith(rule["path"])
+        else:
+            hit = (point.file == rule["path"] and rule["first"] <= point.line <= rule["last"]
+                   and rule["arm"] in (None, point.arm))
+        if hit:
+            rule["used"] += 1
+            return rule
+    return None
+
+
+def excluded_line(path, line, exclusions):
+    return any(path.startswith(rule["path"]) if rule["first"] is None else
+               path == rule["path"] and rule["arm"] is None and rule["first"] <= line <= rule["last"]
+               for rule in exclusions)
+
+
+def bench_folders():
+    benches = sorted(folder for folder in (ROOT / "dv" / "unit").iterdir()
+                     if folder.is_dir() and folder.name not in NOT_BENCHES and any(folder.glob("test_*.py")))
+    return ["dv/top"] + [str(folder.relative_to(ROOT)) for folder in benches]
+
+
+def folder_of(name, targets):
+    """The bench folder of a pytest node id or a junit class name."""
+    for target in targets:
+        if name.startswith((target + "/", target.replace("/", ".") + ".")):
+            return target
+    return name
+
+
+def run_benches(jobs, all_top, problems):
+    targets = bench_folders()
+    selection = targets if all_top else [
+        f"dv/top/test_top.py::test_top[{name}]" for name in TOP_TESTS] + targets[1:]
+    for folder in ("data", "benches"):
+        shutil.rmtree(OUTPUT / folder, ignore_errors=True)
+    for name in ("manifest.jsonl", "junit.xml"):
+        (OUTPUT / name).unlink(missing_ok=True)
+    OUTPUT.mkdir(parents=True, exist_ok=True)
+
+    # the top level goes first, so its long build overlaps the unit benches
+    command = [sys.executable, "-m", "pytest", "-q", "-rfE", "-p", "coverage_plugin", "-p", "no:cacheprovider",
+               f"--junitxml={OUTPUT / 'junit.xml'}"]
+    if jobs > 1:
+        command += ["-n", str(jobs), "--dist", "loadfile"]
+    command += [f"--deselect={test}" for test in DESELECTED] + selection
+    environment = dict(os.environ, BT_COVERAGE_DIR=str(OUTPUT), BT_COVERAGE_MAKE_JOBS="1")
+
+    # -O1 on the model's fast path compiles the full-width top several times faster than the
+    # default -Os and simulates about as fast; the slow path stays at -O0
+    environment["MAKEFLAGS"] = "OPT_FAST=-O1"
+
+    # every build compiles the same Verilator runtime, which a compiler cache turns into a copy
+    if shutil.which("ccache"):
+        environment.update(OBJCACHE="ccache", CCACHE_DIR=str(OUTPUT / "ccache"), CCACHE_MAXSIZE="2G")
+    else:
+        print("coverage: ccache is not installed, so every build compiles the Verilator runtime again")
+    environment["PYTHONPATH"] = ":".join(filter(None, [str(ROOT / "dv"), str(HERE), environment.get("PYTHONPATH")]))
+    print("coverage:", " ".join(command[1:]), flush=True)
+    # pytest, its workers and their compilers share one process group, ended together on a time-out
+    process = subprocess.Popen(command, cwd=ROOT, env=environment, start_new_session=True)
+    try:
+        returncode = process.wait(timeout=TIMEOUT_SECONDS)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        problems.append(f"the benches did not finish within {TIMEOUT_SECONDS // 60} minutes")
+        return targets
+    if returncode != 0:
+        problems.append(f"pytest exited with {returncode}: a bench failed or did not run")
+    return targets
+
+
+def bench_results(targets, problems):
+    """Pytest outcomes and data files, by bench folder."""
+    runs = {target: {"passed": 0, "failed": 0, "skipped": 0, "data": 0} for target in targets}
+    junit = OUTPUT / "junit.xml"
+    if not junit.exists():
+        problems.append("pytest wrote no results file")
+        return runs
+    for case in ElementTree.parse(junit).iter("testcase"):
+        folder = folder_of(case.get("classname", ""), targets)
+        run = runs.setdefault(folder, {"passed": 0, "failed": 0, "skipped": 0, "data": 0})
+        if case.find("failure") is not None or case.find("error") is not None:
+            run["failed"] += 1
+        elif case.find("skipped") is not None:
+            run["skipped"] += 1
+        else:
+            run["passed"] += 1
+    manifest = OUTPUT / "manifest.jsonl"
+    records = [json.loads(line) for line in manifest.read_text().splitlines()] if manifest.exists() else []
+    for record in records:
+        folder = folder_of(record["test"], targets)
+        if not Path(record["data"]).exists():
+            problems.append(f"{record['test']} ({record['testcase']}) wrote no coverage data")
+        elif folder in runs:
+            runs[folder]["data"] += 1
+    for folder, run in runs.items():
+        if run["data"] == 0:
+            problems.append(f"{folder}: no coverage data")
+        if run["passed"] + run["failed"] == 0:
+            problems.append(f"{folder}: no test ran")
+    return runs
+
+
+def merge(problems):
+    data = sorted((OUTPUT / "data").glob("*.dat"))
+    if not data:
+        problems.append("no coverage data to merge")
+        return []
+    merged = OUTPUT / "merged.dat"
+    shutil.rmtree(OUTPUT / "annotated", ignore_errors=True)
+    for command in (["--write", str(merged)] + [str(path) for path in data],
+                    ["--write-info", str(OUTPUT / "merged.info"), str(merged)],
+                    ["--annotate", str(OUTPUT / "annotated"), "--annotate-min", "1", str(merged)]):
+        if subprocess.run(["verilator_coverage"] + command, stdout=subprocess.DEVNULL).returncode != 0:
+            raise SystemExit(f"coverage: verilator_coverage {command[0]} failed")
+    return read_points(merged)
+
+
+def measure(points, universe, exclusions, problems):
+    """Per-file lines and branches. A point counts as hit if any instance in any run hit it."""
+    unique = {}
+    for point in points:
+        path = Path(point.file).resolve()
+        if path.is_relative_to(ROOT):
+            point.file = str(path.relative_to(ROOT))
+        known = unique.setdefault(point.key(), point)
+        known.count = max(known.count, point.count)
+
+    figures = {path: {"lines": {}, "branches": {}, "excluded": 0} for path in universe}
+    for point in unique.values():
+        if point.file not in figures or point.kind not in ("line", "branch"):
+            continue
+        figure = figures[point.file]
+        rule = excluded_point(point, exclusions)
+        if rule is not None:
+            figure["excluded"] += 1
+            if point.count and rule["first"] is not None:
+                problems.append(f"{point.file}:{point.line} {point.arm} is excluded as unreachable but was "
+                                f"reached {point.count} times")
+            continue
+        for line in point.lines:
+            if not excluded_line(point.file, line, exclusions):
+                figure["lines"][line] = figure["lines"].get(line, False) or point.count > 0
+        if point.kind == "branch":
+            figure["branches"][(point.line, point.column, point.arm)] = point.count > 0
+    for rule in exclusions:
+        if not rule["used"]:
+            problems.append(f"exclusion {rule['place']} matches no coverage point")
+    return figures, unique
+
+
+def has_code(path):
+    if path.endswith("_pkg.sv"):
+        return False
+    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", (ROOT / path).read_text(), flags=re.S)
+    text = re.sub(r"`ifndef SYNTHESIS.*?`endif", "", text, flags=re.S)
+    return re.search(r"\b(always\w*|initial|function|task)\b|\?", text) is not None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def cover_points(points, problems):
+    """Cover points named in the test plan, found by label among the user and covergroup points."""
+    names = []
+    text = TEST_PLAN.read_text() if TEST_PLAN.exists() else ""
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text, re.M | re.S)
+    if not match:
+        problems.append("doc/test_plan.rst has no Cover points section")
+        return []
+    for row in match.group(1).splitlines():
+        found = re.match(r"``(\w+)``", row)
+        if found:
+            names.append(found.group(1))
+    if not names:
+        problems.append("the Cover points section of doc/test_plan.rst names no cover point")
+    results = []
+    for name in names:
+        counts = [point.count for point in points
+                  if (point.kind == "user" and point.arm == name)
+                  or (point.kind == "covergroup" and name in point.hierarchy.split("."))]
+        if not counts:
+            problems.append(f"cover point {name} is in no coverage data")
+        elif min(counts) == 0:
+            problems.append(f"cover point {name} was not hit")
+        results.append((name, len(counts), min(counts) if counts else None))
+    return results
+
+
+def report(runs, figures, units, total, exclusions, covers, problems):
+    out = []
+
+    def table(title, rows, header):
+        out.append(f"\n{title}\n{'-' * len(title)}")
+        out.append("".join(f"{cell:>12}" if index else f"{cell:<32}" for index, cell in enumerate(header)))
+        for row in rows:
+            out.append("".join(f"{cell:>12}" if index else f"{cell:<32}" for index, cell in enumerate(row)))
+
+    def cells(name, figure):
+        return [name, f"{figure[0]}/{figure[1]}", f"{percent(figure[0], figure[1]):.1f}",
+                f"{figure[2]}/{figure[3]}", f"{percent(figure[2], figure[3]):.1f}"]
+
+    header = ["", "lines", "%", "branches", "%"]
+    table("Runs", [[folder, run["passed"], run["failed"], run["skipped"], run["data"]] for folder, run in runs.items()],
+          ["bench", "passed", "failed", "skipped", "data files"])
+    table("Total", [cells("rtl", total)], header)
+    table("Units", [cells(unit, figure) for unit, figure in sorted(units.items())], header)
+    table("Modules", [cells(path, module_figure(figure)) for path, figure in sorted(figures.items())], header)
+    out.append("\nExclusions\n----------")
+    for rule in exclusions:
+        out.append(f"{rule['place']}  ({rule['used']} points)  {rule['reason']}")
+    out.append("\nCover points\n------------")
+    for name, instances, least in covers:
+        out.append(f"{name:<40} {'no data' if least is None else f'{least} hits (least of {instances})'}")
+    out.append("\nUncovered\n---------")
+    for path, figure in sorted(figures.items()):
+        lines = sorted(line for line, hit in figure["lines"].items() if not hit)
+        branches = sorted(f"{line}:{arm}" for (line, _, arm), hit in figure["branches"].items() if not hit)
+        if lines or branches:
+            out.append(f"{path}: lines {compress(lines)}; branches {' '.join(branches) or '-'}")
+    out.append("\nProblems\n--------")
+    out += problems or ["none"]
+    text = "\n".join(out).lstrip() + "\n"
+    missing = [section for section in SECTIONS if f"\n{section}\n" not in "\n" + text]
+    (OUTPUT / "report.txt").write_text(text)
+    return text, missing
+
+
+def compress(lines):
+    ranges = []
+    for line in lines:
+        if ranges and ranges[-1][1] == line - 1:
+            ranges[-1][1] = line
+        else:
+            ranges.append([line, line])
+    return ",".join(f"{first}" if first == last else f"{first}-{last}" for first, last in ranges) or "-"
+
+
+def module_figure(figure):
+    lines, branches = figure["lines"].values(), figure["branches"].values()
+    return [sum(lines), len(lines), sum(branches), len(branches)]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--all-top", action="store_true", help="run every top-level test, not only " +
+                        " and ".join(TOP_TESTS))
+    parser.add_argument("--report-only", action="store_true", help="measure the data of the last run again")
+    arguments = parser.parse_args()
+    problems = []
+
+    for tool in ("verilator", "verilator_coverage"):
+        if shutil.which(tool) is None:
+            raise SystemExit(f"coverage: {tool} is not installed")
+    universe = file_list(TOP_FILE_LIST)
+    for path in universe:
+        if not (ROOT / path).exists():
+            problems.append(f"{TOP_FILE_LIST} names {path}, which does not exist")
+    exclusions = read_exclusions(problems)
+
+    if arguments.report_only:
+        targets = bench_folders()
+        report_problems = ["measured again from the data of an earlier run"]
+    else:
+        targets = run_benches(arguments.jobs, arguments.all_top, problems)
+        report_problems = []
+    runs = bench_results(targets, problems)
+    points = merge(problems)
+
+    # rtl files that only the benches compile count too
+    universe = [path for path in universe if (ROOT / path).exists()]
+    for point in points:
+        path = Path(point.file).resolve()
+        if path.is_relative_to(ROOT / "rtl") and str(path.relative_to(ROOT)) not in universe:
+            universe.append(str(path.relative_to(ROOT)))
+    figures, unique = measure(points, universe, exclusions, problems)
+
+    # a file without points must be a package or hold nothing but instances and plain assigns
+    unmeasured = [path for path, figure in figures.items()
+                  if not figure["lines"] and not figure["branches"] and not figure["excluded"] and has_code(path)]
+    unmeasured += [path for path in file_list(TOP_FILE_LIST) if not (ROOT / path).exists()]
+    problems += [f"{path} has no coverage data" for path in unmeasured]
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for path, figure in figures.items():
+        unit = path.split("/")[1]
+        units[unit] = [a + b for a, b in zip(units[unit], module_figure(figure))]
+    total = [sum(figure[index] for figure in units.values()) for index in range(4)]
+    line_percent, branch_percent = percent(total[0], total[1]), percent(total[2], total[3])
+    if line_percent < TARGET:
+        problems.append(f"line coverage {line_percent:.1f}% is below {TARGET:.0f}%")
+    if branch_percent < TARGET:
+        problems.append(f"branch coverage {branch_percent:.1f}% is below {TARGET:.0f}%")
+    covers = cover_points(list(unique.values()), problems)
+
+    text, missing = report(runs, figures, units, total, exclusions, covers, report_problems + problems)
+    print(text)
+    if missing:
+        print(f"coverage: report sections missing: {', '.join(missing)}")
+    failed = bool(problems or missing or report_problems)
+    print(f"coverage: lines {line_percent:.1f}% ({total[0]}/{total[1]}), branches {branch_percent:.1f}% "
+          f"({total[2]}/{total[3]}), {len(unmeasured)} files without data: {'FAIL' if failed else 'PASS'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
