@@ -2,13 +2,14 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 -f FILELIST [-s SOURCE]... -t TOPLEVEL -m MODULE -o OUTDIR [-p PYTHONPATH] TEST..." >&2
+  echo "usage: $0 -f FILELIST [-s SOURCE]... -t TOPLEVEL -m MODULE -o OUTDIR [-p PYTHONPATH] [-j JOBS] [-x KNOWN]... TEST..." >&2
   exit 2
 }
 
-filelist= top= module= out= pythonpath=
+filelist= top= module= out= pythonpath= jobs=1
 sources=()
-while getopts "f:s:t:m:o:p:" option; do
+known=()
+while getopts "f:s:t:m:o:p:j:x:" option; do
   case $option in
     f) filelist=$OPTARG ;;
     s) sources+=("$OPTARG") ;;
@@ -16,34 +17,39 @@ while getopts "f:s:t:m:o:p:" option; do
     m) module=$OPTARG ;;
     o) out=$OPTARG ;;
     p) pythonpath=$OPTARG ;;
+    j) jobs=$OPTARG ;;
+    x) known+=("$OPTARG") ;;
     *) usage ;;
   esac
 done
 shift $((OPTIND - 1))
 [ -n "$filelist" ] && [ -n "$top" ] && [ -n "$module" ] && [ -n "$out" ] && [ $# -gt 0 ] || usage
+[[ "$jobs" =~ ^[1-9][0-9]*$ ]] || usage
 
 command -v poppy >/dev/null || { echo "cocotb_sim: poppy is not installed" >&2; exit 1; }
 command -v cocotb-config >/dev/null || { echo "cocotb_sim: cocotb is not installed" >&2; exit 1; }
 [ -f "$filelist" ] || { echo "cocotb_sim: $filelist is missing" >&2; exit 1; }
 
-vpi=$(cocotb-config --lib-name-path vpi icarus)
-python_bin=$(cocotb-config --python-bin)
-gpi_users="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
-mkdir -p "$out/cache"
+export filelist top module out pythonpath
+export COCOTB_SIM_SOURCES="${sources[*]}"
+export COCOTB_SIM_VPI=$(cocotb-config --lib-name-path vpi icarus)
+export COCOTB_SIM_PYTHON=$(cocotb-config --python-bin)
+export COCOTB_SIM_GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+mkdir -p "$out"
 
 # poppy exits 0 when a cocotb test fails, so each test's results.xml decides
-status=0
-for test in "$@"; do
-  dir=$out/$test
+run_one() {
+  local test=$1 cache=$2
+  local dir=$out/$test rc=0 verdict
   rm -rf "$dir"
   mkdir -p "$dir"
-  echo "cocotb_sim: $test"
-  rc=0
+  # shellcheck disable=SC2086
   COCOTB_TEST_MODULES=$module COCOTB_TOPLEVEL=$top COCOTB_TEST_FILTER="(^|[.])$test\$" \
     COCOTB_RESULTS_FILE=$dir/results.xml COCOTB_RANDOM_SEED=1 \
-    PYGPI_PYTHON_BIN=$python_bin GPI_USERS=$gpi_users PYTHONPATH=$pythonpath${PYTHONPATH:+:$PYTHONPATH} \
-    poppy sim -f "$filelist" "${sources[@]}" --top "$top" --timescale 1ns/1ps --cache "$out/cache" \
-    --build-threads "${SIM_JOBS:-2}" -vpi "$vpi" >"$dir/sim.log" 2>&1 || rc=$?
+    PYGPI_PYTHON_BIN=$COCOTB_SIM_PYTHON GPI_USERS=$COCOTB_SIM_GPI_USERS \
+    PYTHONPATH=$pythonpath${PYTHONPATH:+:$PYTHONPATH} \
+    poppy sim -f "$filelist" $COCOTB_SIM_SOURCES --top "$top" --timescale 1ns/1ps --cache "$cache" \
+    --build-threads "${SIM_JOBS:-2}" -vpi "$COCOTB_SIM_VPI" >"$dir/sim.log" 2>&1 || rc=$?
   verdict=$(python3 - "$dir/results.xml" "$test" <<'PY'
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -69,7 +75,35 @@ PY
     errors=$(grep -c '^ERROR' "$dir/sim.log" || true)
     verdict="simulator exit $rc, $errors error lines, first: $(grep -m1 '^ERROR' "$dir/sim.log" || true)"
   fi
+  echo "$verdict" >"$dir/verdict"
   echo "cocotb_sim: $test $verdict (log $dir/sim.log)"
-  [ "$verdict" = passed ] || status=1
+}
+export -f run_one
+
+# the first test builds the model, and every parallel slot then runs on its own copy of the cache
+start=$(date +%s)
+rm -rf "$out"/cache*
+run_one "$1" "$out/cache"
+if [ $# -gt 1 ]; then
+  for slot in $(seq 0 $((jobs - 1))); do
+    cp -r "$out/cache" "$out/cache.$slot"
+  done
+  printf '%s\n' "${@:2}" | xargs -P "$jobs" --process-slot-var=COCOTB_SIM_SLOT -I{} \
+    bash -c 'run_one "$1" "$out/cache.$COCOTB_SIM_SLOT"' _ {}
+fi
+
+status=0 passed=0 failed=0 expected=0
+for test in "$@"; do
+  verdict=$(cat "$out/$test/verdict" 2>/dev/null || echo "no verdict")
+  if [ "$verdict" = passed ]; then
+    passed=$((passed + 1))
+  elif [[ " ${known[*]} " == *" $test "* ]]; then
+    expected=$((expected + 1))
+    echo "cocotb_sim: $test $verdict, a known issue"
+  else
+    failed=$((failed + 1))
+    status=1
+  fi
 done
+echo "cocotb_sim: $passed passed, $failed failed, $expected known issues in $(($(date +%s) - start)) s"
 exit $status
