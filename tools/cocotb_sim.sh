@@ -83,6 +83,7 @@ export -f run_one
 # the first test builds the model, and every parallel slot then runs on its own copy of the cache
 start=$(date +%s)
 rm -rf "$out"/cache*
+mkdir -p "$out/cache"
 run_one "$1" "$out/cache"
 if [ $# -gt 1 ]; then
   for slot in $(seq 0 $((jobs - 1))); do
