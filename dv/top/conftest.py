@@ -3,9 +3,23 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 
+# top-level tests that run longest, started first so that the short ones fill the tail
+LONGEST_FIRST = [
+    "test_random_jobs",
+    "test_abort_stages",
+    "test_errors",
+    "test_reset_mid_traffic",
+    "test_rings_interleaved",
+]
+
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "perf: long top-level run, selected by BT_PERF=1 (make perf)")
+
+
+def rank(item):
+    name = item.callspec.id if hasattr(item, "callspec") else item.name
+    return LONGEST_FIRST.index(name) if name in LONGEST_FIRST else len(LONGEST_FIRST)
 
 
 def pytest_collection_modifyitems(config, items):
@@ -15,3 +29,10 @@ def pytest_collection_modifyitems(config, items):
     if dropped:
         config.hook.pytest_deselected(items=dropped)
         items[:] = [item for item in items if item not in dropped]
+
+    # The first top-level test builds the shared model while the unit benches take the other
+    # workers, and the rest of the top level queues behind them, so no worker waits on the build.
+    top = sorted((item for item in items if item.path.is_relative_to(HERE)), key=rank)
+    if top:
+        others = [item for item in items if not item.path.is_relative_to(HERE)]
+        items[:] = top[:1] + others + top[1:]

@@ -69,10 +69,11 @@ class PortsOnly(Verilator):
 
 @pytest.fixture(scope="module")
 def runner():
-    jobs = os.environ.get("BT_BUILD_JOBS", "2")
+    # the unit benches take the other cores while the top builds
+    jobs = os.environ.get("BT_BUILD_JOBS") or str(max(2, len(os.sched_getaffinity(0)) // 2))
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
     runner = PortsOnly()
-    sources = read_file_list("rtl/bt_top.f") + [ROOT / "dv" / "top" / "tb_top.sv"]
+    sources = read_file_list("rtl/bt_top.f") + [ROOT / "dv" / "top" / name for name in ("tb_top.sv", "tb_cover.sv")]
     BUILD.mkdir(parents=True, exist_ok=True)
 
     # parallel workers share one build, so the first builds and the others wait for it
