@@ -8,11 +8,16 @@ from pathlib import Path
 
 from cocotb_tools import runner as cocotb_runner
 
-ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
 OUTPUT = Path(os.environ["BT_COVERAGE_DIR"]).resolve()
 BUILD_ROOT = ROOT / "build"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# cover modules bound into a unit, added to every build that compiles the unit's source
+BIND_FILES = {"bt_rrec_bank.sv": HERE / "tb_cover_rrec_bank.sv", "bt_dsched_fill.sv": HERE / "tb_cover_dsched_fill.sv"}
 MAKE_JOBS = int(os.environ.get("BT_COVERAGE_MAKE_JOBS", "1"))
+TOP_MAKE_JOBS = int(os.environ.get("BT_COVERAGE_TOP_JOBS", str(MAKE_JOBS)))
 
 original_build = cocotb_runner.Runner.build
 original_test = cocotb_runner.Runner.test
@@ -32,6 +37,16 @@ def coverage_build(self, *args, **kwargs):
         raise TypeError("coverage plugin: bench calls build() with positional arguments")
     kwargs["build_dir"] = relocate(kwargs.get("build_dir", "sim_build"))
     kwargs["build_args"] = list(kwargs.get("build_args", [])) + COVERAGE_ARGS
+    sources = list(kwargs.get("sources") or kwargs.get("verilog_sources") or [])
+    names = {Path(str(source)).name for source in sources}
+    binds = [path for name, path in BIND_FILES.items() if name in names]
+    if binds:
+        key = "sources" if kwargs.get("sources") else "verilog_sources"
+        kwargs[key] = sources + binds
+
+    # the top build is the longest, so it gets more compilers than a unit bench
+    jobs = TOP_MAKE_JOBS if kwargs.get("hdl_toplevel") == "tb_top" else MAKE_JOBS
+    cocotb_runner._get_max_parallel_build_jobs = lambda: jobs
     return original_build(self, **kwargs)
 
 
@@ -61,8 +76,6 @@ def coverage_test(self, *args, **kwargs):
     return original_test(self, **kwargs)
 
 
-# two benches build at once, so each make runs one compiler
-cocotb_runner._get_max_parallel_build_jobs = lambda: MAKE_JOBS
 cocotb_runner.Runner.build = coverage_build
 cocotb_runner.Runner.test = coverage_test
 
