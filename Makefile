@@ -3,10 +3,13 @@ BUILDS := top
 top_FILES := -f rtl/bt_top.f
 top_TOPS := bt_top
 
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= 4
 WAIVERS := rtl/lint_waivers.vlt
 export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
+
+# every Verilator build compiles the same runtime, which a compiler cache serves after the first
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 
 define newline
 
@@ -35,8 +38,9 @@ endef
 lint:
 	$(foreach build,$(BUILDS),$(call lint_build,$(build))$(newline))
 
+# tests go out one or two at a time, so the long top-level tests spread over the workers
 test:
-	python3 -m pytest -q -n $(JOBS) --dist loadfile dv
+	python3 -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 --durations 20 --junitxml build/test.xml dv
 
 # long top-level runs (largest blocks, throughput), left out of test
 perf:
@@ -67,4 +71,4 @@ formal:
 	$(MAKE) -C formal -j2
 
 coverage:
-	@echo "$@: not built yet"; exit 1
+	python3 dv/coverage/run.py --jobs $(JOBS)
