@@ -68,7 +68,7 @@ pnr:
 	$(MAKE) pnr-run PNR_UNIT=disp
 
 formal:
-	$(MAKE) -C formal -j2
+	$(MAKE) -C formal -j$(JOBS)
 
 coverage:
 	python3 dv/coverage/run.py --jobs $(JOBS)
