@@ -69,8 +69,8 @@ class PortsOnly(Verilator):
 
 @pytest.fixture(scope="module")
 def runner():
-    # the unit benches take the other cores while the top builds
-    jobs = os.environ.get("BT_BUILD_JOBS") or str(max(2, len(os.sched_getaffinity(0)) // 2))
+    # Verilator splits the model into one compile group per job, so the top takes every core
+    jobs = os.environ.get("BT_BUILD_JOBS") or str(len(os.sched_getaffinity(0)))
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
     runner = PortsOnly()
     sources = read_file_list("rtl/bt_top.f") + [ROOT / "dv" / "top" / name for name in ("tb_top.sv", "tb_cover.sv")]
@@ -79,6 +79,10 @@ def runner():
     # parallel workers share one build, so the first builds and the others wait for it
     with open(BUILD / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+
+        # -O1 on the fast path compiles the top about twice as fast as Verilator's -Os
+        flags = os.environ.get("MAKEFLAGS", "")
+        os.environ["MAKEFLAGS"] = f"{flags} OPT_FAST=-O1".strip()
         runner.build(
             sources=sources,
             hdl_toplevel="tb_top",
@@ -86,6 +90,7 @@ def runner():
             build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
                         "-j", jobs],
         )
+        os.environ["MAKEFLAGS"] = flags
     return runner
 
 
