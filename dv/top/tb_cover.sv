@@ -19,7 +19,12 @@ module tb_cover
 
     input logic       status_valid,
     input logic       status_ready,
+    input rob_t       status_rob,
     input cb_status_t status,
+
+    input logic       flags_valid,
+    input rob_t       flags_rob,
+    input blk_flags_t flags,
 
     input logic desc_rd_err_valid,
     input logic wr_err_valid,
@@ -60,6 +65,10 @@ module tb_cover
   logic [1:0] job_rv[JOB_SLOTS];
   logic job_adaptive[JOB_SLOTS];
   logic job_aborted_in_core[JOB_SLOTS];
+  logic job_slot_invalid[JOB_SLOTS];
+
+  // front-end flags of each reorder slot, gathered until its status
+  blk_flags_t rob_flags[ROB_SLOTS];
 
   covergroup cg_job with function sample (
       logic bg2,
@@ -81,7 +90,6 @@ module tb_cover
     cp_early_stop: coverpoint early_stop {bins off = {0}; bins on = {1};}
     x_bg_rv: cross cp_bg, cp_rv;
     x_rv_lbrm: cross cp_rv, cp_lbrm;
-    x_qm_layers: cross cp_qm, cp_layers;
   endgroup
 
   covergroup cg_block with function sample (
@@ -176,6 +184,7 @@ module tb_cover
       job_rv[parse_job.job] <= parse_seg.rv;
       job_adaptive[parse_job.job] <= parse_job.adapt_en;
       job_aborted_in_core[parse_job.job] <= 1'b0;
+      job_slot_invalid[parse_job.job] <= 1'b0;
       if (u_jobq.u_parse.o_field_err) begin
         error_cover.sample(ERR_DESC_FIELD);
       end else begin
@@ -197,9 +206,9 @@ module tb_cover
   always_comb begin
     full_ncb = (task_info.job.bg2 ? (NCB_W + 1)'(50) : (NCB_W + 1)'(66)) * (NCB_W + 1)'(task_info.job.zc);
     filler_start = (NCB_W + 1)'(task_info.job.kp) - 2 * (NCB_W + 1)'(task_info.job.zc);
-    if (task_info.job.k0 < filler_start) begin
+    if ((NCB_W + 1)'(task_info.job.k0) < filler_start) begin
       first_virtual = (NCB_W + 1)'(task_info.job.k0);
-    end else if (task_info.job.k0 < filler_start + task_info.job.f) begin
+    end else if ((NCB_W + 1)'(task_info.job.k0) < filler_start + (NCB_W + 1)'(task_info.job.f)) begin
       first_virtual = filler_start;
     end else begin
       first_virtual = (NCB_W + 1)'(task_info.job.k0) - (NCB_W + 1)'(task_info.job.f);
@@ -227,6 +236,7 @@ module tb_cover
         if (done_valid[core] && done_ready[core]) begin
           if (done[core].aborted) begin
             job_aborted_in_core[done[core].job] <= 1'b1;
+            if (job_slot_invalid[done[core].job]) abort_invalid_cover.sample(1'b1);
             outcome_cover.sample(STOP_LIMIT_FAIL, job_adaptive[done[core].job], 1'b1);
           end else begin
             outcome_cover.sample(done[core].iterations < job_limit[done[core].job] ? STOP_EARLY_PASS :
@@ -240,18 +250,27 @@ module tb_cover
 
   // block status and errors
   logic tail_error;
+  blk_flags_t status_flags;
 
   assign tail_error = u_csr.g_ring[0].ring_regs.write_tail && u_csr.g_ring[0].ring_regs.tail_bad
       || u_csr.g_ring[1].ring_regs.write_tail && u_csr.g_ring[1].ring_regs.tail_bad
       || u_csr.g_ring[2].ring_regs.write_tail && u_csr.g_ring[2].ring_regs.tail_bad
       || u_csr.g_ring[3].ring_regs.write_tail && u_csr.g_ring[3].ring_regs.tail_bad;
 
+  assign status_flags = rob_flags[status_rob] | (flags_valid && flags_rob == status_rob ? flags : '0);
+
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (status_valid && status_ready && !status.aborted) begin
-        status_cover.sample(status.pass, status.combined, status.restarted);
-        if (status.bus_err) error_cover.sample(ERR_SOFT_READ);
-        if (status.harq_rd_err) error_cover.sample(ERR_HARQ_READ);
+    if (!rst_n) begin
+      for (int slot = 0; slot < ROB_SLOTS; slot++) rob_flags[slot] <= '0;
+    end else begin
+      if (flags_valid) begin
+        rob_flags[flags_rob] <= rob_flags[flags_rob] | flags;
+        if (flags.bus_err) error_cover.sample(ERR_SOFT_READ);
+        if (flags.harq_rd_err) error_cover.sample(ERR_HARQ_READ);
+      end
+      if (status_valid && status_ready) begin
+        rob_flags[status_rob] <= '0;
+        if (!status.aborted) status_cover.sample(status.pass, status_flags.combined, status_flags.restarted);
       end
       if (desc_rd_err_valid) error_cover.sample(ERR_DESC_READ);
       if (harq_err_valid) error_cover.sample(ERR_HARQ_WRITE);
@@ -270,7 +289,7 @@ module tb_cover
     end
   end
 
-  // the slot of a job aborted in a core goes INVALID
+  // the slot of a job with a block aborted in a core goes INVALID, before or after the core reports
   logic jobend_invalidates;
 
   assign jobend_invalidates = u_harq.jobend_take && u_harq.job_live_r[u_harq.jobend_head.job]
@@ -278,11 +297,13 @@ module tb_cover
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_harq.invalid_take && job_aborted_in_core[u_harq.invalid_job]) begin
-        abort_invalid_cover.sample(1'b1);
+      if (u_harq.invalid_take) begin
+        job_slot_invalid[u_harq.invalid_job] <= 1'b1;
+        if (job_aborted_in_core[u_harq.invalid_job]) abort_invalid_cover.sample(1'b1);
       end
-      if (jobend_invalidates && job_aborted_in_core[u_harq.jobend_head.job]) begin
-        abort_invalid_cover.sample(1'b1);
+      if (jobend_invalidates) begin
+        job_slot_invalid[u_harq.jobend_head.job] <= 1'b1;
+        if (job_aborted_in_core[u_harq.jobend_head.job]) abort_invalid_cover.sample(1'b1);
       end
     end
   end
@@ -303,7 +324,11 @@ bind bt_top tb_cover u_cover (
     .done(done),
     .status_valid(status_valid),
     .status_ready(status_ready),
+    .status_rob(status_rob),
     .status(status),
+    .flags_valid(flags_valid),
+    .flags_rob(flags_rob),
+    .flags(flags),
     .desc_rd_err_valid(desc_rd_err_valid),
     .wr_err_valid(wr_err_valid),
     .hwb_done_valid(hwb_done_valid),
