@@ -6,10 +6,13 @@ HERE = Path(__file__).resolve().parent
 # top-level tests that run longest, started first so that the short ones fill the tail
 LONGEST_FIRST = [
     "test_random_jobs",
-    "test_abort_stages",
-    "test_errors",
-    "test_reset_mid_traffic",
     "test_rings_interleaved",
+    "test_errors",
+    "test_abort_stages",
+    "test_harq_retx_behind_writeback",
+    "test_harq_slot_reuse",
+    "test_harq_mismatch",
+    "test_harq_write_error",
 ]
 
 
