@@ -44,7 +44,7 @@ Top-level tests
 ---------------
 
 ``make test`` runs every top-level test but the two long ones, which ``make perf`` runs.
-``make test-sim2`` runs ``test_smoke`` and ``test_random_jobs`` on the second simulator.
+``make test-sim2`` runs every top-level test of ``make test`` on the second simulator.
 
 ==================================== ======================================================== =========
 Test                                 Content                                                  Findings
@@ -127,3 +127,93 @@ and output bits must equal the model's, whose hard decisions are checked against
 parity-check matrix and the block CRC, the transport-block CRC is checked over the output
 bits, and a passing transport block must equal the transmitted bits. Every code block of
 every job yields exactly one status word, and jobs complete in ring order.
+
+Cover points
+------------
+
+Functional coverage is collected by covergroups that sample the design at its internal
+handshakes. ``dv/top/tb_cover.sv`` is bound into ``bt_top`` and is part of every top-level
+build. Two covergroups are bound into units, by ``dv/coverage/tb_cover_rrec_bank.sv`` and
+``dv/coverage/tb_cover_dsched_fill.sv``, and ``make coverage`` adds them to every build
+that compiles the unit, the top level and the unit benches alike. Every bin below must be
+hit by the suite, and ``make coverage`` reports each bin with its count.
+
+================================ ============================================================
+Covergroup                       Sampled and binned
+================================ ============================================================
+``cg_job``                       every descriptor that passes the field checks
+                                 (``u_jobq.u_parse``): base graph, Qm, layers, redundancy
+                                 version, limited buffer, no HARQ, new data or
+                                 retransmission, table or adaptive normalization, early
+                                 termination enabled, with the crosses of base graph and
+                                 RV, RV and limited buffer, and Qm and layers
+``cg_block``                     every code-block task of a valid job (``task_info``):
+                                 base graph crossed with the lifting-size set, C = 1 and
+                                 C > 1 per base graph, the smallest lifting size that
+                                 segmentation gives (2 on base graph 1, 7 on base graph 2),
+                                 and a limited-buffer block at RV 3 whose reads wrap the
+                                 buffer
+``cg_outcome``                   every core result (``done``): early stop with a pass, a
+                                 pass or a failure at the iteration limit, each crossed with
+                                 table and adaptive normalization, and aborted blocks
+``cg_status``                    every block status that is not aborted: pass and fail
+                                 crossed with plain, combined and restarted
+``cg_error``                     every error kind: descriptor field, descriptor
+                                 segmentation, descriptor read, soft-bit read, HARQ read,
+                                 HARQ write, output write, head write-back, doorbell tail
+                                 and unmapped APB access
+``cg_abort``                     abort requests that found their job and that did not
+``cg_retx_behind_wb``            a HARQ read allocated while an older write-back of an
+                                 overlapping region is in flight (``u_harq.hazards``)
+``cg_abort_invalid``             the slot of a job with a block aborted in a core is made
+                                 INVALID (``u_harq``, by invalidation or at job end)
+``cg_repetition``                ``bt_rrec_bank``: a staging word position that is added
+                                 again one, two or three cycles after its previous add, so
+                                 the base word is forwarded from the add, write or last-write
+                                 stage
+``cg_shift_modulo``              ``bt_dsched_fill``: a shift-table word with a value at or
+                                 above the lifting size, reduced modulo Zc, for Zc = 2, 3 to
+                                 7 and larger, on each base graph
+================================ ============================================================
+
+Where tests run
+---------------
+
+CI runs ``.ci/run``, which installs the packages it uses and calls
+``make -k lint test elab test-sim2 formal``. ``make test`` runs every unit bench and every
+top-level test under pytest on as many workers as ``nproc`` reports (``JOBS`` sets
+another count), and hands the tests out one or two at a time. Each Verilator model is
+built once in a run. The tests that share a model (the top level, the 16-lane decoder and
+the ingest and job queue benches) wait on a lock in its build folder while the first of
+them builds it, and every other bench builds its own model once. The first top-level test
+is handed out ahead of the unit benches, so the top level builds on every core while the
+unit benches run beside it, and the other top-level tests follow them, longest first. The
+top level is compiled at ``-O1``, and ccache serves the Verilator runtime after the first
+build. ``make test-sim2`` runs every top-level test of ``make test`` on the second
+simulator, as many at once as ``nproc`` reports, and ``make formal`` runs its proofs on
+every core.
+
+=================== ================================================== ===================
+Target              Tests                                              Where
+=================== ================================================== ===================
+``make test``       every unit bench and the 14 top-level tests        CI
+``make test-sim2``  the same 14 top-level tests on the second          CI
+                    simulator
+``make formal``     the proofs of ``formal/``                          CI
+``make perf``       ``test_large_blocks`` and ``test_throughput``      on demand
+``make coverage``   every bench and top-level test of ``make test``,   on demand
+                    built again with coverage
+``make accuracy``,  the accuracy sweep, the HARQ ordering models and   on demand
+``make model``,     the planted faults
+``make mutants``
+=================== ================================================== ===================
+
+Two top-level tests run outside CI, in ``make perf``. ``test_large_blocks`` decodes
+blocks of Zc = 384, whose logic CI covers in full with ``test_full_size`` of the decoder
+bench (both base graphs at Zc = 384), the core bench (the full-width core) and
+``rates_zc384`` of the rate recovery bench, while its HARQ combining is covered by
+``test_harq_multiblock`` and ``test_random_jobs``. ``test_throughput`` measures the
+cores' busy fraction over 48 blocks of K = 8448. It adds a figure, and the blocks, HARQ
+reads and four-core dispatch it drives are those of ``test_random_jobs`` and
+``test_harq_multiblock`` at a larger size. ``make coverage`` stays outside CI
+because it builds every model again.
