@@ -83,7 +83,7 @@ Results
 
 The figures below come from ``make coverage`` (``python3 dv/coverage/run.py --jobs 3``),
 run once in full with every unit bench and all 14 top-level tests of ``make test``. All
-67 bench tests passed and every simulation wrote its data. The run took about 45 minutes
+67 bench tests passed and every simulation wrote its data. The run took 47 minutes
 on three workers while the machine was shared with other builds (load average about 25
 on eight cores). Every unit is above 90% of its lines and of its branches.
 
