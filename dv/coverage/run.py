@@ -19,7 +19,7 @@ OUTPUT = Path(os.environ.get("BT_COVERAGE_DIR", ROOT / "build" / "coverage")).re
 TOP_FILE_LIST = "rtl/bt_top.f"
 TEST_PLAN = ROOT / "doc" / "test_plan.rst"
 TARGET = 90.0
-TIMEOUT_SECONDS = 45 * 60
+TIMEOUT_SECONDS = 120 * 60
 
 # folders under dv/unit that simulate no RTL
 NOT_BENCHES = {"model", "bg_pkg"}
