@@ -1,8 +1,4 @@
-bind bt_top bt_rob_fv #(
-    // a hang detector only, because the memory models add latency and stalls that the proofs
-    // leave out
-    .PROGRESS_BOUND(4096)
-) rob_fv (
+bind bt_top bt_rob_fv rob_fv (
     .i_clk,
     .i_rst_n,
     .i_task_valid(task_valid),
@@ -19,5 +15,6 @@ bind bt_top bt_rob_fv #(
     .i_head_skip(u_out.blk_head.skip),
     .i_drain_start(u_out.drain.start),
     .i_drain_status(u_out.head_status),
+    .i_drain_held(u_out.drain.state_r != 2'd0 && !u_out.drain.space_ok),
     .i_free_valid(rob_free_valid)
 );

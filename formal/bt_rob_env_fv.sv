@@ -3,7 +3,6 @@ module bt_rob_env_fv
   import bt_out_pkg::*;
 #(
     parameter bit          READY_PORT     = 1'b0,
-    parameter bit          ROOM           = 1'b0,
     parameter bit          CHECK_PROGRESS = 1'b0,
     parameter int unsigned PROGRESS_BOUND = ROB_WORDS + 3
 ) (
@@ -233,6 +232,7 @@ module bt_rob_env_fv
       .i_head_skip(u_out.blk_head.skip),
       .i_drain_start(u_out.drain.start),
       .i_drain_status(u_out.head_status),
+      .i_drain_held(u_out.drain.state_r != 2'd0 && !u_out.drain.space_ok),
       .i_free_valid(rob_free_valid)
   );
 
@@ -417,11 +417,6 @@ module bt_rob_env_fv
 
   end
 
-  // queue room as the drain sees it, with the write path cut away
-  if (ROOM) begin : g_room
-    always_comb assume (u_out.space >= SPACE_W'(DRAIN_ROOM));
-  end
-
 `ifdef FORMAL
 
   // lemmas that tie the design state to the reference ring, for induction
@@ -488,8 +483,8 @@ module bt_rob_env_fv
     end
   end
 
-  // drain timing while the queues have room: one word per cycle from the start
-  if (ROOM && CHECK_PROGRESS) begin : g_drain_lemma
+  // drain timing: one word per cycle from the start, less the cycles held for room
+  if (CHECK_PROGRESS) begin : g_drain_lemma
     logic [1:0] state;
     logic [ROBW_W-1:0] word;
     logic [ROBW_W-1:0] last_word;

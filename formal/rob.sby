@@ -26,7 +26,7 @@ room_cover: smtbmc yices
 
 [script]
 base: read_slang -DSYNTHESIS -DFORMAL --top bt_rob_env_fv -f ../../rob.f
-drain: read_slang -DSYNTHESIS -DFORMAL --top bt_rob_env_fv -G ROOM=1 -G CHECK_PROGRESS=1 -f ../../rob.f
+drain: read_slang -DSYNTHESIS -DFORMAL --top bt_rob_env_fv -G CHECK_PROGRESS=1 -f ../../rob.f
 port: read_slang -DSYNTHESIS -DFORMAL --top bt_rob_env_fv -G READY_PORT=1 -f ../../rob.f
 prep -top bt_rob_env_fv
 cut: cutpoint w:u_out.space w:u_out.abort_mask w:job_free_valid w:job_free_id
