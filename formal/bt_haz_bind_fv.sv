@@ -1,6 +1,7 @@
 bind bt_harq bt_haz_fv haz_fv (
     .i_clk,
     .i_rst_n,
+    .i_focus('1),
     .i_alloc_valid(hazards.i_alloc_valid),
     .i_alloc_rob(hazards.i_alloc_rob),
     .i_alloc_read(hazards.i_alloc_read),

@@ -194,6 +194,7 @@ module bt_haz_env_fv
   ) haz_fv (
       .i_clk,
       .i_rst_n,
+      .i_focus('1),
       .i_alloc_valid(u_harq.hazards.i_alloc_valid),
       .i_alloc_rob(u_harq.hazards.i_alloc_rob),
       .i_alloc_read(u_harq.hazards.i_alloc_read),

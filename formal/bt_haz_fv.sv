@@ -9,6 +9,9 @@ module bt_haz_fv
     input logic i_clk,
     input logic i_rst_n,
 
+    // entries whose events are checked; the reference follows every entry
+    input logic [ROB_SLOTS-1:0] i_focus,
+
     // entries of one block, at the slot of its reorder slot
     input logic      i_alloc_valid,
     input rob_t      i_alloc_rob,
@@ -75,7 +78,23 @@ module bt_haz_fv
   endfunction
 
   assign write_grant = i_write_start || i_write_cancel;
-  assign write_retire_effect = i_write_retire & write_effect_r;
+  assign write_retire_effect = i_write_retire & write_effect_r & i_focus;
+
+  // events of the checked entries
+  logic checked_alloc;
+  logic checked_read_grant;
+  logic checked_read_issue;
+  logic checked_write;
+  logic checked_write_grant;
+  mask_t checked_read_retire;
+  mask_t checked_write_retire;
+  assign checked_alloc = i_alloc_valid && i_focus[i_alloc_rob];
+  assign checked_read_grant = i_read_grant && i_focus[i_read_grant_rob];
+  assign checked_read_issue = i_read_issue && i_focus[i_read_issue_rob];
+  assign checked_write = (write_grant || i_write_drop) && i_focus[i_write_rob];
+  assign checked_write_grant = write_grant && i_focus[i_write_rob];
+  assign checked_read_retire = i_read_retire & i_focus;
+  assign checked_write_retire = i_write_retire & i_focus;
 
   // accesses that have ended, a cancel or a drop at once
   always_comb begin
@@ -161,20 +180,20 @@ module bt_haz_fv
   always_comb begin
     if (i_rst_n) begin
       f_alloc_free :
-      assert (!i_alloc_valid || (!read_active_r[i_alloc_rob] && !write_active_r[i_alloc_rob]));
+      assert (!checked_alloc || (!read_active_r[i_alloc_rob] && !write_active_r[i_alloc_rob]));
       f_read_grant_owned :
-      assert (!i_read_grant
+      assert (!checked_read_grant
               || (read_active_r[i_read_grant_rob] && !read_granted_r[i_read_grant_rob]));
-      f_read_grant_order : assert (!i_read_grant || blocks_read_grant == '0);
+      f_read_grant_order : assert (!checked_read_grant || blocks_read_grant == '0);
       f_read_issue_owned :
-      assert (!i_read_issue || (read_active_r[i_read_issue_rob] && read_granted_r[i_read_issue_rob]));
-      f_read_issue_order : assert (!i_read_issue || blocks_read_issue == '0);
+      assert (!checked_read_issue || (read_active_r[i_read_issue_rob] && read_granted_r[i_read_issue_rob]));
+      f_read_issue_order : assert (!checked_read_issue || blocks_read_issue == '0);
       f_write_owned :
-      assert (!(write_grant || i_write_drop)
+      assert (!checked_write
               || (write_active_r[i_write_rob] && !write_granted_r[i_write_rob]));
-      f_write_order : assert (!write_grant || blocks_write == '0);
-      f_read_retire_owned : assert ((i_read_retire & ~read_active_r) == '0);
-      f_write_retire_owned : assert ((i_write_retire & ~(write_active_r & write_granted_r)) == '0);
+      f_write_order : assert (!checked_write_grant || blocks_write == '0);
+      f_read_retire_owned : assert ((checked_read_retire & ~read_active_r) == '0);
+      f_write_retire_owned : assert ((checked_write_retire & ~(write_active_r & write_granted_r)) == '0);
       f_write_retire_order : assert (blocks_retire == '0);
     end
   end
@@ -213,27 +232,27 @@ module bt_haz_fv
 
   // concurrent forms for the simulators
   a_alloc_free :
-  assert property (i_alloc_valid |-> !read_active_r[i_alloc_rob] && !write_active_r[i_alloc_rob]);
+  assert property (checked_alloc |-> !read_active_r[i_alloc_rob] && !write_active_r[i_alloc_rob]);
   a_read_grant_owned :
-  assert property (i_read_grant
+  assert property (checked_read_grant
                    |-> read_active_r[i_read_grant_rob] && !read_granted_r[i_read_grant_rob]);
   a_read_grant_order :
-  assert property (i_read_grant |-> blocks_read_grant == '0);
+  assert property (checked_read_grant |-> blocks_read_grant == '0);
   a_read_issue_owned :
-  assert property (i_read_issue
+  assert property (checked_read_issue
                    |-> read_active_r[i_read_issue_rob] && read_granted_r[i_read_issue_rob]);
   a_read_issue_order :
-  assert property (i_read_issue |-> blocks_read_issue == '0);
+  assert property (checked_read_issue |-> blocks_read_issue == '0);
   a_write_owned :
-  assert property (write_grant || i_write_drop
+  assert property (checked_write
                    |-> write_active_r[i_write_rob] && !write_granted_r[i_write_rob]);
   a_write_order :
-  assert property (write_grant |-> blocks_write == '0);
+  assert property (checked_write_grant |-> blocks_write == '0);
   a_read_retire_owned :
-  assert property (i_read_retire != '0 |-> (i_read_retire & ~read_active_r) == '0);
+  assert property (checked_read_retire != '0 |-> (checked_read_retire & ~read_active_r) == '0);
   a_write_retire_owned :
-  assert property (i_write_retire != '0
-                   |-> (i_write_retire & ~(write_active_r & write_granted_r)) == '0);
+  assert property (checked_write_retire != '0
+                   |-> (checked_write_retire & ~(write_active_r & write_granted_r)) == '0);
   a_write_retire_order :
   assert property (write_retire_effect != '0 |-> blocks_retire == '0);
 
