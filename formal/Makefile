@@ -1,19 +1,28 @@
-# every proof in this folder; any failure, undecided proof or time-out fails the target
+# the proofs that CI runs; any failure, undecided proof or time-out fails the target
 ROOT := $(abspath ..)
 BUILD ?= $(ROOT)/build/formal
 TIME_LIMIT ?= 900
 
 ROB_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f $(ROOT)/rtl/disp/disp.f \
            $(ROOT)/rtl/out/out.f)
-ROB_TASKS := order order_cover drain room room_cover
+ROB_TASKS := order order_cover drain
+ROB_EXTRA := room room_cover
 HAZ_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f $(ROOT)/rtl/harq/harq.f)
-HAZ_TASKS := order order_cover bound
+HAZ_TASKS := order order_cover bound table
+HAZ_EXTRA := pair
+SLOT_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/harq/bt_harq_pkg.sv \
+            rtl/harq/bt_harq_slot.sv
+SLOT_TASKS := prove cover
 
-PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS))
+PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS))
+EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix haz_,$(HAZ_EXTRA))
 
-.PHONY: all lint clean $(PROOFS)
+.PHONY: all extra lint sim sim-second clean $(PROOFS) $(EXTRA)
 
 all: $(PROOFS)
+
+# the pair check of the hazard table and the bounded room check, left out of CI for their run time
+extra: $(EXTRA)
 
 # sources as absolute paths, read by the sby scripts from the build folder
 $(BUILD)/rob.f: Makefile $(ROOT)/rtl/common/common.f $(ROOT)/rtl/disp/disp.f $(ROOT)/rtl/out/out.f
@@ -24,23 +33,49 @@ $(BUILD)/rob.f: Makefile $(ROOT)/rtl/common/common.f $(ROOT)/rtl/disp/disp.f $(R
 $(BUILD)/haz.f: Makefile $(ROOT)/rtl/common/common.f $(ROOT)/rtl/harq/harq.f
 	@mkdir -p $(BUILD)
 	@printf '%s\n' $(addprefix $(ROOT)/,$(HAZ_RTL)) $(CURDIR)/bt_haz_fv.sv \
-	  $(CURDIR)/bt_haz_env_fv.sv > $@
+	  $(CURDIR)/bt_haz_env_fv.sv $(CURDIR)/bt_haz_table_env_fv.sv $(CURDIR)/bt_haz_pair_env_fv.sv > $@
 
-$(addprefix rob_,$(ROB_TASKS)): rob_%: $(BUILD)/rob.f
+$(BUILD)/slot.f: Makefile $(ROOT)/rtl/common/common.f
+	@mkdir -p $(BUILD)
+	@printf '%s\n' $(addprefix $(ROOT)/,$(SLOT_RTL)) $(CURDIR)/bt_slot_fv.sv \
+	  $(CURDIR)/bt_slot_env_fv.sv > $@
+
+$(addprefix rob_,$(ROB_TASKS) $(ROB_EXTRA)): rob_%: $(BUILD)/rob.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/rob_$* rob.sby $*
 
-$(addprefix haz_,$(HAZ_TASKS)): haz_%: $(BUILD)/haz.f
+$(addprefix haz_,$(HAZ_TASKS) $(HAZ_EXTRA)): haz_%: $(BUILD)/haz.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/haz_$* haz.sby $*
+
+$(addprefix slot_,$(SLOT_TASKS)): slot_%: $(BUILD)/slot.f
+	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/slot_$* slot.sby $*
 
 # the concurrent forms, as the simulators read them
 SVA_FLAGS := --lint-only -Wall --assert -DBT_SVA $(ROOT)/rtl/lint_waivers.vlt $(ROOT)/rtl/pkg/bt_pkg.sv
+HARQ_PKG := $(ROOT)/rtl/harq/bt_harq_pkg.sv
 
 lint:
 	verilator $(SVA_FLAGS) bt_rob_fv.sv --top-module bt_rob_fv
-	verilator $(SVA_FLAGS) $(ROOT)/rtl/harq/bt_harq_pkg.sv bt_haz_fv.sv --top-module bt_haz_fv
+	verilator $(SVA_FLAGS) $(HARQ_PKG) bt_haz_fv.sv --top-module bt_haz_fv
+	verilator $(SVA_FLAGS) $(HARQ_PKG) bt_slot_fv.sv --top-module bt_slot_fv
 	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv bt_rob_fv.sv --top bt_rob_fv
-	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv $(ROOT)/rtl/harq/bt_harq_pkg.sv \
-	  bt_haz_fv.sv --top bt_haz_fv
+	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv $(HARQ_PKG) bt_haz_fv.sv --top bt_haz_fv
+	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv $(HARQ_PKG) bt_slot_fv.sv --top bt_slot_fv
+
+# the concurrent forms bound into the HARQ unit bench and the top-level tests
+sim:
+	cd $(ROOT) && python3 -m pytest -q -n 2 -p no:cacheprovider formal/sim_bind.py
+
+# the top-level tests with the checkers bound in, on the second simulator
+SECOND_TESTS ?= test_smoke test_random_jobs test_harq_retx_behind_writeback test_harq_slot_reuse
+sim-second: $(BUILD)/bound_top.f
+	cd $(ROOT) && tools/cocotb_sim.sh -f $(BUILD)/bound_top.f -s dv/top/tb_top.sv -t tb_top \
+	  -m top_tests -o $(BUILD)/second -p $(ROOT)/dv:$(ROOT)/dv/top $(SECOND_TESTS)
+
+$(BUILD)/bound_top.f: Makefile $(ROOT)/rtl/bt_top.f
+	@mkdir -p $(BUILD)
+	@printf '%s\n' -DBT_SVA $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/bt_top.f)) \
+	  $(addprefix $(CURDIR)/,bt_rob_fv.sv bt_rob_bind_fv.sv bt_haz_fv.sv bt_haz_bind_fv.sv \
+	  bt_slot_fv.sv bt_slot_bind_fv.sv) > $@
 
 clean:
 	rm -rf $(BUILD)
