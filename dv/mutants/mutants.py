@@ -8,11 +8,15 @@ from OPERATORS for each. Existing rows are never redrawn or reordered.
 run: applies each selected row to a copy of the repository under the work folder and runs the
 row's test there. A failing test (the cycle watchdog included) kills the mutant. A mutant that
 does not build, or a test that runs past the wall-clock limit, is no kill.
+
+prove: checks with eqy that a row changes nothing, from the row's proof script in eqy/, which
+reads the original module as gold and the mutated copy as gate.
 """
 
 import argparse
 from concurrent.futures import ThreadPoolExecutor
 import csv
+import hashlib
 import re
 import shutil
 import subprocess
@@ -23,6 +27,7 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
 TABLE = HERE / "mutants.csv"
 RANDOM_SOURCE = HERE / "random_source.txt"
+PROOFS = HERE / "eqy"
 NOTE = (
     "# deliberate test bugs: each row is a one-line fault that the named test must catch; "
     "rows are only ever applied to a copy of rtl/"
@@ -44,12 +49,19 @@ SHARES = {
     "bt_csr": (2, 1),
 }
 
+# units whose files do not share the unit's name
+UNIT_FILES = {
+    "bt_core": ["rtl/core/bt_core.sv", "rtl/core/bt_col_unpack.sv", "rtl/core/bt_lane_shift.sv"],
+    "common": [str(path.relative_to(REPO)) for path in sorted((REPO / "rtl" / "common").glob("*.sv"))],
+}
+
 # units whose bench is named after the block that holds them
-BENCHES = {"bt_dsched": "dv/unit/dec", "bt_dpath": "dv/unit/dec"}
+BENCHES = {"bt_dsched": "dv/unit/dec", "bt_dpath": "dv/unit/dec", "bt_bg_rom": "dv/unit/dec/test_dec.py::test_small",
+           "bt_core": "dv/unit/chk/test_core.py", "bt_top": "dv/top/test_top.py::test_top[test_smoke]"}
 
 # units whose rows make mutants runs, added in the landing where the unit's own tests first pass
 LANDED = ["bt_jobq", "bt_ingest", "bt_rrec", "bt_harq", "bt_load", "bt_dsched", "bt_dpath", "bt_chk",
-          "bt_disp", "bt_out", "bt_csr"]
+          "bt_disp", "bt_out", "bt_csr", "bt_core", "bt_bg_rom", "common", "bt_top"]
 
 MAX_WAIVED = 2
 TIMEOUT_S = 900
@@ -131,6 +143,13 @@ OPERATORS = {
 }
 
 
+def read_comments(path):
+    """Comment lines after the first, such as the seeds of later draws."""
+    if not path.is_file():
+        return []
+    return [line.rstrip("\n") for line in open(path) if line.startswith("#")][1:]
+
+
 def read_table(path):
     with open(path, newline="") as handle:
         lines = [line for line in handle if not line.startswith("#")]
@@ -140,15 +159,20 @@ def read_table(path):
     return rows
 
 
-def write_table(path, rows):
+def write_table(path, rows, comments=None):
+    comments = read_comments(path) if comments is None else comments
     with open(path, "w", newline="") as handle:
         handle.write(NOTE + "\n")
+        for line in comments:
+            handle.write(line + "\n")
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
 
 def unit_files(unit):
+    if unit in UNIT_FILES:
+        return [Path(name) for name in UNIT_FILES[unit]]
     files = [
         path for path in sorted((REPO / "rtl").rglob("*.sv"))
         if (path.stem == unit or path.stem.startswith(unit + "_")) and not path.stem.endswith("_pkg")
@@ -182,10 +206,19 @@ def candidate_lines(path):
     return found
 
 
-def shuffled(items):
-    """shuf's permutation of the items, reproducible through the committed random source."""
+def seeded_source(seed):
+    """A random source for shuf made from a seed, so that a draw can be repeated from the seed."""
+    path = REPO / "build" / "mutants" / f"random_source_{seed}.bin"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    blocks = (hashlib.sha256(f"{seed}:{index}".encode()).digest() for index in range(4096))
+    path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuffled(items, source=RANDOM_SOURCE):
+    """shuf's permutation of the items, reproducible through the committed random source or a seed."""
     result = subprocess.run(
-        ["shuf", f"--random-source={RANDOM_SOURCE}"],
+        ["shuf", f"--random-source={source}"],
         input="".join(item + "\n" for item in items),
         capture_output=True,
         text=True,
@@ -194,7 +227,7 @@ def shuffled(items):
     return result.stdout.splitlines()
 
 
-def draw_unit(unit, total, control, test, drawn=frozenset()):
+def draw_unit(unit, total, control, test, drawn=frozenset(), source=RANDOM_SOURCE):
     pairs = {True: [], False: []}
     for path in unit_files(unit):
         for number, text, is_control in candidate_lines(path):
@@ -207,7 +240,7 @@ def draw_unit(unit, total, control, test, drawn=frozenset()):
         if len(pairs[is_control]) < wanted and wanted:
             raise SystemExit(f"{unit}: {len(pairs[is_control])} candidates for {wanted} mutants")
         taken = set()
-        for item in shuffled(pairs[is_control]):
+        for item in shuffled(pairs[is_control], source):
             if len(taken) == wanted:
                 break
             path, number, name = item.split("\t")
@@ -223,7 +256,9 @@ def draw_unit(unit, total, control, test, drawn=frozenset()):
 
 
 def default_test(unit):
-    bench = REPO / BENCHES.get(unit, f"dv/unit/{unit.removeprefix('bt_')}")
+    if unit in BENCHES:
+        return BENCHES[unit]
+    bench = REPO / f"dv/unit/{unit.removeprefix('bt_')}"
     return str(bench.relative_to(REPO)) if bench.is_dir() else "dv/top"
 
 
@@ -237,6 +272,9 @@ def draw(args):
         shares = {unit: shares[unit] for unit in (text.split("=")[0] for text in args.share)}
     tests = dict(text.split("=", 1) for text in args.test)
     rows = read_table(args.table) if args.table.is_file() else []
+    comments = read_comments(args.table)
+    source = seeded_source(args.seed) if args.seed is not None else RANDOM_SOURCE
+    first_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     drawn_units = {row["unit"] for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for unit, (total, control) in shares.items():
@@ -246,12 +284,14 @@ def draw(args):
             print(f"{unit}: no RTL yet, drawn later")
             continue
         taken = {(row["file"], row["line"]) for row in rows}
-        for row in draw_unit(unit, total, control, tests.get(unit, default_test(unit)), taken):
+        for row in draw_unit(unit, total, control, tests.get(unit, default_test(unit)), taken, source):
             row["id"] = f"M{next_id:02d}"
             next_id += 1
             rows.append(row)
             print(f"{row['id']} {unit} {row['file']}:{row['line']}")
-    write_table(args.table, rows)
+    if args.seed is not None and next_id > first_id:
+        comments.append(f"# M{first_id:02d} to M{next_id - 1:02d} drawn with seed {args.seed}")
+    write_table(args.table, rows, comments)
     return 0
 
 
@@ -365,6 +405,52 @@ def run(args):
     return 1 if failed else 0
 
 
+def prove(args):
+    rows = {row["id"]: row for row in read_table(args.table)}
+    work = args.work.resolve()
+    failed = []
+    for key in args.id:
+        row = rows[key]
+        script = PROOFS / f"{key}.eqy"
+        if not script.is_file():
+            print(f"{key}: {script.relative_to(REPO)} is missing")
+            failed.append(key)
+            continue
+        folder = work / f"eqy_{key}"
+        if folder.exists():
+            shutil.rmtree(folder)
+        folder.mkdir(parents=True)
+        original = (REPO / row["file"]).read_text().splitlines(keepends=True)
+        number = int(row["line"])
+        if number > len(original) or original[number - 1].rstrip("\n") != row["old"]:
+            print(f"{key}: line gone, nothing proved")
+            failed.append(key)
+            continue
+        mutated = list(original)
+        mutated[number - 1] = row["new"] + "\n"
+        gate_file = folder / Path(row["file"]).name
+        gate_file.write_text("".join(mutated))
+        sources = [REPO / "rtl" / "pkg" / name for name in ("bt_pkg.sv", "bt_bg_pkg.sv", "bt_order_pkg.sv")]
+        sources += sorted((REPO / "rtl").glob("*/*_pkg.sv")) + sorted((REPO / "rtl" / "common").glob("*.sv"))
+        sources += [path for path in sorted((REPO / Path(row["file"]).parent).glob("*.sv"))
+                    if not path.name.endswith("_pkg.sv")]
+        gold = list(dict.fromkeys(sources))
+        gate = [gate_file if path == REPO / row["file"] else path for path in gold]
+        (folder / "gold.f").write_text("".join(f"{path}\n" for path in gold))
+        (folder / "gate.f").write_text("".join(f"{path}\n" for path in gate))
+        config = folder / f"{key}.eqy"
+        config.write_text(script.read_text().replace("{gold}", str(folder / "gold.f"))
+                          .replace("{gate}", str(folder / "gate.f")))
+        result = subprocess.run(["eqy", "-f", "-d", str(folder / "run"), str(config)],
+                                cwd=folder, capture_output=True, text=True)
+        (work / f"eqy_{key}.log").write_text(result.stdout + result.stderr)
+        verdict = "equivalent" if result.returncode == 0 else f"not proved (eqy exit {result.returncode})"
+        print(f"{key} {row['unit']} {row['file']}:{row['line']} {verdict}")
+        if result.returncode != 0:
+            failed.append(key)
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--table", type=Path, default=TABLE)
@@ -374,6 +460,7 @@ def main():
     draw_parser.add_argument("--share", action="append", default=[], help="UNIT=TOTAL:CONTROL in place of SHARES")
     draw_parser.add_argument("--test", action="append", default=[], help="UNIT=TEST for the test column")
     draw_parser.add_argument("--more", action="store_true", help="add rows to units that already have some")
+    draw_parser.add_argument("--seed", type=int, help="draw from this seed instead of the committed random source")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--unit", action="append", default=[], help="run this unit's rows, landed or not")
     run_parser.add_argument("--id", action="append", default=[])
@@ -383,8 +470,11 @@ def main():
     run_parser.add_argument("--record", action="store_true", help="write each result into the status column")
     run_parser.add_argument("--keep", action="store_true", help="keep each mutated copy")
     run_parser.add_argument("--jobs", type=int, default=2, help="mutants judged at once")
+    prove_parser = commands.add_parser("prove")
+    prove_parser.add_argument("--id", action="append", required=True)
+    prove_parser.add_argument("--work", type=Path, default=REPO / "build" / "mutants")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
