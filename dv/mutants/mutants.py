@@ -328,6 +328,8 @@ def run(args):
     rows = read_table(args.table)
     units = args.unit or LANDED
     selected = [row for row in rows if row["unit"] in units and (not args.id or row["id"] in args.id)]
+    if args.id:
+        selected.sort(key=lambda row: args.id.index(row["id"]))
     if not selected:
         print(f"mutants: no rows for {', '.join(units) if units else 'any landed unit'}; nothing was run")
         return 1
