@@ -1,0 +1,11 @@
+[gold]
+read_slang -DSYNTHESIS -f {gold} --top bt_jobq_segment
+prep -top bt_jobq_segment
+
+[gate]
+read_slang -DSYNTHESIS -f {gate} --top bt_jobq_segment
+prep -top bt_jobq_segment
+
+[strategy sat]
+use sat
+depth 10
