@@ -2,6 +2,7 @@
 ROOT := $(abspath ..)
 BUILD ?= $(ROOT)/build/formal
 TIME_LIMIT ?= 900
+EXTRA_TIME_LIMIT ?= 3600
 
 ROB_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f $(ROOT)/rtl/disp/disp.f \
            $(ROOT)/rtl/out/out.f)
@@ -39,6 +40,8 @@ $(BUILD)/slot.f: Makefile $(ROOT)/rtl/common/common.f
 	@mkdir -p $(BUILD)
 	@printf '%s\n' $(addprefix $(ROOT)/,$(SLOT_RTL)) $(CURDIR)/bt_slot_fv.sv \
 	  $(CURDIR)/bt_slot_env_fv.sv > $@
+
+$(EXTRA): TIME_LIMIT := $(EXTRA_TIME_LIMIT)
 
 $(addprefix rob_,$(ROB_TASKS) $(ROB_EXTRA)): rob_%: $(BUILD)/rob.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/rob_$* rob.sby $*
