@@ -3,16 +3,17 @@ Formal verification
 
 SymbiYosys proves, at sizes a solver can finish, the rules that simulation misses most
 easily: ordering, exclusive ownership, nothing lost or duplicated, and progress within a
-bound. The proofs cover the reorder buffer and the HARQ hazard table. Each proof wraps the
-RTL in a harness (``formal/bt_*_env_fv.sv``) that drives its inputs with the freedom the
-neighbouring units have, and instantiates a checker (``formal/bt_rob_fv.sv``,
-``formal/bt_haz_fv.sv``) that holds the properties. The RTL is read unchanged.
+bound. The proofs cover the reorder buffer, the HARQ hazard table and the HARQ slot table.
+Each proof wraps the RTL in a harness (``formal/bt_*_env_fv.sv``) that drives its inputs with
+the freedom the neighbouring units have, and instantiates a checker (``formal/bt_rob_fv.sv``,
+``formal/bt_haz_fv.sv``, ``formal/bt_slot_fv.sv``) that holds the properties. The RTL is read
+unchanged.
 
 Every property is written twice. The solver reads single-expression immediate assertions
 (``FORMAL`` defined), because Yosys takes no implication or delay operator. The simulators
-read the same rules as concurrent SVA with ``|->`` and ``##`` (``BT_SVA`` defined).
-``formal/bt_rob_bind_fv.sv`` binds the reorder-buffer checker into ``bt_top`` and
-``formal/bt_haz_bind_fv.sv`` binds the hazard checker into ``bt_harq``.
+read the same rules as concurrent SVA with ``|->`` (``BT_SVA`` defined). The bind files
+``formal/bt_rob_bind_fv.sv``, ``formal/bt_haz_bind_fv.sv`` and ``formal/bt_slot_bind_fv.sv``
+place the checkers in ``bt_top``, ``bt_harq`` and ``bt_harq_slot``.
 
 Reorder buffer
 --------------
@@ -41,13 +42,16 @@ free_order          a slot is returned only as the oldest slot in use
 free_complete       a slot is returned only when its status is in or it was skipped
 slot_offered        a skipped task is taken whenever a slot is free
 progress            the oldest slot, once complete, is returned within ``PROGRESS_BOUND``
-                    cycles
+                    cycles, not counting the cycles in which the write queues hold the drain
+                    for room
 =================== ==========================================================================
 
 ``alloc_free`` and ``free_order`` give exclusive ownership, and ``free_order`` with
 ``status_owned`` and ``drain_status`` give that no slot, status or block is lost or
 duplicated. The progress bound is 36 cycles (``ROB_WORDS + 3``): one cycle to start, 33
 data words of the largest block, the flush word of a job's last block and the status word.
+A cycle in which the drain has a word to issue but the queues of the burst former report
+too little room (``space_ok`` low in ``bt_out_drain``) is not counted.
 
 Environment
 ~~~~~~~~~~~
@@ -69,40 +73,52 @@ Proofs
 All tasks run at the full size, ``ROB_SLOTS = 16``, which comes from ``bt_pkg`` and is not
 a module parameter.
 
-=============== =============== ====================== ================================ ========
-Task            Engine          Result                 Scope                            Run time
-=============== =============== ====================== ================================ ========
-rob_order       smtbmc yices    unbounded, k-induction every property except progress   19 s
+=============== =============== ====================== ================================ =====
+Task            Engine          Result                 Scope                            Time
+=============== =============== ====================== ================================ =====
+rob_order       smtbmc yices    unbounded, k-induction every property except progress   33 s
                                 (depth 1)
-rob_order_cover smtbmc yices    all covers reached by  ring full, wrap, skipped slot,   28 s
+rob_order_cover smtbmc yices    all covers reached by  ring full, wrap, skipped slot,   44 s
                                 step 33                status out of order, return and
                                                        allocation in one cycle
-rob_drain       smtbmc yices    unbounded, k-induction every property with progress,    21 s
-                                (depth 1)              under the room assumption
-rob_room        abc bmc3        bounded, depth 36      queue room under a ready write   108 s
-                                                       port
-rob_room_cover  smtbmc yices    all covers reached by  a job completed, a head write,   320 s
-                                step 20                room below 28 beats
-=============== =============== ====================== ================================ ========
+rob_drain       smtbmc yices    unbounded, k-induction every property with progress     24 s
+                                (depth 1)
+=============== =============== ====================== ================================ =====
 
-``rob_order`` and ``rob_drain`` cut the write path away: the drain's view of queue room,
-the abort mask and the job-completion outputs of ``bt_out`` become free inputs, which
-admits every behaviour of the real write path and more. The read data of the reorder RAM
-is free in every task, because it carries hard bits only. ``rob_drain`` assumes that the
-write queues report room for at least six beats (``DRAIN_ROOM``), which the drain needs to
-issue in every cycle: the four words in its pipeline, the one it issues and one more.
-
-``rob_room`` checks that assumption with the real write path, an AW and W channel that are
-always ready, a write response as soon as a write is complete, and at most one head write
-per completed job. Block completion (the drain's view of the slot status) is free there,
-and only the room assertion is kept. ``rob_room_cover`` shows that this depth reaches a
-completed job, a head write and room below 28 beats. The depth is short against the queues
-(64 beats and 32 bursts), so the check does not show that the room holds when they fill.
+The tasks cut the write path away: the drain's view of queue room, the abort mask and the
+job-completion outputs of ``bt_out`` become free inputs, which admits every behaviour of
+the real write path and more. The read data of the reorder RAM is free, because it carries
+hard bits only.
 
 The unbounded tasks carry lemmas in the harness that tie the RTL to the reference model:
 the allocation pointer and count of ``bt_disp``, the queue pointers of ``bt_out`` (queue
 entry ``k`` holds slot ``k``), its per-slot status bits and fields, the drain state, and the
 drain's word counter against the cycles waited. They are proved along with the properties.
+
+Queue room
+~~~~~~~~~~
+
+The drain issues a word only when the burst former reports room for the words already in
+its pipeline, the word it issues and one more. An earlier form of ``rob_drain`` assumed room for six beats in
+every cycle, and a bounded check showed that assumption for 36 cycles after reset. The
+assumption does not hold in general, so progress is now stated in cycles with room, as in
+the table above, and needs no assumption.
+
+The reason is the rate of the system write port. With a port that is always ready, the W
+channel carries one beat per cycle, and it carries job headers and ring head writes as well
+as the drain's beats. A one-block job of 8,192 bits takes the drain 34 cycles (start, 32
+data words, status word) and gives 33 beats, and its header and a head write add two more.
+Jobs that follow each other at that rate, with their blocks decoded in time, therefore fill
+the write queues by one beat per job, until the queues hold the drain back. From then on
+a header or head write in the W channel lowers the room below six beats. The harness allows
+such a stream (cores report done at once, one head write per completed job), but the 36-cycle
+check cannot reach it. The drain waits only while the port is saturated, which needs blocks
+decoded faster than four cores decode them. This case was found by reasoning and has not
+been run in a simulation.
+
+``make -C formal extra`` still runs the bounded room check and its covers (``rob_room``,
+``abc bmc3`` to depth 36, 51 s, and ``rob_room_cover``, 205 s when it last ran in ``make -C
+formal -j2``), outside CI, because no proof relies on them any more.
 
 HARQ hazard table
 -----------------
@@ -115,10 +131,10 @@ cancels a write-back only when its write waits for nothing. Reads retire on the 
 read response, and write-backs retire through the retire queue after their last write
 response, their cancel or their drop.
 
-The harness ``bt_haz_env_fv`` wraps ``bt_harq``. The checker follows the table with a
-reference of its own: per slot the two entries, the range, which blocks are older (the
-order of allocation, the read of a block before its write), and whether each entry was
-granted, took effect and finished its access. It reads these events:
+The checker ``bt_haz_fv`` follows the table with a reference of its own: per slot the two
+entries, the range, which blocks are older (the order of allocation, the read of a block
+before its write), and whether each entry was granted, took effect and finished its access.
+It reads these events:
 
 ============== ================================================================================
 Event          Signal in ``bt_harq``
@@ -159,80 +175,214 @@ write_retire_bound  a write entry retires within ``RETIRE_BOUND`` cycles of its 
 entry per cycle and holds at most one entry per slot. Note that the table does not order a
 block's write-back after the block's own read. The data path does: the core finishes the
 block only after its last combined beat, so its write-back request follows the read's last
-beat. The harness makes this an assumption and ``write_order`` checks it. An aborted
+beat. The harnesses make this an assumption and ``write_order`` checks it. An aborted
 write-back that has not started is dropped at once without waiting for older entries. It
 writes nothing and changes no slot, so ``write_retire_order`` leaves it out.
 
-Environment
-~~~~~~~~~~~
+The checker checks the events of the entries in its ``i_focus`` mask and follows every
+entry. The unit harness and the simulations check every entry.
 
-The table and its users are read at the full size (16 slots, 34-bit ranges), but the
-blocks use 4 of the 16 reorder slots (``SLOTS_USED``), a range start of 0 to 7 units
-(``UNIT_BITS``) and 1 to 4 beats (``MAX_BEATS``), so ranges overlap often and every access
-is one burst. A slot takes a new block only after its previous block has left the core: a
-HARQ block with its write-back request, any other block with a free event after the read
-stage. A write-back is requested once per block, after the block has passed the read stage
-and its read entry has retired. Job fields, aborts, job ends and software clears are free.
-A read response arrives only while a read burst is outstanding, with ``RLAST`` free, and a
-write response only while an address and a last data beat are outstanding. The slot table
-and the combiner are cut away: their readiness and results are free, a slot-table result
-arrives only while the read stage waits for one, and landed beats are taken only once
-they are there. The bound assumes that the slot table takes an operation in every cycle,
-which it does after its reset sweep. Reset is applied in the first cycle only.
+Harnesses
+~~~~~~~~~
+
+The proofs split at the table's outputs. ``bt_haz_table_env_fv`` proves the table itself,
+``bt_haz_pair_env_fv`` carries that result to all 16 entries, and ``bt_haz_env_fv`` proves
+the users of the table (the read stage, ``bt_harq_read`` and ``bt_harq_wb``).
+
+``bt_haz_table_env_fv`` instantiates ``bt_harq_haz`` alone. Blocks take 4 of the 16 slots
+(``SLOTS_USED``), with ranges of any start and length. The users are free within the rules
+that ``bt_harq`` keeps: every HARQ block has a write entry, a slot is allocated again only
+after both its entries have retired, a read is granted only while the table shows it
+unblocked, a write-back starts or cancels only while the table shows it unblocked and after
+the block's own read has retired, a burst is issued only for a granted read, and only
+granted (or dropped) entries retire, any number in one cycle. Every property of the list
+except the two bounds is then a property of the table. The checker looks at the events of
+one entry, chosen freely by the solver and fixed for the run, so the proof holds for every
+entry in use. The lemmas tie the table's active bits and ranges to the reference for every
+entry, and the chosen entry's three wait rows to the older active entries of an overlapping
+range.
+
+Every property of the list, for an event of entry ``q``, is a rule on ``q`` alone or a rule
+on ``q`` and each other entry ``p`` in turn (``p`` older, active, overlapping). The pair
+check ``bt_haz_pair_env_fv`` shows that what the table holds about a pair, their active
+bits, their ranges while active and their wait bits on each other, follows from the pair's
+own allocations and retires alone, the same at any two entries as at entries 0 and 1. It
+runs two tables, one holding the pair at two entries chosen freely by the solver and one at
+entries 0 and 1, gives both the same allocations and retires of the pair and leaves every
+other entry free in each, and proves by induction that the two pairs stay equal. The rules
+of the users restricted to a pair follow from the full rules (a grant needs the whole row
+clear, so the bit of ``p`` as well). Every history of a pair in a table with 16 entries in
+use is thus a history of entries 0 and 1 with the other entries idle, which
+``bt_haz_table_env_fv`` covers, so the ordering rules hold at the full size.
+
+``bt_haz_env_fv`` wraps ``bt_harq``. The table and its users are read at the full size (16
+slots, 34-bit ranges), but the blocks use 4 of the 16 reorder slots (``SLOTS_USED``), a
+range start of 0 to 7 units (``UNIT_BITS``) and 1 to 4 beats (``MAX_BEATS``), so ranges
+overlap often and every access is one burst. It proves the whole list, including that the
+users keep the rules the table harness assumes, and the two bounds. A slot takes a new block
+only after its previous block has left the core: a HARQ block with its write-back request,
+any other block with a free event after the read stage. A write-back is requested once per
+block, after the block has passed the read stage and its read entry has retired. Job fields,
+aborts, job ends and software clears are free. A read response arrives only while a read
+burst is outstanding, with ``RLAST`` free, and a write response only while an address and a
+last data beat are outstanding. The slot table and the combiner are cut away: their
+readiness and results are free, a slot-table result arrives only while the read stage waits
+for one, and landed beats are taken only once they are there. The bounds assume that the
+slot table takes an operation in every cycle, which it does after its reset sweep. Reset is
+applied in the first cycle only.
+
+The users consult the table per entry, by the same expression for every slot: the read
+stage waits on ``read_blocked`` of the block's slot, and ``bt_harq_wb`` treats an entry as a
+candidate only when its ``i_blocked`` bit is low. That they keep these rules is proved with
+four blocks in flight only. With more blocks in flight their queues hold more entries (the
+read stage up to 18, the read commands, bursts and retire queue up to 16 each), and that
+part, with the retire bound, is not proved. A direct proof of ``bt_haz_env_fv`` with all 16
+slots in use (``SLOTS_USED = 16``) did not finish in 22 minutes, and one of
+``bt_haz_table_env_fv`` with all 16 entries in use did not finish in 30.
 
 Proofs
 ~~~~~~
 
-=============== ================ ====================== ============================== ========
-Task            Engine           Result                 Scope                          Run time
-=============== ================ ====================== ============================== ========
-haz_order       smtbmc bitwuzla  unbounded, k-induction every property except the      79 s
-                                 (depth 2)              bounds
-haz_order_cover smtbmc yices     all covers reached by  a read waiting on a write, a    33 s
+=============== ================ ====================== ============================== =====
+Task            Engine           Result                 Scope                          Time
+=============== ================ ====================== ============================== =====
+haz_table       smtbmc yices     unbounded, k-induction every property except the      69 s
+                                 (depth 1)              bounds, the table alone, 4
+                                                        entries in use
+haz_pair        smtbmc yices     unbounded, k-induction any pair of entries behaves    below
+                                 (depth 1)              as entries 0 and 1
+haz_order       smtbmc bitwuzla  unbounded, k-induction every property except the      130 s
+                                 (depth 2)              bounds, 4 slots in use
+haz_order_cover smtbmc yices     all covers reached by  a read waiting on a write, a   53 s
                                  step 8                 write waiting on a read, a
                                                         write after a write, cancel,
                                                         drop, read burst
-haz_bound       smtbmc bitwuzla  unbounded, k-induction the two retire bounds           76 s
-                                 (depth 2)
-=============== ================ ====================== ============================== ========
+haz_bound       smtbmc bitwuzla  unbounded, k-induction the two retire bounds, 4 slots 144 s
+                                 (depth 2)              in use
+=============== ================ ====================== ============================== =====
 
-The lemmas of these proofs tie the table's active bits, ranges and wait rows to the
-reference, and give the contents of every queue between allocation and retire: the read
-stage, the read commands, the read bursts, the write bursts and the retire queue, each
-entry with its slot, its entry state and unique among the others.
+``haz_pair`` runs in ``make -C formal extra``, outside CI, for its run time. It passed in
+12.5 minutes of wall time on the shared machine (``make -C formal haz_pair``), and its
+processor time was not recorded.
+
+The lemmas of ``haz_order`` and ``haz_bound`` tie the table's active bits, ranges and wait
+rows to the reference, and give the contents of every queue between allocation and retire:
+the read stage, the read commands, the read bursts, the write bursts and the retire queue,
+each entry with its slot, its entry state and unique among the others.
+
+HARQ slot table
+---------------
+
+``bt_harq_slot`` keeps a word per HARQ slot (generation, state, record and bitmap) in a RAM
+and serves one operation per cycle. It reads the slot in the first cycle and writes the
+new word in the second, and a forwarding register hands the word written in one cycle to an
+operation on the same slot in the next. The HARQ ordering models settled three rules that
+the table must keep, and the checker ``bt_slot_fv`` holds them with a few rules they rest
+on:
+
+=============== ===============================================================================
+Assertion       Rule
+=============== ===============================================================================
+write_slot      after the reset sweep, the table writes only the slot of the operation in its
+                second cycle
+current         an operation works on the slot's latest word, through the RAM or the forwarding
+                register
+stale           a set, unset, write error, invalidation or job end whose generation is not the
+                slot's changes nothing
+gen_kept        every operation but a decision and a clear keeps the generation
+gen_step        an operation changes the generation by one at most
+invalid_clean   a word written as INVALID has no valid record and an empty bitmap
+invalid_holds   a slot that is INVALID stays INVALID, with no record and no bits, as long as
+                its generation stays
+clear           a clear writes EMPTY at the next generation, with no record and no bits
+clear_wins      a clear that directly follows a retire of the same slot writes the word the
+                clear alone would have written
+=============== ===============================================================================
+
+The arbiter of ``bt_harq`` serves a retire before a clear that arrives in the same cycle.
+``stale``, ``gen_kept`` and ``clear`` together make the order irrelevant: a retire served
+first keeps the generation and the clear then writes from the generation alone, and a
+retire served after a clear carries the old generation and changes nothing. Either way the
+slot ends as the clear alone leaves it, which is the rule of the interface chapter.
+``invalid_holds`` with ``gen_kept`` gives that INVALID is left only by a decision, which
+always restarts on an INVALID slot and takes a new generation, or by a clear.
+
+The harness ``bt_slot_env_fv`` drives any operation in any cycle, with bit indices below
+``MAX_CB``. The RAM is cut away, and the checker follows one slot, chosen freely by the
+solver and fixed for the run, with a copy of its word written from the table's own write
+port. A read of that slot returns the copy as it was before a write in the same cycle, as
+``bt_ram_1r1w`` does. Because the slot is free, the properties hold for every slot. In
+simulation the checker keeps a copy of every slot. The lemmas tie the forwarding register,
+the read data and the sweep to the copy.
+
+============ ============ ====================== ============================================ =====
+Task         Engine       Result                 Scope                                        Time
+============ ============ ====================== ============================================ =====
+slot_prove   smtbmc yices unbounded, k-induction every property, any of the 256 slots         2 s
+                          (depth 2)
+slot_cover   smtbmc yices all covers reached by  a stale set and a stale write error, an      2 s
+                          step 2                 unset and a decision on an INVALID slot, a
+                                                 clear after a set, a retire after a clear,
+                                                 a forwarded word
+============ ============ ====================== ============================================ =====
+
+The covers start just after the reset sweep, with the chosen slot INVALID at generation 0,
+because the sweep of 256 slots is too deep for a cover search. The proof starts from reset.
 
 Left out
 --------
 
-* ``ROB_SLOTS`` comes from ``bt_pkg`` and is no module parameter. The reorder-buffer proofs
-  therefore run at 16 slots, and the hazard proofs at 16 entries of which the environment
-  uses 4. Hazards among more than four blocks in flight, and a retire queue deeper than
-  four, are not covered.
-* Queue room for the drain is checked only to depth 36 after reset, so progress of the
-  reorder buffer is unbounded only under the room assumption. An unbounded proof of the
-  write path (``abc pdr``) did not finish in 15 minutes.
+* The users of the hazard table are proved with 4 of the 16 reorder slots in use, so their
+  queues with more than four entries and the retire bound with more than four blocks in
+  flight are not covered. The table's ordering holds at the full size through the pair
+  check, which runs outside CI.
+* Progress of the reorder buffer is proved in cycles with queue room. That the write path
+  drains its queues at the rate of the port, and so bounds the cycles without room, is not
+  proved.
 * Reset is not applied again after the first cycle.
 * The data paths are not checked here: hard bits, CRC, strobes and beat addresses in
-  ``bt_out``, and combined values, generations, bitmaps and slot states in ``bt_harq``. The
-  unit testbenches and the HARQ protocol model cover them.
+  ``bt_out``, and combined values, generations and bitmaps in ``bt_harq`` outside the slot
+  table. The decision of the slot table (restart, combine) is checked only through the
+  generation rules above. The unit testbenches and the HARQ protocol model cover them.
 
 Simulation
 ----------
 
-The concurrent forms were run in the unit testbenches with the checkers bound in:
-``bt_rob_fv`` into ``bt_out`` (all six tests of ``dv/unit/out`` passed) and ``bt_haz_fv``
-into ``bt_harq`` (all 14 tests of ``dv/unit/harq`` passed). With ``PROGRESS_BOUND`` set to 2
-or ``RETIRE_BOUND`` set to 1, six of six and 13 of 14 tests failed on the bound, which
-shows that the checkers are active. The bind files elaborate against ``bt_top``. In simulation
-``PROGRESS_BOUND`` is 4,096 cycles, because the memory models add latency and stalls that
-the proofs leave out, and ``RETIRE_BOUND`` keeps its value of 18.
+``make -C formal sim`` builds the HARQ unit bench and the top-level bench in Verilator with
+the three checkers bound in (``BT_SVA`` defined) and runs all 15 HARQ tests and the 14
+top-level tests of ``make test``. ``make -C formal sim-second`` runs top-level tests with the
+checkers bound in on the second simulator (``test_smoke``, ``test_random_jobs``,
+``test_harq_retx_behind_writeback`` and ``test_harq_slot_reuse`` unless ``SECOND_TESTS``
+names others). In simulation the hazard checker follows every entry and the slot checker
+keeps a copy of every slot. ``PROGRESS_BOUND`` keeps its proved value of 36 cycles, because
+cycles held for queue room are not counted.
+
+======================================= ==================================================
+Run                                     Result
+======================================= ==================================================
+``make -C formal sim``, HARQ bench      all 15 tests passed
+``make -C formal sim``, top-level tests all 14 tests passed
+``make -C formal sim-second``           ``test_smoke`` and ``test_harq_slot_reuse`` passed
+                                        (``SECOND_TESTS`` set to these two)
+======================================= ==================================================
+
+To show that the bound checkers are active, a copy of the bind files with
+``PROGRESS_BOUND`` set to 2, ``RETIRE_BOUND`` set to 1 and the slot checker's current word
+tied to 0 was run on the second simulator with ``test_harq_slot_reuse``: ``a_progress``,
+``a_current`` and a retire bound of ``bt_haz_fv`` failed. With ``test_smoke`` only
+``a_progress`` failed.
 
 Running
 -------
 
-``make formal`` runs ``formal/Makefile``, whose default target runs every task and fails
-on a failed, undecided or timed-out proof. Each task is also a target of its own (``make
--C formal rob_order``), and ``make -C formal lint`` checks the concurrent forms with
-Verilator and slang. The work folders go to ``build/formal``. ``TIME_LIMIT`` (900 s) stops a
-task that runs too long, which fails the target. The run times above were measured with
-``make -C formal -j2`` (6 minutes in all).
+``make formal`` runs ``formal/Makefile``, whose default target runs every task of the tables
+above and fails on a failed, undecided or timed-out proof. Each task is also a target of its
+own (``make -C formal slot_prove``), and ``make -C formal lint`` checks the concurrent forms
+with Verilator and slang. The work folders go to ``build/formal``. ``TIME_LIMIT`` (900 s)
+stops a task that runs too long, which fails the target. ``make -C formal extra`` runs the
+pair check and the room check.
+
+The times in the tables are the processor time that sby reports for each task, measured
+with ``make -C formal -j2`` and ``make -C formal extra``. The CI tasks take 501 s in all, and
+on two cores the longer of the two chains takes about 260 s. On the shared machine, at a
+load of about 30 on 8 cores, ``make -C formal -j2`` took 22.6 minutes of wall time.
