@@ -396,10 +396,8 @@ module bt_haz_env_fv
         l_older_self : assert (!(ra[q] || wa[q]) || !haz_fv.older_r[q][q]);
         l_range :
         assert (!(ra[q] || wa[q])
-                || (u_harq.hazards.read_start_r[q] == haz_fv.start_r[q]
-                    && u_harq.hazards.write_start_r[q] == haz_fv.start_r[q]
-                    && u_harq.hazards.read_end_r[q] == haz_fv.end_r[q]
-                    && u_harq.hazards.write_end_r[q] == haz_fv.end_r[q]));
+                || (u_harq.hazards.start_r[q] == haz_fv.start_r[q]
+                    && u_harq.hazards.end_r[q] == haz_fv.end_r[q]));
         l_read_row : assert (!ra[q] || u_harq.hazards.read_on_write_r[q] == (wa & in_the_way(q)));
         l_write_rows :
         assert (!wa[q] || (u_harq.hazards.write_on_read_r[q] == (ra & in_the_way(

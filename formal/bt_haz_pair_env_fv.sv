@@ -116,12 +116,12 @@ module bt_haz_pair_env_fv
     write_on = u_any.write_active_r[any_entry];
     return read_on == u_low.read_active_r[low_entry]
         && write_on == u_low.write_active_r[low_entry]
-        && (!read_on || (u_any.read_start_r[any_entry] == u_low.read_start_r[low_entry]
-            && u_any.read_end_r[any_entry] == u_low.read_end_r[low_entry]
+        && (!read_on || (u_any.start_r[any_entry] == u_low.start_r[low_entry]
+            && u_any.end_r[any_entry] == u_low.end_r[low_entry]
             && u_any.read_on_write_r[any_entry][any_other]
                == u_low.read_on_write_r[low_entry][low_other]))
-        && (!write_on || (u_any.write_start_r[any_entry] == u_low.write_start_r[low_entry]
-            && u_any.write_end_r[any_entry] == u_low.write_end_r[low_entry]
+        && (!write_on || (u_any.start_r[any_entry] == u_low.start_r[low_entry]
+            && u_any.end_r[any_entry] == u_low.end_r[low_entry]
             && u_any.write_on_read_r[any_entry][any_other]
                == u_low.write_on_read_r[low_entry][low_other]
             && u_any.write_on_write_r[any_entry][any_other]

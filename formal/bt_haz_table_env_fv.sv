@@ -180,10 +180,8 @@ module bt_haz_table_env_fv
       if (i_rst_n) begin
         l_range :
         assert (!wa[p]
-                || (u_haz.read_start_r[p] == haz_fv.start_r[p]
-                    && u_haz.write_start_r[p] == haz_fv.start_r[p]
-                    && u_haz.read_end_r[p] == haz_fv.end_r[p]
-                    && u_haz.write_end_r[p] == haz_fv.end_r[p]
+                || (u_haz.start_r[p] == haz_fv.start_r[p]
+                    && u_haz.end_r[p] == haz_fv.end_r[p]
                     && {1'b0, haz_fv.start_r[p]} < haz_fv.end_r[p]
                     && (END_LIMIT == 0 || haz_fv.end_r[p] <= unit_end_t'(END_LIMIT))));
       end
