@@ -49,10 +49,7 @@ PERF_TESTS = [
 ]
 
 # tests that fail on the design as it stands, with the reason
-KNOWN_ISSUES = {
-    "test_abort_after_header": "an abort written after the job's header was issued, before the header's response, "
-                               "reads found 1 although the header does not show aborted",
-}
+KNOWN_ISSUES = {}
 
 
 def cases():
