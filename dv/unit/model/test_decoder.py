@@ -202,10 +202,11 @@ def test_fixed_table_follows_iteration_index():
 
 def test_largest_block_decodes_in_seconds():
     seg, bits, _, app = _noisy_block(8000, False, 0.9, 0, g=12000)
-    start = time.perf_counter()
+    # processor time, so that a loaded machine does not fail the budget
+    start = time.process_time()
     result = btmodel.decode_block(app, False, seg.zc, seg.ils, 20, False, False, NORM, seg.cb_crc, seg.kp)
     assert result.iterations == 20
-    assert time.perf_counter() - start < 5.0
+    assert time.process_time() - start < 5.0
 
 
 @pytest.mark.parametrize(
