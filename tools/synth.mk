@@ -8,11 +8,12 @@ SYNTH_STAGES ?=
 SYNTH_KEEP ?=
 synth_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
-# The ram wrappers are black boxes by default. With SYNTH_RAMS=mock they are built instead,
-# each large array cut to one word, so that paths at the ram ports are timed. With
-# SYNTH_RAMS=macros they are built as they are, with arrays above 4,096 bits in PDK macros.
-SYNTH_RAMS ?= boxes
-SYNTH_BOXES = $(if $(filter mock macros,$(SYNTH_RAMS)),,bt_ram_1rw bt_ram_1r1w)
+# The ram wrappers are built as they are, with arrays above 4,096 bits in PDK macros. With
+# SYNTH_RAMS=boxes they are black boxes, and with SYNTH_RAMS=mock each large array is cut to
+# one word, so that paths at the ram ports are timed as at a register.
+SYNTH_RAMS ?= macros
+SYNTH_RAM_MODULES = bt_ram_1rw bt_ram_1r1w
+SYNTH_BOXES = $(if $(filter boxes,$(SYNTH_RAMS)),$(SYNTH_RAM_MODULES))
 SYNTH_MOCK = $(if $(filter mock,$(SYNTH_RAMS)),1,0)
 
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -55,7 +56,7 @@ core_TOP := bt_core
 core_FILES := $(SYNTH_CORE_FILES)
 
 SYNTH_NAME ?= $(SYNTH_TOP)
-synth_dir = $(SYNTH_OUT)/$(SYNTH_NAME)$(if $(filter mock macros,$(SYNTH_RAMS)),_$(SYNTH_RAMS))
+synth_dir = $(SYNTH_OUT)/$(SYNTH_NAME)$(if $(filter boxes mock,$(SYNTH_RAMS)),_$(SYNTH_RAMS))
 
 .PHONY: synth-run synth-units synth-top synth-summary
 
@@ -93,8 +94,11 @@ synth-run:
 	STA_TOP=$(SYNTH_TOP) STA_SDC=$(SYNTH_SDC) STA_OUT_DIR=$(synth_dir) \
 	  $(STA_TOOL) -exit syn/sta.tcl > $(synth_dir)/sta_bc.log 2>&1 \
 	  || { tail -20 $(synth_dir)/sta_bc.log; echo "synth-run: fast-corner timing failed"; exit 1; }
+	@$(SYNTH_TOOL) elab --top $(SYNTH_TOP) $(addprefix --blackbox ,$(SYNTH_RAM_MODULES)) --ignore-assertions \
+	  -o $(synth_dir)/rams.v $$(cat $(synth_dir)/files.lst) > $(synth_dir)/rams.log 2>&1 \
+	  || { tail -20 $(synth_dir)/rams.log; echo "synth-run: listing the rams of $(SYNTH_TOP) failed"; exit 1; }
 	@python3 tools/synth_summary.py unit --name $(SYNTH_NAME) --top $(SYNTH_TOP) --dir $(synth_dir) \
-	  --macro-libs "$(SYNTH_MACRO_LIBS)"
+	  --macro-libs "$(SYNTH_MACRO_LIBS)" --rams $(SYNTH_RAMS)
 
 # one target per unit (synth-dec and so on), and all of them in turn; the table lists every
 # unit, and any failure fails the target
@@ -120,32 +124,41 @@ synth-top:
 synth-summary:
 	python3 tools/synth_summary.py table --out $(SYNTH_OUT) $(SYNTH_UNITS)
 
-# layout of one unit by the stock flow on laypnr, from its netlist (csr, disp and the like;
-# units with ram wrappers wait for the macro map)
+# layout of one unit by the stock flow on laypnr, from its netlist with its macros
 LAYOUT_TOOL ?= laypnr
 PNR_UNIT ?= csr
+PNR_UNITS ?= csr disp jobq ingest rrec harq out load chk
 PNR_OUT ?= build/syn/pnr
-PNR_CORES ?= 2
-PNR_MACROS ?=
+PNR_CORES ?= 4
+PNR_SYNTH ?= 1
 pnr_dir = $(PNR_OUT)/$(PNR_UNIT)
+pnr_netlist = $(SYNTH_OUT)/$(PNR_UNIT)/bt_$(PNR_UNIT).v
 
-.PHONY: pnr-run
+.PHONY: pnr-run pnr-units
 
 pnr-run:
 	@command -v $(LAYOUT_TOOL) >/dev/null || { echo "pnr-run: $(LAYOUT_TOOL) is not installed"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr-run: no flow in FLOW_HOME"; exit 1; }
-	@$(synth_make) synth-$(PNR_UNIT) || test -f $(SYNTH_OUT)/$(PNR_UNIT)/summary.txt
-	@test ! -s $(SYNTH_OUT)/$(PNR_UNIT)/boxes.rpt || { \
-	  echo "pnr-run: $(PNR_UNIT) holds ram wrappers that map to no macro yet"; exit 1; }
+	@test "$(SYNTH_RAMS)" = macros || { echo "pnr-run: layout needs SYNTH_RAMS=macros"; exit 1; }
+	@if [ "$(PNR_SYNTH)" = 1 ] || [ ! -f $(pnr_netlist) ]; then \
+	  $(synth_make) synth-$(PNR_UNIT) || test -f $(SYNTH_OUT)/$(PNR_UNIT)/summary.txt; fi
+	@test -f $(pnr_netlist) || { echo "pnr-run: $(pnr_netlist) is missing"; exit 1; }
 	@rm -rf $(pnr_dir) && mkdir -p $(pnr_dir)
 	@echo "pnr-run: bt_$(PNR_UNIT) in $(pnr_dir)"
 	@$(MAKE) --no-print-directory -C $(pnr_dir) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  BT_ROOT=$(CURDIR) BT_UNIT=$(PNR_UNIT) BT_NETLIST=$(abspath $(SYNTH_OUT)/$(PNR_UNIT)/bt_$(PNR_UNIT).v) BT_MACROS="$(PNR_MACROS)" \
+	  BT_ROOT=$(CURDIR) BT_UNIT=$(PNR_UNIT) BT_NETLIST=$(abspath $(pnr_netlist)) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) > $(pnr_dir)/flow.log 2>&1 \
 	  || { tail -30 $(pnr_dir)/flow.log; echo "pnr-run: layout of bt_$(PNR_UNIT) failed"; exit 1; }
 	@CHECK_RESULTS_DIR=$(pnr_dir)/results/asap7/bt_$(PNR_UNIT)/base CHECK_OUT_DIR=$(pnr_dir) \
-	CHECK_WC_LIBS="$(SYNTH_WC_LIBS)" CHECK_BC_LIBS="$(SYNTH_BC_LIBS)" \
+	CHECK_WC_LIBS="$(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)" CHECK_BC_LIBS="$(SYNTH_BC_LIBS) $(SYNTH_MACRO_LIBS)" \
 	  $(LAYOUT_TOOL) -exit syn/layout_check.tcl > $(pnr_dir)/layout_check.log 2>&1 \
 	  || { tail -20 $(pnr_dir)/layout_check.log; echo "pnr-run: timing of the layout failed"; exit 1; }
-	@python3 tools/synth_summary.py layout --name $(PNR_UNIT) --dir $(pnr_dir) \
-	  --logs $(pnr_dir)/logs/asap7/bt_$(PNR_UNIT)/base
+	@python3 syn/layout_report.py --name bt_$(PNR_UNIT) --dir $(pnr_dir) \
+	  --logs $(pnr_dir)/logs/asap7/bt_$(PNR_UNIT)/base --reports $(pnr_dir)/reports/asap7/bt_$(PNR_UNIT)/base
+
+# every unit that is laid out whole, one at a time; any failure fails the target
+pnr-units:
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(synth_make) pnr-run PNR_UNIT=$$unit || failed="$$failed $$unit"; done; \
+	python3 syn/layout_report.py --table --out $(PNR_OUT) $(PNR_UNITS); \
+	test -z "$$failed" || { echo "pnr-units: failed or not clean:$$failed"; exit 1; }

@@ -1,5 +1,4 @@
 import argparse
-import json
 import math
 import re
 import sys
@@ -71,27 +70,64 @@ def tile(ports, depth, width, shapes):
     return best
 
 
-def memories(log, boxes_text, shapes):
-    parameters = {}
-    for match in re.finditer(r"\[SV-071\] \S+ (\S+) stands for (bt_ram_\w+) #\(\.DEPTH\(32'h([0-9a-f]+)\), "
-                             r"\.WIDTH\(32'h([0-9a-f]+)\)\)", log):
-        box, module, depth, width = match.groups()
-        parameters[box] = (module, int(depth, 16), int(width, 16))
+def wrappers(elaborated):
+    found = []
+    pattern = re.compile(r"^\s*(bt_ram_1r1w|bt_ram_1rw)\s*#\((.*?)\)\s*(\S+)\s*\(", re.M)
+    for module, parameters, instance in pattern.findall(elaborated):
+        values = dict((name, int(value, 16)) for name, value in
+                      re.findall(r"\.(\w+)\(32'h([0-9a-f]+)\)", parameters))
+        if "DEPTH" not in values or "WIDTH" not in values:
+            raise ReportError(f"ram {instance} has no DEPTH or WIDTH")
+        found.append((instance.lstrip("\\"), module, values["DEPTH"], values["WIDTH"]))
+    return found
+
+
+def netlist_macros(netlist, top, shapes):
+    """Macro instances of the top, by hierarchical name, with kept modules expanded."""
+    names = {shape[0] for shape in shapes}
+    modules = {}
+    for match in re.finditer(r"^module (\S+?)\s*\((.*?)^endmodule", netlist, re.M | re.S):
+        instances = re.findall(r"^\s+(\S+)\s+(\\\S+|[\w$.\[\]]+)\s+\(", match.group(2), re.M)
+        modules[match.group(1)] = [(cell, name.lstrip("\\")) for cell, name in instances]
+    if top not in modules:
+        raise ReportError(f"netlist has no module {top}")
+
+    def expand(module, prefix):
+        for cell, name in modules[module]:
+            if cell in names:
+                yield prefix + name, cell
+            elif cell in modules:
+                yield from expand(cell, prefix + name + ".")
+
+    return list(expand(top, ""))
+
+
+def memories(elaborated, netlist, top, shapes, built):
+    by_name = {shape[0]: shape for shape in shapes}
+    placed = {}
+    if built:
+        for name, cell in netlist_macros(netlist, top, shapes):
+            if ".g_macros." not in name:
+                raise ReportError(f"macro {name} lies outside a ram wrapper")
+            placed.setdefault(name.split(".g_macros.")[0], []).append(cell)
     rows = []
-    for line in boxes_text.splitlines():
-        if not line.strip():
-            continue
-        instance, box = line.split()
-        if box not in parameters:
-            raise ReportError(f"box {box} of {instance} has no SV-071 line")
-        module, depth, width = parameters[box]
+    for instance, module, depth, width in wrappers(elaborated):
         ports = "1r1w" if module.endswith("1r1w") else "1rw"
         bits = depth * width
-        if bits > MACRO_LIMIT_BITS:
-            count, area, macro = tile(ports, depth, width, shapes)
-            rows.append((instance, ports, depth, width, bits, f"{count} x {macro}", count, area))
-        else:
-            rows.append((instance, ports, depth, width, bits, "flops", 0, 0.0))
+        if bits <= MACRO_LIMIT_BITS:
+            rows.append((instance, ports, depth, width, bits, "flops", 0, 0.0, 0.0))
+            continue
+        count, area, macro = tile(ports, depth, width, shapes)
+        if built:
+            cells = placed.pop(instance, [])
+            if len(set(cells)) != 1 or len(cells) != count or cells[0] != macro:
+                raise ReportError(f"ram {instance} holds {len(cells)} macros {sorted(set(cells))}, "
+                                  f"not {count} x {macro}")
+        _, _, macro_depth, macro_width, _ = by_name[macro]
+        fill = bits / (count * macro_depth * macro_width)
+        rows.append((instance, ports, depth, width, bits, f"{count} x {macro}", count, area, fill))
+    if placed:
+        raise ReportError(f"macros outside the listed rams: {sorted(placed)[:4]}")
     return rows
 
 
@@ -104,7 +140,10 @@ def unit(arguments):
         raise ReportError("results.rpt has no worst slack")
     slow = key_values(directory / "sta_wc.txt")
     fast = key_values(directory / "sta_bc.txt")
-    rows = memories(log, read(directory / "boxes.rpt"), macro_shapes(arguments.macro_libs.split()))
+    shapes = macro_shapes(arguments.macro_libs.split())
+    built = arguments.rams == "macros"
+    rows = memories(read(directory / "rams.v"), read(directory / f"{arguments.top}.v") if built else "",
+                    arguments.top, shapes, built)
 
     met = estimate_slack >= 0 and slow["setup_wns"] >= 0
     summary = {
@@ -119,6 +158,7 @@ def unit(arguments):
         "wc_hold": slow["hold_wns"],
         "bc_setup": fast["setup_wns"],
         "bc_hold": fast["hold_wns"],
+        "rams": arguments.rams,
         "macros": sum(row[6] for row in rows),
         "macro_area": sum(row[7] for row in rows),
         "macro_bits": sum(row[4] for row in rows if row[5] != "flops"),
@@ -129,53 +169,22 @@ def unit(arguments):
             summary_file.write(f"{key} {value}\n")
     with open(directory / "rams.txt", "w") as rams_file:
         for row in rows:
-            rams_file.write(" | ".join(str(field) for field in row[:6]) + "\n")
+            rams_file.write(" | ".join(str(field) for field in row[:6]) + f" | {row[8]:.2f}\n")
 
     print(f"{arguments.name} ({arguments.top}): {cells} cells, {registers} registers, area {area:.1f} um2")
     print(f"  slack by estimate {estimate_slack:.0f} ps, unrepaired {summary['unrepaired_slack']:.0f} ps, "
           f"slow setup {slow['setup_wns']:.0f} ps, hold {slow['hold_wns']:.0f} ps (slow) "
           f"{fast['hold_wns']:.0f} ps (fast): {summary['status']}")
     for row in rows:
-        print(f"  ram {row[0]}: {row[1]} {row[2]} x {row[3]} = {row[4]} bits, {row[5]}")
+        print(f"  ram {row[0]}: {row[1]} {row[2]} x {row[3]} = {row[4]} bits, {row[5]}"
+              + (f", fill {row[8]:.0%}" if row[6] else ""))
     return 0 if met else 1
-
-
-def layout(arguments):
-    directory = Path(arguments.dir)
-    logs = Path(arguments.logs)
-    values = {}
-    for line in read(directory / "layout.txt").splitlines():
-        key, value = line.split()
-        values[key] = float(value)
-    keys = ("wc_setup_wns", "wc_hold_wns", "bc_setup_wns", "bc_hold_wns", "wiring_faults")
-    for key in keys:
-        if key not in values:
-            raise ReportError(f"layout.txt has no {key}")
-    route = json.loads(read(logs / "5_2_route.json"))
-    global_route = json.loads(read(logs / "5_1_grt.json"))
-    finish = json.loads(read(logs / "6_report.json"))
-    for name, metrics, key in (("detailed route", route, "detailedroute__route__drc_errors"),
-                               ("global route", global_route, "globalroute__design__violations"),
-                               ("final report", finish, "finish__design__instance__count__stdcell")):
-        if key not in metrics:
-            raise ReportError(f"{name} metrics have no {key}")
-    drc = route["detailedroute__route__drc_errors"]
-    overflow = global_route["globalroute__design__violations"]
-    clean = drc == 0 and overflow == 0 and values["wiring_faults"] == 0 and min(
-        values[key] for key in keys[:4]) >= 0
-    print(f"{arguments.name} layout: {finish['finish__design__instance__count__stdcell']} cells, "
-          f"core {finish['finish__design__core__area']:.0f} um2, router drc {drc}, global route "
-          f"overflow {overflow}, wiring faults {values['wiring_faults']:.0f}")
-    print(f"  setup {values['wc_setup_wns']:.0f} ps (slow) {values['bc_setup_wns']:.0f} ps (fast), "
-          f"hold {values['wc_hold_wns']:.0f} ps (slow) {values['bc_hold_wns']:.0f} ps (fast): "
-          f"{'clean' if clean else 'not clean'}")
-    return 0 if clean else 1
 
 
 def table(arguments):
     out = Path(arguments.out)
     heading = ("unit", "top", "status", "cells", "registers", "area", "estimate", "unrepaired",
-               "wc setup", "wc hold", "bc hold", "macros", "macro bits")
+               "wc setup", "bc setup", "wc hold", "bc hold", "macros", "macro area", "macro bits")
     lines = [heading]
     for name in arguments.units:
         path = out / name / "summary.txt"
@@ -186,8 +195,9 @@ def table(arguments):
         lines.append((name, values["top"], values["status"], values["cells"], values["registers"],
                       f"{float(values['area']):.0f}", f"{float(values['estimate_slack']):.0f}",
                       f"{float(values['unrepaired_slack']):.0f}", f"{float(values['wc_setup']):.0f}",
-                      f"{float(values['wc_hold']):.0f}", f"{float(values['bc_hold']):.0f}",
-                      values["macros"], values["macro_bits"]))
+                      f"{float(values['bc_setup']):.0f}", f"{float(values['wc_hold']):.0f}",
+                      f"{float(values['bc_hold']):.0f}", values["macros"],
+                      f"{float(values['macro_area']):.0f}", values["macro_bits"]))
     widths = [max(len(str(line[column])) for line in lines) for column in range(len(heading))]
     for line in lines:
         print("  ".join(str(field).rjust(width) for field, width in zip(line, widths)))
@@ -202,16 +212,13 @@ def main():
     one.add_argument("--top", required=True)
     one.add_argument("--dir", required=True)
     one.add_argument("--macro-libs", required=True)
-    placed = commands.add_parser("layout")
-    placed.add_argument("--name", required=True)
-    placed.add_argument("--dir", required=True)
-    placed.add_argument("--logs", required=True)
+    one.add_argument("--rams", choices=("macros", "boxes", "mock"), required=True)
     every = commands.add_parser("table")
     every.add_argument("--out", required=True)
     every.add_argument("units", nargs="+")
     arguments = parser.parse_args()
     try:
-        return {"unit": unit, "layout": layout, "table": table}[arguments.command](arguments)
+        return {"unit": unit, "table": table}[arguments.command](arguments)
     except ReportError as error:
         print(f"synth summary: {error}", file=sys.stderr)
         return 2

@@ -1,0 +1,66 @@
+# equivalence of each unit's netlist with its RTL, macros compared at their pins
+EQUIV_TOOL ?= eqcheck
+EQUIV_OUT ?= build/equiv
+EQUIV_THREADS ?= 4
+EQUIV_WALL ?= 3600
+EQUIV_UNITS ?= $(SYNTH_UNITS)
+equiv_dir = $(EQUIV_OUT)/$(EQUIV_UNIT)
+equiv_top = $($(EQUIV_UNIT)_TOP)
+equiv_libs = $(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)
+equiv_empty :=
+equiv_space := $(equiv_empty) $(equiv_empty)
+equiv_comma := ,
+
+.PHONY: equiv equiv-run
+
+# The netlist is synthesized again with its inner stages, which guide the search. The same
+# inputs give the same netlist, and the run compares it with that of make synth where one exists.
+# The checker refuses inputs in its working folder, so they lie in syn/ and ref/ below it.
+equiv-run:
+	@test -n "$(equiv_top)" || { echo "equiv-run: no unit $(EQUIV_UNIT)"; exit 1; }
+	@command -v $(EQUIV_TOOL) >/dev/null || { echo "equiv-run: $(EQUIV_TOOL) is not installed"; exit 1; }
+	@test "$(SYNTH_RAMS)" = macros || { echo "equiv-run: the check needs SYNTH_RAMS=macros"; exit 1; }
+	@rm -rf $(equiv_dir) && mkdir -p $(equiv_dir)/ref
+	@$(synth_make) synth-run SYNTH_OUT=$(equiv_dir) SYNTH_NAME=syn SYNTH_TOP=$(equiv_top) \
+	  SYNTH_FILES="$(SYNTH_COMMON) $($(EQUIV_UNIT)_FILES)" SYNTH_STAGES=$(abspath $(equiv_dir))/syn/stages \
+	  || test -f $(equiv_dir)/syn/$(equiv_top).v
+	@test -f $(equiv_dir)/syn/$(equiv_top).v || { echo "equiv-run: no netlist of $(equiv_top)"; exit 1; }
+	@if [ -f $(SYNTH_OUT)/$(EQUIV_UNIT)/$(equiv_top).v ]; then \
+	  if cmp -s $(SYNTH_OUT)/$(EQUIV_UNIT)/$(equiv_top).v $(equiv_dir)/syn/$(equiv_top).v; then \
+	    echo "equiv-run: the netlist is that of $(SYNTH_OUT)/$(EQUIV_UNIT)"; \
+	  else echo "equiv-run: the netlist differs from that of $(SYNTH_OUT)/$(EQUIV_UNIT), which is older"; fi; fi
+	@$(SYNTH_TOOL) ref --top $(equiv_top) $(addprefix --lib ,$(equiv_libs)) --ignore-assertions \
+	  --findings $(equiv_dir)/ref/findings.txt -o $(equiv_dir)/ref/ref.v $$(cat $(equiv_dir)/syn/files.lst) \
+	  > $(equiv_dir)/ref/ref.log 2>&1 \
+	  || { tail -20 $(equiv_dir)/ref/ref.log; echo "equiv-run: the reference of $(equiv_top) failed"; exit 1; }
+	@if grep -q -E '^(stop|undriven|z|full_case|parallel_case|latch|async) ' $(equiv_dir)/ref/findings.txt; then \
+	  grep -E '^(stop|undriven|z|full_case|parallel_case|latch|async) ' $(equiv_dir)/ref/findings.txt | head; \
+	  echo "equiv-run: the reference of $(equiv_top) has findings that the job does not cover"; exit 1; fi
+	@{ echo "input_paths:"; \
+	  echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
+	  echo "  - ['syn/$(equiv_top).v', 'ref/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(equiv_top)'"; \
+	  echo "verilog_design2_top: '$(equiv_top)'"; \
+	  echo "liberty_files: [$(subst $(equiv_space),$(equiv_comma) ,$(foreach lib,$(abspath $(equiv_libs)),'$(lib)'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['i_clk']"; \
+	  echo "hints: ['syn/stages']"; \
+	  echo "threads: $(EQUIV_THREADS)"; \
+	  echo "budget_wall_s: $(EQUIV_WALL)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; } > $(equiv_dir)/job.yaml
+	@echo "equiv-run: $(equiv_top) in $(equiv_dir)"
+	@rc=0; cd $(equiv_dir) && $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || rc=$$?; \
+	verdict=$$(grep -h -o 'Verdict: .*' run.log | tail -1); \
+	echo "$(EQUIV_UNIT) $(equiv_top) exit $$rc $${verdict:-no verdict}" > result.txt; cat result.txt; \
+	test $$rc -eq 0
+
+# every unit in turn; only exit 0 passes, and any other result fails the target
+equiv:
+	@failed=""; for unit in $(EQUIV_UNITS); do \
+	  $(synth_make) equiv-run EQUIV_UNIT=$$unit || failed="$$failed $$unit"; done; \
+	for unit in $(EQUIV_UNITS); do \
+	  cat $(EQUIV_OUT)/$$unit/result.txt 2>/dev/null || echo "$$unit not run to a verdict"; done; \
+	test -z "$$failed" || { echo "equiv: not proved:$$failed"; exit 1; }
