@@ -1,5 +1,4 @@
-# set by the caller: BT_ROOT, BT_UNIT, BT_NETLIST, and BT_MACROS for a unit with ram macros
-# (as fakeregfile_128x64)
+# set by the caller: BT_ROOT, BT_UNIT and BT_NETLIST
 export PLATFORM = asap7
 
 export DESIGN_NAME = bt_$(BT_UNIT)
@@ -8,15 +7,21 @@ export SYNTH_NETLIST_FILES = $(BT_NETLIST)
 export VERILOG_FILES = $(BT_NETLIST)
 export SDC_FILE = $(BT_ROOT)/syn/bt_top.sdc
 
+# every macro shape that the ram wrappers can pick; a shape that a unit does not use costs nothing
+BT_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+  fakeram7_256x34 fakeram7_128x64 fakeram7_256x32 fakeram_512x8 fakeram7_64x28 \
+  fakeram7_64x25 fakeram_32x46 fakeram_64x22 fakeram7_64x21 fakeram_64x20
+export ADDITIONAL_LEFS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
 # corners
 export CORNER = WC
 export CORNERS = WC BC
-export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export ADDITIONAL_LEFS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan; bt_disp has 1,303 ports on 1,200 cells, so its die is sized by its pins
+# floorplan; bt_disp has 1,303 ports on 1,300 cells, so its die is sized by its pins
 utilization_disp = 10
 export CORE_UTILIZATION = $(or $(utilization_$(BT_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
@@ -24,7 +29,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# fakeram macros have no layout of their own
+# the fake macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 
 # the reset port is timed from clock tree synthesis on

@@ -24,5 +24,22 @@ foreach corner {wc bc} {
   puts $summary "${corner}_setup_wns [format %.1f [expr {1e12 * [sta::worst_slack_scene $scene max]}]]"
   puts $summary "${corner}_hold_wns [format %.1f [expr {1e12 * [sta::worst_slack_scene $scene min]}]]"
 }
-puts $summary "wiring_faults [check_wiring]"
+
+# signal nets with two or more pins and no wire
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "signal_nets $signal_nets"
+puts $summary "unrouted_nets $unrouted"
 close $summary

@@ -1,0 +1,134 @@
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+TIMING_KEYS = ("wc_setup_wns", "bc_setup_wns", "wc_hold_wns", "bc_hold_wns")
+CHECK_KEYS = TIMING_KEYS + ("signal_nets", "unrouted_nets")
+
+# flow metrics that the verdict needs, by the log that holds them
+METRICS = {
+    "5_1_grt.json": ("globalroute__design__violations",),
+    "5_2_route.json": ("detailedroute__route__drc_errors",),
+    "6_report.json": ("finish__design__instance__count__stdcell", "finish__design__instance__count__macros",
+                      "finish__design__core__area", "finish__design__die__area",
+                      "finish__design__instance__utilization"),
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_json(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return json.loads(path.read_text())
+
+
+def check(arguments):
+    directory = Path(arguments.dir)
+    path = directory / "layout.txt"
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    values = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 2:
+            raise ReportError(f"{path}: line not understood: {line!r}")
+        values[fields[0]] = float(fields[1])
+    for key in CHECK_KEYS:
+        if key not in values:
+            raise ReportError(f"{path} has no {key}")
+
+    for log, keys in METRICS.items():
+        metrics = read_json(Path(arguments.logs) / log)
+        for key in keys:
+            if key not in metrics:
+                raise ReportError(f"{log} has no {key}")
+            values[key] = float(metrics[key])
+    for report in ("5_route_drc.rpt", "6_finish.rpt"):
+        if not (Path(arguments.reports) / report).is_file():
+            raise ReportError(f"{report} is missing")
+
+    # the last congestion table of global routing ends in the total overflow, horizontal and vertical
+    route_log = Path(arguments.logs) / "5_1_grt.log"
+    if not route_log.is_file():
+        raise ReportError(f"{route_log} is missing")
+    totals = re.findall(r"^Total\s+\d+\s+\d+\s+[\d.]+%\s+(\d+)\s*/\s*(\d+)\s*/\s*(\d+)\s*$",
+                        route_log.read_text(), re.M)
+    if not totals:
+        raise ReportError(f"{route_log} has no congestion total")
+    values["globalroute__route__overflow"] = float(totals[-1][2])
+
+    faults = []
+    if values["globalroute__route__overflow"] != 0 or values["globalroute__design__violations"] != 0:
+        faults.append("global routing overflow")
+    if values["detailedroute__route__drc_errors"] != 0:
+        faults.append("router drc violations")
+    if values["unrouted_nets"] != 0 or values["signal_nets"] == 0:
+        faults.append("unrouted nets")
+    faults += [key for key in TIMING_KEYS if values[key] < 0]
+    values["clean"] = 0 if faults else 1
+
+    with open(directory / "summary.txt", "w") as summary:
+        for key, value in values.items():
+            summary.write(f"{key} {value}\n")
+    print(f"{arguments.name} layout: {values['finish__design__instance__count__stdcell']:.0f} cells, "
+          f"{values['finish__design__instance__count__macros']:.0f} macros, core "
+          f"{values['finish__design__core__area']:.0f} um2, overflow "
+          f"{values['globalroute__route__overflow']:.0f}, router drc "
+          f"{values['detailedroute__route__drc_errors']:.0f}, unrouted nets {values['unrouted_nets']:.0f}")
+    print(f"  setup {values['wc_setup_wns']:.0f} ps (slow) {values['bc_setup_wns']:.0f} ps (fast), hold "
+          f"{values['wc_hold_wns']:.0f} ps (slow) {values['bc_hold_wns']:.0f} ps (fast): "
+          + ("clean" if not faults else "not clean (" + ", ".join(faults) + ")"))
+    return 0 if not faults else 1
+
+
+def table(arguments):
+    heading = ("unit", "cells", "macros", "core um2", "util", "overflow", "drc", "unrouted",
+               "wc setup", "bc setup", "wc hold", "bc hold", "result")
+    lines = [heading]
+    for name in arguments.units:
+        path = Path(arguments.out) / name / "summary.txt"
+        if not path.is_file():
+            lines.append((name,) + ("-",) * (len(heading) - 2) + ("failed",))
+            continue
+        values = {key: float(value) for key, value in (line.split() for line in path.read_text().splitlines())}
+        lines.append((name, f"{values['finish__design__instance__count__stdcell']:.0f}",
+                      f"{values['finish__design__instance__count__macros']:.0f}",
+                      f"{values['finish__design__core__area']:.0f}",
+                      f"{values['finish__design__instance__utilization']:.2f}",
+                      f"{values['globalroute__route__overflow']:.0f}",
+                      f"{values['detailedroute__route__drc_errors']:.0f}", f"{values['unrouted_nets']:.0f}",
+                      *(f"{values[key]:.0f}" for key in ("wc_setup_wns", "bc_setup_wns", "wc_hold_wns",
+                                                         "bc_hold_wns")),
+                      "clean" if values["clean"] else "not clean"))
+    widths = [max(len(line[column]) for line in lines) for column in range(len(heading))]
+    for line in lines:
+        print("  ".join(field.rjust(width) for field, width in zip(line, widths)))
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", action="store_true")
+    parser.add_argument("--out")
+    parser.add_argument("--name")
+    parser.add_argument("--dir")
+    parser.add_argument("--logs")
+    parser.add_argument("--reports")
+    parser.add_argument("units", nargs="*")
+    arguments = parser.parse_args()
+    try:
+        if arguments.table:
+            return table(arguments)
+        return check(arguments)
+    except ReportError as error:
+        print(f"layout report: {error}", file=sys.stderr)
+        return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
