@@ -16,6 +16,7 @@ endef
 include tools/tools.mk
 -include tools/sim2.mk
 include tools/synth.mk
+include tools/equiv.mk
 
 .PHONY: lint test perf elab model accuracy coverage formal mutants synth pnr
 
@@ -55,13 +56,11 @@ mutants:
 accuracy:
 	python3 dv/accuracy/accuracy.py
 
-# every unit synthesized and timed at the slow corner; the whole top once it builds
+# every unit synthesized with its macros and timed at both corners
 synth: synth-units
 
-# layout of the units that are placed and routed today
-pnr:
-	$(MAKE) pnr-run PNR_UNIT=csr
-	$(MAKE) pnr-run PNR_UNIT=disp
+# every unit that is laid out whole
+pnr: pnr-units
 
 formal:
 	$(MAKE) -C formal -j2
