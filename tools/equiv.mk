@@ -4,23 +4,29 @@ EQUIV_OUT ?= build/equiv
 EQUIV_THREADS ?= 4
 EQUIV_WALL ?= 3600
 EQUIV_UNITS ?= $(SYNTH_UNITS)
-equiv_dir = $(EQUIV_OUT)/$(EQUIV_UNIT)
+EQUIV_ROUTED_UNITS ?= $(PNR_UNITS)
+EQUIV_NETLIST ?= synth
+equiv_dir = $(EQUIV_OUT)/$(EQUIV_UNIT)$(if $(filter routed,$(EQUIV_NETLIST)),_routed)
+equiv_routed = $(PNR_OUT)/$(EQUIV_UNIT)/results/asap7/bt_$(EQUIV_UNIT)/base/6_final.v
+equiv_candidate = $(if $(filter routed,$(EQUIV_NETLIST)),net/$(equiv_top)_routed.v,syn/$(equiv_top).v)
 equiv_top = $($(EQUIV_UNIT)_TOP)
 equiv_libs = $(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)
 equiv_empty :=
 equiv_space := $(equiv_empty) $(equiv_empty)
 equiv_comma := ,
 
-.PHONY: equiv equiv-run
+.PHONY: equiv equiv-routed equiv-run
 
 # The netlist is synthesized again with its inner stages, which guide the search. The same
 # inputs give the same netlist, and the run compares it with that of make synth where one exists.
-# The checker refuses inputs in its working folder, so they lie in syn/ and ref/ below it.
+# With EQUIV_NETLIST=routed the routed netlist of make pnr is checked instead, with the same
+# guide. The checker refuses inputs in its working folder, so they lie in folders below it.
 equiv-run:
 	@test -n "$(equiv_top)" || { echo "equiv-run: no unit $(EQUIV_UNIT)"; exit 1; }
+	@test "$(EQUIV_NETLIST)" != routed || test -f $(equiv_routed) || { echo "equiv-run: $(equiv_routed) is missing"; exit 1; }
 	@command -v $(EQUIV_TOOL) >/dev/null || { echo "equiv-run: $(EQUIV_TOOL) is not installed"; exit 1; }
 	@test "$(SYNTH_RAMS)" = macros || { echo "equiv-run: the check needs SYNTH_RAMS=macros"; exit 1; }
-	@rm -rf $(equiv_dir) && mkdir -p $(equiv_dir)/ref
+	@rm -rf $(equiv_dir) && mkdir -p $(equiv_dir)/ref $(equiv_dir)/net
 	@$(synth_make) synth-run SYNTH_OUT=$(equiv_dir) SYNTH_NAME=syn SYNTH_TOP=$(equiv_top) \
 	  SYNTH_FILES="$(SYNTH_COMMON) $($(EQUIV_UNIT)_FILES)" SYNTH_STAGES=$(abspath $(equiv_dir))/syn/stages \
 	  || test -f $(equiv_dir)/syn/$(equiv_top).v
@@ -28,7 +34,8 @@ equiv-run:
 	@if [ -f $(SYNTH_OUT)/$(EQUIV_UNIT)/$(equiv_top).v ]; then \
 	  if cmp -s $(SYNTH_OUT)/$(EQUIV_UNIT)/$(equiv_top).v $(equiv_dir)/syn/$(equiv_top).v; then \
 	    echo "equiv-run: the netlist is that of $(SYNTH_OUT)/$(EQUIV_UNIT)"; \
-	  else echo "equiv-run: the netlist differs from that of $(SYNTH_OUT)/$(EQUIV_UNIT), which is older"; fi; fi
+	  else echo "equiv-run: the netlist differs from that of $(SYNTH_OUT)/$(EQUIV_UNIT)"; fi; fi
+	@test "$(EQUIV_NETLIST)" != routed || cp $(equiv_routed) $(equiv_dir)/$(equiv_candidate)
 	@$(SYNTH_TOOL) ref --top $(equiv_top) $(addprefix --lib ,$(equiv_libs)) --ignore-assertions \
 	  --findings $(equiv_dir)/ref/findings.txt -o $(equiv_dir)/ref/ref.v $$(cat $(equiv_dir)/syn/files.lst) \
 	  > $(equiv_dir)/ref/ref.log 2>&1 \
@@ -38,7 +45,7 @@ equiv-run:
 	  echo "equiv-run: the reference of $(equiv_top) has findings that the job does not cover"; exit 1; fi
 	@{ echo "input_paths:"; \
 	  echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
-	  echo "  - ['syn/$(equiv_top).v', 'ref/ref.v.boxes']"; \
+	  echo "  - ['$(equiv_candidate)', 'ref/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(equiv_top)'"; \
 	  echo "verilog_design2_top: '$(equiv_top)'"; \
 	  echo "liberty_files: [$(subst $(equiv_space),$(equiv_comma) ,$(foreach lib,$(abspath $(equiv_libs)),'$(lib)'))]"; \
@@ -51,10 +58,10 @@ equiv-run:
 	  echo "budget_wall_s: $(EQUIV_WALL)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; } > $(equiv_dir)/job.yaml
-	@echo "equiv-run: $(equiv_top) in $(equiv_dir)"
+	@echo "equiv-run: $(equiv_candidate) of $(equiv_top) in $(equiv_dir)"
 	@rc=0; cd $(equiv_dir) && $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || rc=$$?; \
 	verdict=$$(grep -h -o 'Verdict: .*' run.log | tail -1); \
-	echo "$(EQUIV_UNIT) $(equiv_top) exit $$rc $${verdict:-no verdict}" > result.txt; cat result.txt; \
+	echo "$(EQUIV_UNIT) $(EQUIV_NETLIST) exit $$rc $${verdict:-no verdict}" > result.txt; cat result.txt; \
 	test $$rc -eq 0
 
 # every unit in turn; only exit 0 passes, and any other result fails the target
@@ -64,3 +71,11 @@ equiv:
 	for unit in $(EQUIV_UNITS); do \
 	  cat $(EQUIV_OUT)/$$unit/result.txt 2>/dev/null || echo "$$unit not run to a verdict"; done; \
 	test -z "$$failed" || { echo "equiv: not proved:$$failed"; exit 1; }
+
+# the routed netlist of every unit that is laid out
+equiv-routed:
+	@failed=""; for unit in $(EQUIV_ROUTED_UNITS); do \
+	  $(synth_make) equiv-run EQUIV_NETLIST=routed EQUIV_UNIT=$$unit || failed="$$failed $$unit"; done; \
+	for unit in $(EQUIV_ROUTED_UNITS); do \
+	  cat $(EQUIV_OUT)/$${unit}_routed/result.txt 2>/dev/null || echo "$$unit routed not run to a verdict"; done; \
+	test -z "$$failed" || { echo "equiv-routed: not proved:$$failed"; exit 1; }

@@ -6,6 +6,7 @@ SYNTH_ENDPOINTS ?= 200000
 SYNTH_SDC ?= syn/bt_top.sdc
 SYNTH_STAGES ?=
 SYNTH_KEEP ?=
+SYNTH_CROSSINGS ?= 0
 synth_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 # The ram wrappers are built as they are, with arrays above 4,096 bits in PDK macros. With
@@ -87,11 +88,11 @@ synth-run:
 	  $(SYNTH_TOOL) --run-record $(synth_dir)/synth.run.json tools/synth.tcl > $(synth_dir)/synth.log 2>&1 \
 	  || { tail -20 $(synth_dir)/synth.log; echo "synth-run: synthesis of $(SYNTH_TOP) failed"; exit 1; }
 	@STA_CORNER=wc STA_LIBS="$(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)" STA_NETLIST=$(synth_dir)/$(SYNTH_TOP).v \
-	STA_TOP=$(SYNTH_TOP) STA_SDC=$(SYNTH_SDC) STA_OUT_DIR=$(synth_dir) \
+	STA_TOP=$(SYNTH_TOP) STA_SDC=$(SYNTH_SDC) STA_OUT_DIR=$(synth_dir) STA_CROSSINGS=$(SYNTH_CROSSINGS) \
 	  $(STA_TOOL) -exit syn/sta.tcl > $(synth_dir)/sta_wc.log 2>&1 \
 	  || { tail -20 $(synth_dir)/sta_wc.log; echo "synth-run: slow-corner timing failed"; exit 1; }
 	@STA_CORNER=bc STA_LIBS="$(SYNTH_BC_LIBS) $(SYNTH_MACRO_LIBS)" STA_NETLIST=$(synth_dir)/$(SYNTH_TOP).v \
-	STA_TOP=$(SYNTH_TOP) STA_SDC=$(SYNTH_SDC) STA_OUT_DIR=$(synth_dir) \
+	STA_TOP=$(SYNTH_TOP) STA_SDC=$(SYNTH_SDC) STA_OUT_DIR=$(synth_dir) STA_CROSSINGS=$(SYNTH_CROSSINGS) \
 	  $(STA_TOOL) -exit syn/sta.tcl > $(synth_dir)/sta_bc.log 2>&1 \
 	  || { tail -20 $(synth_dir)/sta_bc.log; echo "synth-run: fast-corner timing failed"; exit 1; }
 	@$(SYNTH_TOOL) elab --top $(SYNTH_TOP) $(addprefix --blackbox ,$(SYNTH_RAM_MODULES)) --ignore-assertions \
@@ -116,10 +117,10 @@ synth-units:
 	python3 tools/synth_summary.py table --out $(SYNTH_OUT) $(SYNTH_UNITS); \
 	test -z "$$failed" || { echo "synth-units: failed:$$failed"; exit 1; }
 
-# the shipped top, with the four cores built once
+# the shipped top, with the four cores built once; the common list brings the macro files
 synth-top:
-	@$(synth_make) synth-run SYNTH_NAME=top SYNTH_TOP=bt_top SYNTH_FILES="-f rtl/bt_top.f" \
-	  SYNTH_KEEP=bt_core
+	@$(synth_make) synth-run SYNTH_NAME=top SYNTH_TOP=bt_top SYNTH_FILES="$(SYNTH_COMMON) -f rtl/bt_top.f" \
+	  SYNTH_KEEP=bt_core SYNTH_CROSSINGS=20000
 
 synth-summary:
 	python3 tools/synth_summary.py table --out $(SYNTH_OUT) $(SYNTH_UNITS)
