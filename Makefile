@@ -17,6 +17,7 @@ include tools/tools.mk
 -include tools/sim2.mk
 include tools/synth.mk
 include tools/equiv.mk
+include tools/gate.mk
 
 .PHONY: lint test perf elab model accuracy coverage formal mutants synth pnr
 
