@@ -27,7 +27,12 @@ export CORE_UTILIZATION = $(or $(utilization_$(BT_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
 export MACRO_PLACE_HALO = 2 2
+
+# A unit whose routing has not converged by this pass is reported with its violations, so that
+# one unit cannot hold the run for an hour.
+export DETAILED_ROUTE_END_ITERATION = 20
 
 # the fake macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
