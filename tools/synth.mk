@@ -132,6 +132,8 @@ PNR_UNITS ?= csr disp jobq ingest rrec harq out load chk
 PNR_OUT ?= build/syn/pnr
 PNR_CORES ?= 4
 PNR_SYNTH ?= 1
+# seconds after which the router's long steps end early; empty for none
+PNR_BUDGET ?=
 pnr_dir = $(PNR_OUT)/$(PNR_UNIT)
 pnr_netlist = $(SYNTH_OUT)/$(PNR_UNIT)/bt_$(PNR_UNIT).v
 
@@ -148,7 +150,8 @@ pnr-run:
 	@echo "pnr-run: bt_$(PNR_UNIT) in $(pnr_dir)"
 	@$(MAKE) --no-print-directory -C $(pnr_dir) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  BT_ROOT=$(CURDIR) BT_UNIT=$(PNR_UNIT) BT_NETLIST=$(abspath $(pnr_netlist)) \
-	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) > $(pnr_dir)/flow.log 2>&1 \
+	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
+	  $(if $(PNR_BUDGET),PNR_DEADLINE=$$(( $$(date +%s) + $(PNR_BUDGET) ))) > $(pnr_dir)/flow.log 2>&1 \
 	  || { tail -30 $(pnr_dir)/flow.log; echo "pnr-run: layout of bt_$(PNR_UNIT) failed"; exit 1; }
 	@CHECK_RESULTS_DIR=$(pnr_dir)/results/asap7/bt_$(PNR_UNIT)/base CHECK_OUT_DIR=$(pnr_dir) \
 	CHECK_WC_LIBS="$(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)" CHECK_BC_LIBS="$(SYNTH_BC_LIBS) $(SYNTH_MACRO_LIBS)" \
