@@ -62,8 +62,20 @@ def check(arguments):
         raise ReportError(f"{route_log} has no congestion total")
     values["globalroute__route__overflow"] = float(totals[-1][2])
 
+    # the router writes a congestion report only where edges are over capacity; the latest
+    # stage's report is the state that detailed routing starts from
+    congested = 0
+    for report in ("congestion_post_recover_power.rpt", "congestion_post_repair_timing.rpt",
+                   "congestion_post_repair_design.rpt", "congestion.rpt"):
+        path = Path(arguments.reports) / report
+        if path.is_file():
+            congested = path.read_text().count("violation type:")
+            break
+    values["globalroute__congested_edges"] = float(congested)
+
     faults = []
-    if values["globalroute__route__overflow"] != 0 or values["globalroute__design__violations"] != 0:
+    if (values["globalroute__route__overflow"] != 0 or values["globalroute__design__violations"] != 0
+            or values["globalroute__congested_edges"] != 0):
         faults.append("global routing overflow")
     if values["detailedroute__route__drc_errors"] != 0:
         faults.append("router drc violations")
@@ -78,7 +90,8 @@ def check(arguments):
     print(f"{arguments.name} layout: {values['finish__design__instance__count__stdcell']:.0f} cells, "
           f"{values['finish__design__instance__count__macros']:.0f} macros, core "
           f"{values['finish__design__core__area']:.0f} um2, overflow "
-          f"{values['globalroute__route__overflow']:.0f}, router drc "
+          f"{values['globalroute__route__overflow']:.0f} ({values['globalroute__congested_edges']:.0f} edges after "
+          f"repair), router drc "
           f"{values['detailedroute__route__drc_errors']:.0f}, unrouted nets {values['unrouted_nets']:.0f}")
     print(f"  setup {values['wc_setup_wns']:.0f} ps (slow) {values['bc_setup_wns']:.0f} ps (fast), hold "
           f"{values['wc_hold_wns']:.0f} ps (slow) {values['bc_hold_wns']:.0f} ps (fast): "
