@@ -6,6 +6,8 @@ EQUIV_WALL ?= 3600
 EQUIV_UNITS ?= $(SYNTH_UNITS)
 EQUIV_ROUTED_UNITS ?= $(PNR_UNITS)
 EQUIV_NETLIST ?= synth
+# units whose netlist holds state codes of its own, so that the two agree only from reset
+EQUIV_RESET_UNITS ?= harq
 equiv_dir = $(EQUIV_OUT)/$(EQUIV_UNIT)$(if $(filter routed,$(EQUIV_NETLIST)),_routed)
 equiv_routed = $(PNR_OUT)/$(EQUIV_UNIT)/results/asap7/bt_$(EQUIV_UNIT)/base/6_final.v
 equiv_candidate = $(if $(filter routed,$(EQUIV_NETLIST)),net/$(equiv_top)_routed.v,syn/$(equiv_top).v)
@@ -53,6 +55,7 @@ equiv-run:
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
+	  $(if $(filter $(EQUIV_UNIT),$(EQUIV_RESET_UNITS)),echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2";) \
 	  echo "hints: ['syn/stages']"; \
 	  echo "threads: $(EQUIV_THREADS)"; \
 	  echo "budget_wall_s: $(EQUIV_WALL)"; \

@@ -7,6 +7,7 @@ SYNTH_SDC ?= syn/bt_top.sdc
 SYNTH_STAGES ?=
 SYNTH_KEEP ?=
 SYNTH_CROSSINGS ?= 0
+SYNTH_PATHS ?= 1
 synth_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 # The ram wrappers are built as they are, with arrays above 4,096 bits in PDK macros. With
@@ -84,7 +85,7 @@ synth-run:
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_LIBS="$(SYNTH_WC_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_TIE_HIGH="$(SYNTH_TIE_HIGH)" SYNTH_TIE_LOW="$(SYNTH_TIE_LOW)" \
 	SYNTH_BOXES="$(SYNTH_BOXES)" SYNTH_MOCK=$(SYNTH_MOCK) SYNTH_KEEP="$(SYNTH_KEEP)" \
-	SYNTH_SDC=$(SYNTH_SDC) SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_ENDPOINTS=$(SYNTH_ENDPOINTS) \
+	SYNTH_SDC=$(SYNTH_SDC) SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_ENDPOINTS=$(SYNTH_ENDPOINTS) SYNTH_PATHS=$(SYNTH_PATHS) \
 	  $(SYNTH_TOOL) --run-record $(synth_dir)/synth.run.json tools/synth.tcl > $(synth_dir)/synth.log 2>&1 \
 	  || { tail -20 $(synth_dir)/synth.log; echo "synth-run: synthesis of $(SYNTH_TOP) failed"; exit 1; }
 	@STA_CORNER=wc STA_LIBS="$(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)" STA_NETLIST=$(synth_dir)/$(SYNTH_TOP).v \
@@ -120,7 +121,7 @@ synth-units:
 # the shipped top, with the four cores built once; the common list brings the macro files
 synth-top:
 	@$(synth_make) synth-run SYNTH_NAME=top SYNTH_TOP=bt_top SYNTH_FILES="$(SYNTH_COMMON) -f rtl/bt_top.f" \
-	  SYNTH_KEEP=bt_core SYNTH_CROSSINGS=20000
+	  SYNTH_KEEP=bt_core SYNTH_CROSSINGS=20000 SYNTH_PATHS=0
 
 synth-summary:
 	python3 tools/synth_summary.py table --out $(SYNTH_OUT) $(SYNTH_UNITS)

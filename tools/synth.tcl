@@ -89,27 +89,35 @@ proc block_of {endpoint} {
 set worst [dict create]
 set channel [open $out/endpoints.rpt]
 foreach line [split [read $channel] "\n"] {
-  if {![regexp {^Endpoint (\S+), slack ([-0-9.]+)} $line -> endpoint slack]} {
+  if {![regexp {^Endpoint (\S+), slack ([-0-9.]+)(?:, from (\S+))?} $line -> endpoint slack from]} {
     continue
   }
   set block [block_of $endpoint]
   if {![dict exists $worst $block]} {
-    dict set worst $block [list $endpoint $slack 0 0]
+    dict set worst $block [list $endpoint $slack 0 0 $from]
   }
-  lassign [dict get $worst $block] first first_slack count failing
+  lassign [dict get $worst $block] first first_slack count failing first_from
   incr count
   if {$slack < 0} {
     incr failing
   }
-  dict set worst $block [list $first $first_slack $count $failing]
+  dict set worst $block [list $first $first_slack $count $failing $first_from]
 }
 close $channel
+
+# A full path per block takes a minute or more on the whole top, so SYNTH_PATHS=0 lists the
+# start of each block's worst path only.
+set full_paths [expr {![info exists env(SYNTH_PATHS)] || $env(SYNTH_PATHS)}]
 
 set paths_channel [open $out/paths.rpt w]
 set rank 0
 dict for {block entry} $worst {
-  lassign $entry endpoint slack count failing
+  lassign $entry endpoint slack count failing from
   incr rank
+  if {!$full_paths} {
+    puts $paths_channel "block $block endpoints $count failing $failing slack $slack depth - from $from to $endpoint"
+    continue
+  }
   set pins [get_pins -quiet $endpoint]
   if {[llength $pins] == 0} {
     set pins [get_ports $endpoint]
