@@ -2,14 +2,16 @@ Implementation
 ==============
 
 The block is synthesized unit by unit for the ASAP7 PDK of the reference flow, with RVT
-cells at the slow corner and one clock of 2,500 ps (400 MHz). Each netlist is then timed at
-the slow and the fast corner. The RAM wrappers are still behavioural, so every RAM instance
-is left as a black box and listed with the macros that it needs. Two small units are taken
-through placement and routing. The synthesis commands, their options and the tools that run
-each step are described in ``tools/README.rst``.
+cells at the slow corner and one clock of 2,500 ps (400 MHz). Every RAM array above 4,096
+bits is built from the platform's ``fakeram`` and ``fakeregfile`` macros, which synthesis
+takes from their Liberty files. Each netlist is timed at the slow and the fast corner, proved
+equal to its RTL by the equivalence checker, and the smaller units are placed and routed
+with their macros. The whole top is synthesized once, with the four cores built from one
+module, to time the paths between units. The tools that run each step are listed in
+``tools/README.rst``.
 
 Every figure below comes from the make target named with it, run on the RTL as it stands.
-The targets write their reports under ``build/syn``.
+The targets write their reports under ``build/``.
 
 Corners and clock
 -----------------
@@ -20,6 +22,8 @@ Corner  Liberty (NLDM, RVT)        Supply  Temp.  Used for
 WC      ``asap7sc7p5t_*_RVT_SS``   0.63 V  100 °C synthesis, setup and hold
 BC      ``asap7sc7p5t_*_RVT_FF``   0.77 V  25 °C  setup and hold
 ======= ========================== ======= ====== =========================================
+
+The macros have one Liberty corner each, which is read at both corners.
 
 The clock ``core_clk`` is created on ``i_clk`` with a period of 2,500 ps. The setup
 uncertainty is 75 ps and the hold uncertainty 10 ps. Before clock tree synthesis the clock
@@ -42,9 +46,9 @@ outputs                      1,000     -25       4 fF load
 
 Logic outside a unit may take 40 % of the period at each port, so a path from an input
 straight to an output has 20 % (500 ps less the uncertainty). Two units joined at a port may
-together need up to 120 % of the period, so paths across units are judged only where the
-whole top is built. The minimum delays are chosen so that an output that meets its own hold
-check never breaks the hold assumption of the input that it drives.
+together need up to 120 % of the period, so paths across units are judged only in the run of
+the whole top. The minimum delays are chosen so that an output that meets its own hold check
+never breaks the hold assumption of the input that it drives.
 
 There is one timing exception. ``i_rst_n`` has no input delay in synthesis and up to
 placement, because the reset net reaches every register with a reset and has no buffers
@@ -56,203 +60,332 @@ paths.
 Synthesis settings
 ------------------
 
-The RAM wrappers ``bt_ram_1rw`` and ``bt_ram_1r1w`` are black boxes, one for each set of
-parameters. Their cells, registers and area are not in the counts below. Paths that begin
-or end at a RAM port are in the synthesis estimate, which takes RAM outputs as valid at 40 %
-of the period and RAM inputs as due at 60 %, but not in the reports of the netlist.
+The RAM wrappers are built as they are, so each large array becomes its macros and the
+wrapper's own registers (the registered write, the forwarding word and the read row). The
+macro models in ``rtl/macros`` are read with the sources, and synthesis puts the Liberty cell
+in place of every module that has a cell's name. Registers keep the polarity of the RTL, so
+that the equivalence checker can pair them.
 
-Registers keep the polarity of the RTL, so that the equivalence check can pair them.
+``SYNTH_RAMS=boxes`` leaves the wrappers as black boxes and ``SYNTH_RAMS=mock`` cuts each
+large array to one word. Neither mode is used for the figures below.
 
 Timing figures
 --------------
 
-Each unit is given three setup figures and two hold figures.
+Each unit is given four setup figures and two hold figures.
 
 ========== ===================================================================================
 Figure     Meaning
 ========== ===================================================================================
 estimate   the synthesis estimate of the laid-out unit: wires of a rough placement, clock
-           tree, port buffers and the buffering of long nets, RAM ports with the assumed times
-unrepaired the netlist with ideal clocks and wire loads by fan-out, before any buffering, so
-           that nets of high fan-out make it pessimistic
-WC setup   the netlist at the slow corner with pin loads only, which is optimistic
+           tree, port buffers and the buffering of long nets
+unrepaired the netlist with ideal clocks and wire loads by fan-out, before any buffering
+WC setup   the netlist at the slow corner with pin loads only and no buffering
+BC setup   the same at the fast corner
 hold       the netlist at each corner with ideal clocks and pin loads only
 ========== ===================================================================================
 
 A unit meets its synthesis target when both the estimate and the WC setup slack are zero or
 more. Hold is repaired and judged after clock tree synthesis, so the hold figures of the
-netlist are listed only. An unrepaired slack below zero marks a path that depends on the
-buffering of layout.
+netlist are listed only. The netlist figures see every net as synthesis left it, and a net
+that drives a macro pin of every macro in a wrapper has no buffer tree yet. Such a net
+dominates the WC setup figure of ``bt_out``, ``bt_dec`` and ``bt_core``, where it is
+several nanoseconds, and layout builds its buffer tree.
 
 Results
 -------
 
-Measured by ``make synth-units`` (each unit also by ``make synth-<unit>``). Slacks are in
-picoseconds and areas in square micrometres.
+Measured by ``make synth`` (each unit also by ``make synth-<unit>``). Cells and area
+include the macros. Slacks are in picoseconds and areas in square micrometres.
 
-========= ======= ========= ====== ======== ========== ======== ======= ======= ======
-Unit      Cells   Registers Area   Estimate Unrepaired WC setup WC hold BC hold Target
-========= ======= ========= ====== ======== ========== ======== ======= ======= ======
-bt_csr    8,015   1,545     1,090  -2       -111       68       27      16      missed
-bt_jobq   20,801  4,896     2,931  8        -204       75       33      16      met
-bt_disp   1,209   77        116    -47      -41        3        36      17      missed
-bt_ingest 13,940  3,806     2,116  306      229        498      6       12      met
-bt_rrec   53,002  13,688    7,798  72       -19        394      36      19      met
-bt_harq   not run
-bt_out    50,041  12,677    7,328  8        132        180      45      17      met
-bt_load   72,143  18,083    10,832 247      280        361      11      14      met
-bt_chk    15,250  3,219     2,223  127      191        248      27      15      met
-bt_dec    422,239 81,470    61,029 8        -33        558      6       12      met
-bt_core   519,645 102,472   75,508 35       -198       412      6       12      met
-========= ======= ========= ====== ======== ========== ======== ======= ======= ======
+========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
+Unit      Cells   Registers Area    Macros Macro    Estimate Unrepaired WC setup BC setup WC hold BC hold Target
+                                           area
+========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
+bt_csr    8,387   1,625     1,107   0      0        2        71         118      276      8       13      met
+bt_jobq   24,832  6,177     5,397   8      1,835    4        -142       72       259      7       -4      met
+bt_disp   1,307   77        128     0      0        6        20         60       254      36      17      met
+bt_ingest 16,048  4,331     6,838   16     4,403    206      92         425      1,061    6       12      met
+bt_rrec   65,526  16,810    36,167  96     26,418   120      -68        414      1,108    37      19      met
+bt_harq   55,446  13,122    19,916  44     12,108   0        -124       134      287      -5      -15     met
+bt_out    53,526  13,790    14,616  25     6,650    2        -1,799     -1,502   298      40      -5      missed
+bt_load   72,228  18,083    76,864  24     66,045   219      110        362      396      11      15      met
+bt_chk    17,574  3,995     3,960   6      1,376    70       157        229      334      27      -2      met
+bt_dec    512,631 107,020   125,817 212    51,735   9        -238       -3,672   130      -470    -199    missed
+bt_core   606,124 128,793   207,005 242    119,157  93       -239       -3,672   130      -470    -199    missed
+========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
 
-``bt_core`` holds one ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` = 384. The block
-holds four cores, so the cores alone come to about 2.1 million cells and 302,000 µm² of
-logic.
+``bt_core`` holds one ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` = 384. The
+register counts include the wrappers' own registers, most of them the registered write and
+the forwarding word of each ``bt_ram_1r1w``.
+
+Every estimate is met. ``bt_out``, ``bt_dec`` and ``bt_core`` miss their target only on
+the WC setup figure, which is set by one unbuffered net each.
+
+============ ============================================== ============================================== ====== ========
+Unit         Start                                          End                                            Cells  WC setup
+============ ============================================== ============================================== ====== ========
+bt_out       ``drain.blk_r``                                ``rob.ram.g_macros.hit_r``, macro ``raddr_in`` 9      -1,502
+bt_dec       ``u_dsched.u_issue.o_read_valid``              ``u_dpath.u_sign_ram`` macro ``ren_in``        2      -3,672
+============ ============================================== ============================================== ====== ========
+
+In ``bt_out`` the read address of the reorder buffer is an adder output, which drives the
+address pins of 20 macros and the compare of the registered write. The inverter after
+``o_read_valid`` in ``bt_dec`` drives the read enables of the sign store and the enables of
+the wrappers' read registers, several thousand pins.
 
 Worst paths
 -----------
 
-The table gives the worst endpoint of the leading blocks of each unit, by the unrepaired
-figure, as listed in ``build/syn/<unit>/paths.rpt`` by ``make synth-units``. Depth counts the
-cells after the launching register or port.
+The table gives the worst endpoint of the leading blocks by the unrepaired figure, as listed
+in ``build/syn/<unit>/paths.rpt`` by ``make synth``. Depth counts the cells after the
+launching register or port.
 
-========= ============================================ ===================================== ===== =====
-Unit      Start                                        End                                   Depth Slack
-========= ============================================ ===================================== ===== =====
-bt_dec    ``u_dsched.u_issue.write_circulant_r``       ``u_dsched.u_issue.o_write`` (``up``) 35    -33
-bt_dec    ``u_dpath.wb_context_r``                     ``u_dpath.g_lane[*].u_cnu.o_sel_app`` 28    521
-bt_dec    ``u_dpath.wc_op_r``                          ``u_dpath.u_write_shift.up_r``        13    836
-bt_dec    ``u_dpath.rb_op_r`` (shift amounts)          ``u_dpath.u_read_shift.up_r``         14    965
-bt_core   ``u_dec.u_dsched.u_issue.write_circulant_r`` ``u_dec.u_dsched.u_issue.o_write``    34    -198
-bt_rrec   ``u_place.run_rem_r``                        ``u_place.cursor_r``                  35    -19
-bt_jobq   ``i_ring_tail``                              ``u_fetch.req_addr_r``                30    -204
-bt_jobq   ``u_segment.state_r``                        ``u_segment.div_dividend_r``          50    -94
-bt_csr    ``i_job_done``                               ``g_ring[*].ring_regs.timer_r``       32    -111
-bt_csr    ``i_apb_paddr``                              ``count.iter_r``                      32    -103
-bt_disp   ``i_done_valid``                             ``o_wb_cancel``                       12    -41
-bt_out    ``i_rob_valid``                              ``o_rob_ready``                       6     132
-bt_out    ``burst_former.held_r``                      ``burst_former.burst_fifo``           29    356
-bt_load   ``i_wbrd_start_buffer``                      ``u_readout.gap_r``                   24    280
-bt_chk    ``i_end_valid``                              ``u_unpack.gap_r``                    23    214
-bt_ingest ``u_issue.beat_addr_r``                      ``u_issue.beat_addr_r``               46    229
-========= ============================================ ===================================== ===== =====
+========= =============================================== ================================================ ===== =====
+Unit      Start                                           End                                              Depth Slack
+========= =============================================== ================================================ ===== =====
+bt_dec    ``u_dpath.u_pool_ram.g_macros.write_addr_r``    ``u_dpath.u_pool_ram.g_macros.hit_r``            4     -238
+bt_dec    ``u_dsched.u_issue.o_write``                    ``u_dsched.u_issue.o_write``                     2     -179
+bt_dec    ``u_dsched.u_issue.o_write_valid``              ``u_dpath.wb_valid_r``                           2     -79
+bt_dec    ``u_dsched.u_issue.o_read``                     ``u_dpath.u_app_ram.g_macros.hit_r``             4     -29
+bt_dec    ``u_dpath.wb_context_r``                        ``u_dpath.g_lane[*].u_cnu.o_sel_app``            29    488
+bt_jobq   ``i_ring_base``                                 ``u_fetch.ptr_addr_r``                           32    -142
+bt_harq   ``alloc_cmd_r``                                 ``hazards.read_on_write_r``                      36    -124
+bt_out    ``drain.word_r``                                ``rob.ram.g_macros.hit_r``                       9     -1,799
+bt_rrec   ``u_place.active_r``                            ``u_place.run_room_r``                           32    -68
+========= =============================================== ================================================ ===== =====
 
-The check-node and shifter paths of the decoder meet the clock with 521 ps or more at the
-slow corner. The scheduler path of ``bt_dec`` is the worst path of a core. Synthesis
-builds it anew in each context, and its slack ranges from -33 ps (``make synth-dec``) to
--296 ps (``make synth-dec SYNTH_RAMS=mock``). The paths
-that miss are these.
-
-- In ``bt_dsched_issue``, ``write_circulant_r`` indexes the order table (``order_write``),
-  whose position indexes ``slot_table_r``, whose slot indexes ``pool_meta_r``, and the
-  result is compared with zero and selects ``o_write.up``. These are three dependent table
-  reads in one cycle. ``write_circulant_r`` only counts, so the order-table entry of the next
-  value can be registered a cycle early, which takes the first read off the path.
-- In ``bt_rrec_place``, ``run_rem_r`` is compared with ``run_room_r`` (``last_segment``),
-  which forms ``start`` and ``load``. ``start`` selects the cursor, which is then advanced by
-  an add and two subtractions and loaded into ``cursor_r`` in every slot. The advance can be
-  computed for both cursor sources in parallel and chosen by ``start`` at the end.
-- In ``bt_jobq_fetch``, each ring's tail is compared with its fetch pointer, the round-robin
-  arbiter grants a ring, and the granted base is added to the index before ``req_addr_r``.
-  At the top the tail comes from a register of ``bt_csr``, so the path has more time there
-  than the unit budget gives it. Adding base and index per ring before the arbiter takes the
-  adder off the path.
-- In ``bt_jobq_segment``, the dividend mux takes ``tbs_lbrm`` times 3 and the ``k0``
-  products of ``ncb_r`` in the same cycle as the state decode. Both products can be
-  registered when the job is loaded.
-- In ``bt_csr_ring``, a completion (``i_job_done``) is added to ``pending_r``, saturated and
-  compared with the threshold (``fire_count``), and then clears ``timer_r`` and
-  ``pending_r``. Registering the completion count before the add costs one cycle of
-  interrupt latency.
-- In ``bt_csr_count``, the APB write decode of the clear reaches the 32-bit counters through
-  their increment logic. The clear can be registered.
-- In ``bt_csr``, the APB read mux runs from ``i_apb_paddr`` to ``o_apb_prdata`` within the
-  access. Registering the read data in the setup phase (``psel`` and not ``penable``) keeps
-  zero wait states.
-- In ``bt_disp``, the done routing (``i_done_valid`` through the arbiter to ``o_wb_*``,
-  ``o_status_valid`` and ``o_done_ready``) and the dispatch (``i_core_blk_ready`` and
-  ``i_abort_job`` to ``o_blk`` and ``o_out_blk_valid``) run from input to output and exceed
-  the 20 % that the constraints leave such paths. At the top these paths pass through two or
-  three units, and only the top run can judge them.
-
-RAM ports
----------
-
-With ``SYNTH_RAMS=mock`` each large array is cut to one word in its wrapper, so that the
-paths at the RAM ports are timed as at a register. ``make synth-dec SYNTH_RAMS=mock`` gives
-an estimate of 14 ps and these RAM paths:
-
-========================================== ================================= ===== =========
-Start                                      End                               Depth Slack
-========================================== ================================= ===== =========
-``u_dpath.rf_op_r``                        ``u_dpath.u_row_ram`` write data  30    691
-``u_dpath.we_valid_r``                     ``u_dpath.u_app_ram`` write data  11    1,554
-any start, the APP read word among them    ``u_dpath.u_read_shift``          13    846
-========================================== ================================= ===== =========
-
-A macro reads out later than a register. The fakeram models give 218 ps at their one corner,
-so the read paths keep roughly 750 ps.
+The decoder paths of depth 2 to 4 are nets of high fan-out, which the wire load by fan-out
+makes slow. The enable and compare of a wrapper's forwarding word reach every bit of it
+(3,456 bits in the pool store), and ``o_write`` and ``o_write_valid`` of the scheduler fan
+out to every lane. The paths of ``bt_jobq`` and ``bt_harq`` are logic: in ``bt_jobq_fetch``
+the ring base is added to the index after the arbiter, and in the HARQ hazard table a new
+allocation is compared with every live write. In ``bt_rrec_place`` the active flag selects
+the cursor (``cursor``), which is compared with the filler start and subtracted from it or
+from the span before ``run_room_r``.
 
 Memories
 --------
 
-Every RAM instance of the synthesized units holds more than 4,096 bits, so each must map to
-macros. A one-port wrapper needs ``fakeram`` macros (one port, no write mask) and a 1R1W
-wrapper ``fakeregfile`` macros (one read and one write port, both clocked by ``i_clk``, write
-mask tied high). The map below takes the fewest macros of the right kind for each shape, as
-listed by ``make synth-units`` in ``build/syn/<unit>/rams.txt``.
+Every RAM instance holds more than 4,096 bits, so each is built from macros. A one-port
+wrapper takes ``fakeram`` macros and a 1R1W wrapper ``fakeregfile`` macros, of the shape
+that needs the fewest macros (``rams.rst``). Fill is the share of the macro bits that the
+array uses. ``make synth`` lists each instance in ``build/syn/<unit>/rams.txt`` and fails
+if the macros in the netlist differ from this rule.
 
-=============================================== ===== ===== ===== ========= ===========================
-Instance                                        Ports Depth Width Bits      Macros
-=============================================== ===== ===== ===== ========= ===========================
-``bt_dec u_dpath.u_app_ram``                    1R1W  68    3,072 208,896   48 x ``fakeregfile_128x64``
-``bt_dec u_dpath.u_row_ram``                    1R1W  46    5,760 264,960   90 x ``fakeregfile_64x64``
-``bt_dec u_dpath.u_sign_ram``                   1R1W  316   384   121,344   18 x ``fakeregfile_128x64``
-``bt_dec u_dpath.u_pool_ram``                   1R1W  38    3,456 131,328   54 x ``fakeregfile_64x64``
-``bt_dec u_dsched.u_shift_table``               1R1W  80    72    5,760     2 x ``fakeregfile_128x64``
-``bt_load g_buffer[0..1].u_ram``                1RW   66    3,072 202,752   12 x ``fakeram7_256x256`` each
-``bt_chk u_banks``                              1R1W  44    384   16,896    6 x ``fakeregfile_64x64``
-``bt_rrec g_bank[0..1].u_bank.g_buffer[0..1]``  1R1W  396   384   152,064   24 x ``fakeregfile_128x64`` each
-``bt_ingest u_stream.u_buffer``                 1R1W  512   256   131,072   16 x ``fakeregfile_128x64``
-``bt_out rob.ram``                              1R1W  528   256   135,168   20 x ``fakeregfile_128x64``
-``bt_out burst_former.wdata_fifo.u_ram``        1R1W  64    289   18,496    5 x ``fakeregfile_64x64``
-``bt_jobq u_sched.u_jobs``                      1R1W  16    464   7,424     8 x ``fakeregfile_64x64``
-=============================================== ===== ===== ===== ========= ===========================
+========= ============================================ ===== ===== ===== ======= ================================ ====
+Unit      Instance                                     Ports Depth Width Bits    Macros                           Fill
+========= ============================================ ===== ===== ===== ======= ================================ ====
+bt_dec    ``u_dpath.u_app_ram``                        1R1W  68    3,072 208,896 48 x ``fakeregfile_128x64``      53 %
+bt_dec    ``u_dpath.u_row_ram``                        1R1W  46    5,760 264,960 90 x ``fakeregfile_64x64``       72 %
+bt_dec    ``u_dpath.u_sign_ram``                       1R1W  316   384   121,344 18 x ``fakeregfile_128x64``      82 %
+bt_dec    ``u_dpath.u_pool_ram``                       1R1W  38    3,456 131,328 54 x ``fakeregfile_64x64``       59 %
+bt_dec    ``u_dsched.u_shift_table``                   1R1W  80    72    5,760   2 x ``fakeregfile_128x64``       35 %
+bt_load   ``g_buffer[0..1].u_ram``                     1RW   66    3,072 202,752 12 x ``fakeram7_256x256`` each   26 %
+bt_chk    ``u_banks``                                  1R1W  44    384   16,896  6 x ``fakeregfile_64x64``        69 %
+bt_rrec   ``g_bank[0..1].u_bank.g_buffer[0..1].u_ram`` 1R1W  396   384   152,064 24 x ``fakeregfile_128x64`` each 77 %
+bt_ingest ``u_stream.u_buffer``                        1R1W  512   256   131,072 16 x ``fakeregfile_128x64``      100 %
+bt_harq   ``slots.slot_ram``                           1R1W  256   183   46,848  6 x ``fakeregfile_128x64``       95 %
+bt_harq   ``slots.view_ram``                           1R1W  256   31    7,936   2 x ``fakeregfile_128x64``       48 %
+bt_harq   ``reads.land_ram``                           1R1W  512   513   262,656 36 x ``fakeregfile_128x64``      89 %
+bt_out    ``rob.ram``                                  1R1W  528   256   135,168 20 x ``fakeregfile_128x64``      82 %
+bt_out    ``burst_former.wdata_fifo.u_ram``            1R1W  64    289   18,496  5 x ``fakeregfile_64x64``        90 %
+bt_jobq   ``u_sched.u_jobs``                           1R1W  16    464   7,424   8 x ``fakeregfile_64x64``        23 %
+========= ============================================ ===== ===== ===== ======= ================================ ====
 
-A core needs 242 macros (119,157 µm²) for 1,154,688 bits, so the four cores need 968. The
-front end and output need 145 more, before ``bt_harq``. Wide and shallow arrays cost many
-macros: the row store of a core alone needs 90.
+A core holds 242 macros (119,157 µm²), so the four cores hold 968. The front end and the
+output hold 189 more (``bt_jobq`` 8, ``bt_ingest`` 16, ``bt_rrec`` 96, ``bt_harq`` 44,
+``bt_out`` 25), 1,157 in all. The two read-out buffers of ``bt_load`` use a quarter of
+their macros' words, yet they hold 55 % of a core's macro area, because the one-port shape
+with the fewest macros for 3,072 bits is 256 words deep.
+
+Whole top
+---------
+
+``make synth-top`` synthesizes ``bt_top`` once, with ``bt_core`` kept as one module that
+the four cores share, and times the netlist at both corners. It is the only run that times
+the paths between units.
+
+================================= ==========================
+Figure                            ``make synth-top``
+================================= ==========================
+cells, macros included            2,652,940
+registers                         570,376
+area (µm²)                        912,109
+macros                            TOPMACROS
+estimate (ps)                     7
+unrepaired (ps)                   -239
+WC setup (ps)                     TOPWCSETUP
+BC setup (ps)                     TOPBCSETUP
+WC hold (ps)                      TOPWCHOLD
+BC hold (ps)                      TOPBCHOLD
+synthesis time, peak memory       892 s of CPU, 5.6 GB
+================================= ==========================
+
+The latest path of the estimate runs from ``i_apb_psel`` to ``o_apb_prdata`` in ``bt_csr``.
+The worst unrepaired path is that of ``bt_dec`` above, in each core.
+
+The table gives the worst path between each pair of units, by the unrepaired figure, from
+``build/syn/top/endpoints.rpt``. Paths that start at a port of the top take the 40 % of the
+period that the constraints give a port, so they are judged against the same budget as the
+units.
+
+==================================== ================================================== =========
+Start                                End                                                Slack
+==================================== ================================================== =========
+``i_sys_bvalid``                     ``u_ingest.u_issue.u_commands`` storage            -225
+``i_sys_bvalid``                     ``u_harq.before_stage_r``                          -193
+``i_sys_bvalid``                     ``g_core[0].u_core`` ``u_cmd`` storage             -192
+``i_sys_bvalid``                     ``u_rrec.u_blk_queue`` storage                     -139
+``i_sys_bvalid``                     ``u_jobq.u_emit.e_r``                              -90
+``i_sys_bvalid``                     ``u_csr.g_ring[0].ring_regs.counted_r``            -45
+``u_harq.writes.eng_entry_r``        ``g_core[2].u_core`` ``u_load.u_readout.gap_r``    123
+``u_out.hdr.done_fifo.write_ptr_r``  ``u_csr.hwb.wait_fifo.count_r``                    428
+any core                             ``u_csr.count.busy_r``                             1,066
+==================================== ================================================== =========
+
+The paths from ``i_sys_bvalid`` are one chain. In ``bt_out_wr`` the write response
+(``o_resp_valid``) is ``i_sys_bvalid`` and ``bready_r``, and ``bt_out`` passes it on to
+``o_job_free_valid`` and ``o_job_free_id`` in the same cycle. In ``bt_jobq`` the freed job
+id reaches ``o_abort_job`` without a register, and the abort goes to every unit, which
+flushes its queues of that job in the same cycle. Each unit keeps within its own budget,
+and together they take the whole cycle after the port's 1,000 ps. Registering the response
+in ``bt_out``, or ``o_abort_job`` in ``bt_jobq``, removes the chain at the cost of one cycle.
+
+TOPSTA
+
+Equivalence
+-----------
+
+``make equiv`` proves each unit's netlist equal to its RTL. The netlist is synthesized again
+with its inner stages, which guide the search, and is byte for byte that of ``make synth``.
+The reference is the RTL read as written, with the macros as black boxes, so the macros are
+compared at their pins. ``make equiv-routed`` does the same for the routed netlist of each
+unit that ``make pnr`` lays out.
+
+The registers are compared as free registers, not one to one. The check is one-way: every
+behaviour of the netlist from power-up must be one that the RTL can show from some power-up
+state, and an unknown value in the RTL may stand for any value. A one-to-one pairing of the
+registers was tried on ``bt_chk`` and gave no answer, because synthesis merges or removes
+some registers. There is one clock, so no crossing is checked. Only a proof counts as a
+pass, and a run that ends without a verdict within its budget (``EQUIV_WALL``, 3,600 s) is
+listed as undecided.
+
+========= ======= ======================== ======== ===============
+Unit      Cells   Netlist                  Time     Result
+========= ======= ======================== ======== ===============
+bt_disp   1,307   synthesized              5 s      equivalent
+bt_csr    8,387   synthesized              25 s     equivalent
+bt_chk    17,574  synthesized              128 s    equivalent
+bt_jobq   24,832  synthesized              93 s     equivalent
+bt_ingest 16,048  synthesized              53 s     equivalent
+bt_harq   55,446  synthesized, no reset    1,813 s  no answer
+HARQRESETROW
+bt_out    53,526  synthesized              171 s    equivalent
+bt_load   72,228  synthesized              144 s    equivalent
+RRECEQROW
+bt_csr    10,023  routed                   31 s     equivalent
+bt_disp   1,289   routed                   9 s      equivalent
+bt_jobq   34,387  routed                   86 s     equivalent
+bt_chk    24,598  routed                   189 s    equivalent
+========= ======= ======================== ======== ===============
+
+
+Gate-level runs
+---------------
+
+The netlists are simulated with the PDK's cell models, without their timing, and with the
+macro models of ``rtl/macros``. Every register and macro word starts unknown.
+
+``make gate-smoke`` runs ``test_smoke`` on the RTL top with one unit's netlist in place of
+its RTL (``GATE_UNIT``, ``bt_chk`` by default), in every instance of that unit. With
+``GATE_UNIT=top`` it runs on the netlist of ``make synth-top``.
+
+========================= ============== ======================= =========== =========
+Netlist                   Instances      Cells as gates          Simulated   Result
+========================= ============== ======================= =========== =========
+``bt_chk``                4 (one a core) 70,296                  7,411 ns    passed
+GATESMOKEROWS
+========================= ============== ======================= =========== =========
+
+``make gate-reset`` holds each unit's netlist in reset for 16 cycles from unknown state,
+with every input at 0, then releases it for 8 cycles and reads every output in the last
+reset cycle and in each of the 8. A control output is one whose name holds ``valid``,
+``ready``, ``irq``, ``busy`` or ``gnt``, or a one-bit output ending in ``_done``, ``_req``,
+``_start``, ``_en``, ``_we`` or ``_re``. The run fails if any control output is unknown.
+Payloads that a valid qualifies may stay unknown, and are listed.
+
+GATERESETTABLE
 
 Layout
 ------
 
-``make pnr-run PNR_UNIT=<unit>`` synthesizes the unit, runs the stock OpenROAD flow on its
-netlist with ``syn/config.mk`` (``CORNERS`` WC and BC), and times the routed design at both
-corners with the extracted parasitics (``syn/layout_check.tcl``). A layout is clean when
-the router reports no DRC violation, global routing no overflow, the wiring check no fault,
-and no slack is negative.
+``make pnr`` lays out every unit that fits whole (``bt_csr``, ``bt_disp``, ``bt_jobq``,
+``bt_ingest``, ``bt_rrec``, ``bt_harq``, ``bt_out``, ``bt_load`` and ``bt_chk``) with the
+stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
+``make pnr-run PNR_UNIT=<unit>`` lays out one. Every unit takes ``syn/config.mk`` and
+``syn/bt_top.sdc`` (``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for
+``bt_disp``, whose die is sized by its 1,303 ports). The macros are placed by the flow's
+macro placer with a halo of 2 µm. Detailed routing stops after 20 passes, and a unit that
+has not converged by then is reported with its violations.
 
-======== ===== ========= ====== ========= ========= ========= ========= ==========
-Unit     Cells Core area Router WC setup  BC setup  WC hold   BC hold   Result
-                         DRC
-======== ===== ========= ====== ========= ========= ========= ========= ==========
-bt_csr   9,589 2,401     0      34        230       38        20        clean
-bt_disp  1,169 1,148     0      -7        210       12        6         not clean
-======== ===== ========= ====== ========= ========= ========= ========= ==========
+The routed design is then timed at both corners with the extracted parasitics
+(``syn/layout_check.tcl``), and ``syn/layout_report.py`` reads the flow's reports. A
+missing report or section fails the run. A layout is clean when every signal net with two
+or more pins has wires, detailed routing reports no DRC violation, global routing ends with
+no overflow and no edge over capacity, and no slack is negative.
 
-``bt_disp`` misses setup by 7 ps on the input-to-output paths named above. Its die is
-sized by its 1,303 ports, at 10 % utilization.
+========= ======= ====== ========= ======== ====== ======== ======== ======== ======== ======== ==========
+Unit      Cells   Macros Core area Overflow Router Unrouted WC setup BC setup WC hold  BC hold  Result
+                         (µm²)              DRC    nets
+========= ======= ====== ========= ======== ====== ======== ======== ======== ======== ======== ==========
+bt_csr    10,023  0      2,447     0        0      0        126      278      48       19       clean
+bt_disp   1,289   0      1,262     0        0      0        31       231      12       6        clean
+bt_jobq   34,387  8      12,040    0        0      0        63       256      64       11       clean
+bt_chk    24,598  6      8,839     11       0      0        168      303      45       12       not clean
+bt_ingest see below
+MORELAYOUTROWS
+========= ======= ====== ========= ======== ====== ======== ======== ======== ======== ======== ==========
+
+Cells are the standard cells after layout, buffers and taps included, without fill. Slacks
+are in picoseconds.
+
+``bt_csr``, ``bt_disp`` and ``bt_jobq`` were laid out before detailed routing was limited
+to 20 passes, and converged in 6 to 8.
+
+``bt_chk`` ends global routing with 11 tracks of overflow on 11 edges, and 3 edges are still
+over capacity after repair. Detailed routing then finishes with no violation, but the layout
+is not clean by the rule above. This is its first attempt. A lower utilization for
+``bt_chk`` (``utilization_chk`` in ``syn/config.mk``) is the next to try.
+
+``bt_ingest`` did not route. Its 16 ``fakeregfile_128x64`` macros have 212 pins each in one
+column on one edge, at a pitch of 0.144 µm and 0.076 µm from the macro's M4 obstruction.
+Detailed routing left spacing violations on M4 at those pins, nearly all within 0.1 µm of
+the pin edge inside the macro outline.
+
+======= ================ ============================= ===============================
+Attempt Macro halo (µm)  Detailed routing              Stopped
+======= ================ ============================= ===============================
+1       2 x 2            615 violations after 11 passes by hand, not converging
+2       10 x 10          1,406 violations after 11 passes by hand, not converging
+======= ================ ============================= ===============================
+
+Both attempts were stopped in detailed routing, so they have no timing. After two attempts
+``bt_ingest`` is reported as not clean. ``bt_jobq`` and ``bt_chk`` use
+``fakeregfile_64x64`` macros with the same pin column and obstruction, and routed without a
+violation, so the cause has not been found. ``bt_rrec``, ``bt_harq`` and ``bt_out`` also use
+``fakeregfile_128x64`` and may meet the same fault.
+LAYOUTMORENOTES
 
 Not run
 -------
 
-- ``bt_harq`` has no RTL yet, so ``make synth-harq`` fails and ``make synth-units`` fails with
-  it.
-- The whole top (``make synth-top``, four cores built once) needs ``bt_harq``. It is the only
-  run that times paths across units.
-- Units with RAM wrappers are not laid out, because the wrappers map to no macro yet.
-- RAM ports are timed with one-word registers in place of macros, not with the macro
-  timing models.
-- No equivalence check of a netlist against its RTL, and no simulation of a netlist, has
-  been run.
+- No layout of ``bt_core`` or ``bt_dec`` was attempted, at full size or reduced. A core holds
+  606,124 cells and 242 macros, 68 of them ``fakeregfile_128x64``, the shape whose pin
+  column did not route on ``bt_ingest``. The time went to the units instead.
+- ``bt_dec`` and ``bt_core`` have no equivalence run, for lack of time. A decoder has
+  512,631 cells, and the units of 50,000 to 70,000 cells took 2 to 30 minutes each, so the
+  decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.
+- ``test_smoke`` has not run on the netlist of the whole top or of a core. Only ``bt_chk``
+  ran as gates inside the RTL top.
+NOTRUNMORE
