@@ -118,7 +118,7 @@ synth-units:
 	python3 tools/synth_summary.py table --out $(SYNTH_OUT) $(SYNTH_UNITS); \
 	test -z "$$failed" || { echo "synth-units: failed:$$failed"; exit 1; }
 
-# the shipped top, with the four cores built once; the common list brings the macro files
+# the shipped top, each core kept as a module; the common list brings the macro files
 synth-top:
 	@$(synth_make) synth-run SYNTH_NAME=top SYNTH_TOP=bt_top SYNTH_FILES="$(SYNTH_COMMON) -f rtl/bt_top.f" \
 	  SYNTH_KEEP=bt_core SYNTH_CROSSINGS=20000 SYNTH_PATHS=0
