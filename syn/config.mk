@@ -21,10 +21,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan; bt_disp has 1,303 ports on 1,300 cells, so its die is sized by its pins, and
-# bt_chk left edges over capacity in global routing at 45 %
+# floorplan; bt_disp has 1,303 ports on 1,300 cells, so its die is sized by its pins
 utilization_disp = 10
-utilization_chk = 35
 export CORE_UTILIZATION = $(or $(utilization_$(BT_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
