@@ -7,7 +7,7 @@ EQUIV_UNITS ?= $(SYNTH_UNITS)
 EQUIV_ROUTED_UNITS ?= $(PNR_UNITS)
 EQUIV_NETLIST ?= synth
 # units whose netlist holds state codes of its own, so that the two agree only from reset
-EQUIV_RESET_UNITS ?= harq
+EQUIV_RESET_UNITS ?= harq rrec
 equiv_dir = $(EQUIV_OUT)/$(EQUIV_UNIT)$(if $(filter routed,$(EQUIV_NETLIST)),_routed)
 equiv_routed = $(PNR_OUT)/$(EQUIV_UNIT)/results/asap7/bt_$(EQUIV_UNIT)/base/6_final.v
 equiv_candidate = $(if $(filter routed,$(EQUIV_NETLIST)),net/$(equiv_top)_routed.v,syn/$(equiv_top).v)
