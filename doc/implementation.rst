@@ -4,10 +4,10 @@ Implementation
 The block is synthesized unit by unit for the ASAP7 PDK of the reference flow, with RVT
 cells at the slow corner and one clock of 2,500 ps (400 MHz). Every RAM array above 4,096
 bits is built from the platform's ``fakeram`` and ``fakeregfile`` macros, which synthesis
-takes from their Liberty files. Each netlist is timed at the slow and the fast corner, proved
-equal to its RTL by the equivalence checker, and the smaller units are placed and routed
-with their macros. The whole top is synthesized once, with the four cores built from one
-module, to time the paths between units. The tools that run each step are listed in
+takes from their Liberty files. Each netlist is timed at the slow and the fast corner. The
+netlists of the smaller units are proved equal to their RTL by the equivalence checker and
+placed and routed with their macros. The whole top is synthesized once, with the cores kept as modules, to
+time the paths between units. The tools that run each step are listed in
 ``tools/README.rst``.
 
 Every figure below comes from the make target named with it, run on the RTL as it stands.
@@ -89,8 +89,8 @@ A unit meets its synthesis target when both the estimate and the WC setup slack 
 more. Hold is repaired and judged after clock tree synthesis, so the hold figures of the
 netlist are listed only. The netlist figures see every net as synthesis left it, and a net
 that drives a macro pin of every macro in a wrapper has no buffer tree yet. Such a net
-dominates the WC setup figure of ``bt_out``, ``bt_dec`` and ``bt_core``, where it is
-several nanoseconds, and layout builds its buffer tree.
+dominates the WC setup figure of ``bt_out``, ``bt_dec`` and ``bt_core``, where it costs
+1.5 to 3.7 ns, and layout builds its buffer tree.
 
 Results
 -------
@@ -155,14 +155,14 @@ bt_out    ``drain.word_r``                                ``rob.ram.g_macros.hit
 bt_rrec   ``u_place.active_r``                            ``u_place.run_room_r``                           32    -68
 ========= =============================================== ================================================ ===== =====
 
-The decoder paths of depth 2 to 4 are nets of high fan-out, which the wire load by fan-out
-makes slow. The enable and compare of a wrapper's forwarding word reach every bit of it
-(3,456 bits in the pool store), and ``o_write`` and ``o_write_valid`` of the scheduler fan
-out to every lane. The paths of ``bt_jobq`` and ``bt_harq`` are logic: in ``bt_jobq_fetch``
-the ring base is added to the index after the arbiter, and in the HARQ hazard table a new
-allocation is compared with every live write. In ``bt_rrec_place`` the active flag selects
-the cursor (``cursor``), which is compared with the filler start and subtracted from it or
-from the span before ``run_room_r``.
+The decoder paths of depth 2 to 4 start at registers of high fan-out, which the wire load
+by fan-out makes slow. ``write_addr_r`` of the pool store drives the write address of its 54
+macros as well as the compare of the forwarding logic, and the scheduler's ``o_read``,
+``o_write`` and ``o_write_valid`` reach every lane or every macro of a store. Layout
+buffers them. The paths of ``bt_jobq``, ``bt_harq`` and ``bt_rrec`` are logic of 32 to 36
+cells. In ``bt_rrec_place`` the active flag selects the cursor (``cursor``), which is
+compared with the filler start and subtracted from it or from the span before
+``run_room_r``.
 
 Memories
 --------
@@ -202,9 +202,9 @@ with the fewest macros for 3,072 bits is 256 words deep.
 Whole top
 ---------
 
-``make synth-top`` synthesizes ``bt_top`` once, with ``bt_core`` kept as one module that
-the four cores share, and times the netlist at both corners. It is the only run that times
-the paths between units.
+``make synth-top`` synthesizes ``bt_top`` once, with each core kept as a module of its own
+(the four differ in ``CORE_ID``), and times the netlist at both corners. It is the only run
+that times the paths between units.
 
 ================================= ==========================
 Figure                            ``make synth-top``
@@ -212,13 +212,14 @@ Figure                            ``make synth-top``
 cells, macros included            2,652,940
 registers                         570,376
 area (µm²)                        912,109
-macros                            TOPMACROS
+macros                            1,157
+macro area (µm²)                  528,041
 estimate (ps)                     7
 unrepaired (ps)                   -239
-WC setup (ps)                     TOPWCSETUP
-BC setup (ps)                     TOPBCSETUP
-WC hold (ps)                      TOPWCHOLD
-BC hold (ps)                      TOPBCHOLD
+WC setup (ps)                     -3,671
+BC setup (ps)                     130
+WC hold (ps)                      -471
+BC hold (ps)                      -199
 synthesis time, peak memory       892 s of CPU, 5.6 GB
 ================================= ==========================
 
@@ -252,7 +253,11 @@ flushes its queues of that job in the same cycle. Each unit keeps within its own
 and together they take the whole cycle after the port's 1,000 ps. Registering the response
 in ``bt_out``, or ``o_abort_job`` in ``bt_jobq``, removes the chain at the cost of one cycle.
 
-TOPSTA
+The netlist timing of the top (``build/syn/top/sta_wc_crossings.rpt``) lists the pairs of
+units among its 20,000 worst setup paths. All of them start at ``i_sys_bvalid``, with WC
+slacks from 231 ps (to ``bt_harq``) to 412 ps (to core 2) by pin loads alone. The other
+paths between units are not among those 20,000, whose ends lie in the unbuffered nets of
+the decoders. The WC setup and hold figures of the top are set by the same nets as those of ``bt_dec``.
 
 Equivalence
 -----------
@@ -267,7 +272,12 @@ The registers are compared as free registers, not one to one. The check is one-w
 behaviour of the netlist from power-up must be one that the RTL can show from some power-up
 state, and an unknown value in the RTL may stand for any value. A one-to-one pairing of the
 registers was tried on ``bt_chk`` and gave no answer, because synthesis merges or removes
-some registers. There is one clock, so no crossing is checked. Only a proof counts as a
+some registers. ``bt_harq`` and ``bt_rrec`` gave no answer from power-up, because their netlists may
+start in states that the RTL lacks (a state register coded anew, for example). They are
+checked from reset instead, with ``i_rst_n`` low for two cycles, which would prove
+equality of every behaviour after a reset. Neither has been proved. ``bt_rrec`` ran out
+of its 1,800 s, and ``bt_harq`` gave no answer within 2,400 s, for which the checker named registers that the reset leaves unset; a job that lets those take
+any value chosen after reset (``unset_registers``) is the next to try. There is one clock, so no crossing is checked. Only a proof counts as a
 pass, and a run that ends without a verdict within its budget (``EQUIV_WALL``, 3,600 s) is
 listed as undecided.
 
@@ -280,10 +290,11 @@ bt_chk    17,574  synthesized              128 s    equivalent
 bt_jobq   24,832  synthesized              93 s     equivalent
 bt_ingest 16,048  synthesized              53 s     equivalent
 bt_harq   55,446  synthesized, no reset    1,813 s  no answer
-HARQRESETROW
+bt_harq   55,446  synthesized, from reset  2,400 s  no answer
 bt_out    53,526  synthesized              171 s    equivalent
 bt_load   72,228  synthesized              144 s    equivalent
-RRECEQROW
+bt_rrec   65,526  synthesized, no reset    2,419 s  no answer
+bt_rrec   65,526  synthesized, from reset  1,800 s  no answer
 bt_csr    10,023  routed                   31 s     equivalent
 bt_disp   1,289   routed                   9 s      equivalent
 bt_jobq   34,387  routed                   86 s     equivalent
@@ -301,12 +312,11 @@ macro models of ``rtl/macros``. Every register and macro word starts unknown.
 its RTL (``GATE_UNIT``, ``bt_chk`` by default), in every instance of that unit. With
 ``GATE_UNIT=top`` it runs on the netlist of ``make synth-top``.
 
-========================= ============== ======================= =========== =========
-Netlist                   Instances      Cells as gates          Simulated   Result
-========================= ============== ======================= =========== =========
-``bt_chk``                4 (one a core) 70,296                  7,411 ns    passed
-GATESMOKEROWS
-========================= ============== ======================= =========== =========
+========== ================ ============== ========= ======
+Netlist    Instances        Cells as gates Simulated Result
+========== ================ ============== ========= ======
+``bt_chk`` 4, one per core  70,296         7,411 ns  passed
+========== ================ ============== ========= ======
 
 ``make gate-reset`` holds each unit's netlist in reset for 16 cycles from unknown state,
 with every input at 0, then releases it for 8 cycles and reads every output in the last
@@ -315,7 +325,27 @@ reset cycle and in each of the 8. A control output is one whose name holds ``val
 ``_start``, ``_en``, ``_we`` or ``_re``. The run fails if any control output is unknown.
 Payloads that a valid qualifies may stay unknown, and are listed.
 
-GATERESETTABLE
+Measured by ``make gate-reset`` (each unit also by ``make gate-reset-run GATE_UNIT=<unit>``).
+
+========= ======= ======= ================ =============
+Unit      Outputs Control Unknown control  Unknown other
+========= ======= ======= ================ =============
+bt_csr    21      5       0                2
+bt_jobq   15      6       0                6
+bt_disp   18      9       0                0
+bt_ingest 18      6       0                7
+bt_harq   45      16      0                17
+bt_out    27      13      0                7
+bt_load   7       4       0                3
+bt_chk    10      5       0                5
+bt_rrec   6       3       0                3
+bt_dec    18      7       0                8
+bt_core   18      8       0                8
+bt_top    40      12      0                11
+========= ======= ======= ================ =============
+
+The row of ``bt_top`` is the netlist of ``make synth-top``, run by ``make gate-reset-run
+GATE_UNIT=top``, which ``make gate-reset`` leaves out because it needs the top run first.
 
 Layout
 ------
@@ -343,8 +373,10 @@ bt_csr    10,023  0      2,447     0        0      0        126      278      48
 bt_disp   1,289   0      1,262     0        0      0        31       231      12       6        clean
 bt_jobq   34,387  8      12,040    0        0      0        63       256      64       11       clean
 bt_chk    24,598  6      8,839     11       0      0        168      303      45       12       not clean
+bt_load   128,589 24     172,800   267      0      0        268      388      44       12       not clean
 bt_ingest see below
-MORELAYOUTROWS
+bt_out    see below
+
 ========= ======= ====== ========= ======== ====== ======== ======== ======== ======== ======== ==========
 
 Cells are the standard cells after layout, buffers and taps included, without fill. Slacks
@@ -354,9 +386,11 @@ are in picoseconds.
 to 20 passes, and converged in 6 to 8.
 
 ``bt_chk`` ends global routing with 11 tracks of overflow on 11 edges, and 3 edges are still
-over capacity after repair. Detailed routing then finishes with no violation, but the layout
-is not clean by the rule above. This is its first attempt. A lower utilization for
-``bt_chk`` (``utilization_chk`` in ``syn/config.mk``) is the next to try.
+over capacity after repair, all in one spot of the die. Detailed routing then finishes with
+no violation, but the layout is not clean by the rule above. A second attempt at 35 %
+utilization (``make pnr-run PNR_UNIT=chk`` with ``utilization_chk = 35``) left 12 tracks
+and 6 edges, with setup slacks of 245 and 336 ps and hold slacks of 42 and 12 ps. The table
+gives the first attempt, whose settings ``syn/config.mk`` holds.
 
 ``bt_ingest`` did not route. Its 16 ``fakeregfile_128x64`` macros have 212 pins each in one
 column on one edge, at a pitch of 0.144 µm and 0.076 µm from the macro's M4 obstruction.
@@ -375,7 +409,13 @@ Both attempts were stopped in detailed routing, so they have no timing. After tw
 ``fakeregfile_64x64`` macros with the same pin column and obstruction, and routed without a
 violation, so the cause has not been found. ``bt_rrec``, ``bt_harq`` and ``bt_out`` also use
 ``fakeregfile_128x64`` and may meet the same fault.
-LAYOUTMORENOTES
+``bt_load`` routes without a violation and meets timing at both corners, but global routing
+ends with 267 tracks of overflow, and 219 edges are still over capacity after repair. Its
+24 ``fakeram7_256x256`` macros each have 525 pins in one column on one edge. This is its
+first attempt.
+``bt_out`` was laid out once. Detailed routing ended after 9 passes with 2,876 violations,
+and extraction then refused the layout (362 faults), so it has no timing. Its 20
+``fakeregfile_128x64`` macros hold the reorder buffer.
 
 Not run
 -------
@@ -388,4 +428,13 @@ Not run
   decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.
 - ``test_smoke`` has not run on the netlist of the whole top or of a core. Only ``bt_chk``
   ran as gates inside the RTL top.
-NOTRUNMORE
+- ``bt_rrec`` and ``bt_harq`` were not laid out, for lack of time, and ``make pnr`` has
+  not run through all its units in one go. The figures in the layout table come from
+  ``make pnr-run`` of each unit.
+- ``make equiv-routed`` has run only on the units whose layout finished (``bt_csr``,
+  ``bt_disp``, ``bt_jobq`` and ``bt_chk``).
+- The RTL top does not build in the team's Verilator test flow on this branch, because
+  ``rtl/bt_top.f`` does not list the macro wrappers (``bt_ram_macro_1rw``,
+  ``bt_ram_macro_1r1w``) and the macro models of ``rtl/macros``. The gate-level targets add
+  them to their own file lists.
+
