@@ -374,9 +374,8 @@ bt_disp   1,289   0      1,262     0        0      0        31       231      12
 bt_jobq   34,387  8      12,040    0        0      0        63       256      64       11       clean
 bt_chk    24,598  6      8,839     11       0      0        168      303      45       12       not clean
 bt_load   128,589 24     172,800   267      0      0        268      388      44       12       not clean
-bt_ingest see below
-bt_out    see below
-
+bt_ingest -       -      -         -        -      -        -        -        -        -        not clean
+bt_out    -       -      -         -        -      -        -        -        -        -        not clean
 ========= ======= ====== ========= ======== ====== ======== ======== ======== ======== ======== ==========
 
 Cells are the standard cells after layout, buffers and taps included, without fill. Slacks
@@ -397,12 +396,12 @@ column on one edge, at a pitch of 0.144 µm and 0.076 µm from the macro's M4 ob
 Detailed routing left spacing violations on M4 at those pins, nearly all within 0.1 µm of
 the pin edge inside the macro outline.
 
-======= ================ ============================= ===============================
-Attempt Macro halo (µm)  Detailed routing              Stopped
-======= ================ ============================= ===============================
-1       2 x 2            615 violations after 11 passes by hand, not converging
-2       10 x 10          1,406 violations after 11 passes by hand, not converging
-======= ================ ============================= ===============================
+======= =============== ================================ ==========================
+Attempt Macro halo (µm) Detailed routing                 Stopped
+======= =============== ================================ ==========================
+1       2 x 2           615 violations after 11 passes   by hand, not converging
+2       10 x 10         1,406 violations after 11 passes by hand, not converging
+======= =============== ================================ ==========================
 
 Both attempts were stopped in detailed routing, so they have no timing. After two attempts
 ``bt_ingest`` is reported as not clean. ``bt_jobq`` and ``bt_chk`` use
