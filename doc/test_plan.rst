@@ -327,8 +327,8 @@ every core.
 =================== ================================================== ===================
 Target              Tests                                              Where
 =================== ================================================== ===================
-``make test``       every unit bench and the 14 top-level tests        CI
-``make test-sim2``  the same 14 top-level tests on the second          CI
+``make test``       every unit bench and the 24 top-level tests        CI
+``make test-sim2``  the same 24 top-level tests on the second          CI
                     simulator
 ``make formal``     the proofs of ``formal/``                          CI
 ``make perf``       ``test_large_blocks`` and ``test_throughput``      on demand
