@@ -296,7 +296,10 @@ Registers
 
 Registers are 32 bits wide at word-aligned offsets. Reads of write-only fields return 0.
 Partial writes use PSTRB. Every access completes with PREADY in its access phase (no wait
-states).
+states). A read returns the register as it stands in the access's setup phase, except
+``SLOT_INFO`` and ``SLOT_RECORD``, which show the selected slot as the HARQ unit reports it
+in the access phase. A write takes effect at the end of its access phase, so a read of a
+read-write register in the next transfer sees the written value.
 
 Global registers:
 

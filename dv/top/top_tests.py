@@ -1174,7 +1174,8 @@ async def test_core_counters(dut):
     values = await counters(tb)
     read_at = tb.cycles
     assert values["blocks"] == [0] * 4 and all(count <= 1 for count in values["iterations"]), values
-    assert all(0 < busy <= read_at - cleared for busy in values["busy"]), \
+    # a read samples in its setup phase, so the first read may follow the clear by one cycle
+    assert all(0 <= busy <= read_at - cleared for busy in values["busy"]) and any(values["busy"]), \
         f"BUSY_CYCLES {values['busy']} read {read_at - cleared} cycles after the clear"
     await tb.wait_jobs(long)
     assert all(last_output_aw(tb, job) > cleared for job in long)
