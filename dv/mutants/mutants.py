@@ -21,6 +21,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -389,18 +390,18 @@ def run(args):
                     result = f"no kill: pytest exit {code}"
         (work / f"{row['id']}.log").write_text(log)
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {result}", flush=True)
+        if args.record:
+            with table_lock:
+                row["status"] = result
+                write_table(args.table, rows)
         if not args.keep:
             shutil.rmtree(tree)
         return result
 
+    # each result is written as it comes, so that a stopped run keeps what it judged
+    table_lock = threading.Lock()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(zip((row["id"] for row in selected), pool.map(judge, selected)))
-
-    if args.record:
-        for row in rows:
-            if row["id"] in results:
-                row["status"] = results[row["id"]]
-        write_table(args.table, rows)
     failed = [key for key, value in results.items()
               if not (value == "killed" or value.startswith(("waived", "equivalent")))]
     print(f"{len(results) - len(failed)} killed or waived, {len(failed)} not killed")
