@@ -188,6 +188,40 @@ async def errors(dut):
 
 
 @cocotb.test()
+async def read_error_last_beat(dut):
+    """A HARQ read error on a block's last beat alone flags that block and not the next."""
+    harness = await start(dut, seed=17)
+    small = seg_of(*SMALL)
+    medium = seg_of(*MEDIUM)
+    w0 = harness.add_job(Job(job=0, slot=30, seg=small, harq_addr=0x70000, passes=[False]))
+    w1 = harness.add_job(Job(job=1, slot=31, seg=medium, harq_addr=0x72000, passes=[False]))
+    w2 = harness.add_job(Job(job=2, slot=32, seg=small, harq_addr=0x74000, passes=[False]))
+    await harness.finish()
+    stored = [check_fill(job.blocks[0]) for job in (w0, w1, w2)]
+
+    # the first two regions fail on their last beat only
+    for job, h in zip((w0, w1), stored):
+        block = job.blocks[0]
+        last = 64 * (block.beats - 1)
+        harness.mem.read_errors.append((block.region + last, block.region + last + 64))
+        h[last:] = 0
+    r0 = harness.add_job(Job(job=3, slot=30, seg=small, harq_addr=0x70000, new_data=False, passes=[False]))
+    r1 = harness.add_job(Job(job=4, slot=31, seg=medium, harq_addr=0x72000, new_data=False, passes=[False]))
+    r2 = harness.add_job(Job(job=5, slot=32, seg=small, harq_addr=0x74000, new_data=False, passes=[False]))
+    await harness.finish()
+    harness.mem.read_errors.clear()
+
+    for job, h in zip((r0, r1, r2), stored):
+        check_fill(job.blocks[0], prev_h=h)
+    check_flags(r0.blocks[0], rd=1, combined=1)
+    check_flags(r1.blocks[0], rd=1, combined=1)
+    check_flags(r2.blocks[0], combined=1)
+    assert_slot(await harness.slot_info(30), SLOT_INVALID, 1)
+    assert_slot(await harness.slot_info(31), SLOT_INVALID, 1)
+    assert_slot(await harness.slot_info(32), SLOT_HELD, 1, small)
+
+
+@cocotb.test()
 async def r4_abort_vs_jobend(dut):
     """An aborted job leaves its slot INVALID, a job end after it does not revive it."""
     harness = await start(dut, seed=7)

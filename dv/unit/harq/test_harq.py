@@ -26,6 +26,7 @@ TESTS = (
     "r1_retransmission_behind_writeback",
     "r2_r3_reuse_and_mismatch",
     "errors",
+    "read_error_last_beat",
     "r4_abort_vs_jobend",
     "j0_j1_j2_same_slot",
     "slot_clear",
