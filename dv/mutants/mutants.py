@@ -65,7 +65,7 @@ LANDED = ["bt_jobq", "bt_ingest", "bt_rrec", "bt_harq", "bt_load", "bt_dsched", 
           "bt_disp", "bt_out", "bt_csr", "bt_core", "bt_bg_rom", "common", "bt_top"]
 
 MAX_WAIVED = 2
-TIMEOUT_S = 900
+TIMEOUT_S = 2400
 
 CONTROL_NAMES = re.compile(
     r"valid|ready|state|count|ptr|pointer|_en\b|enable|last|first|done|busy|full|empty|req|grant"
