@@ -23,6 +23,7 @@ import subprocess
 import sys
 import threading
 from pathlib import Path
+from xml.etree import ElementTree
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
@@ -322,7 +323,20 @@ def run_test(tree, test, timeout):
         )
     except subprocess.TimeoutExpired:
         return None, "wall-clock time-out"
-    return result.returncode, result.stdout[-2000:] + result.stderr[-2000:]
+    return result.returncode, result.stdout[-2000:] + result.stderr[-2000:] + failed_cases(tree)
+
+
+def failed_cases(tree):
+    """Names of the cocotb tests that failed in the tree's result files, since pytest names only the bench."""
+    names = []
+    for path in sorted((tree / "build").rglob("*.xml")) if (tree / "build").is_dir() else []:
+        try:
+            cases = ElementTree.parse(path).iter("testcase")
+        except ElementTree.ParseError:
+            names.append(f"{path.name}: unparsed")
+            continue
+        names += [f"{path.name}: {case.get('name')}" for case in cases if case.find("failure") is not None or case.find("error") is not None]
+    return "".join(f"\nfailed cocotb test {name}" for name in names)
 
 
 def run(args):
