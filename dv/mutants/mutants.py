@@ -335,7 +335,8 @@ def failed_cases(tree):
         except ElementTree.ParseError:
             names.append(f"{path.name}: unparsed")
             continue
-        names += [f"{path.name}: {case.get('name')}" for case in cases if case.find("failure") is not None or case.find("error") is not None]
+        names += [f"{path.name}: {case.get('name')}" for case in cases
+                  if case.find("failure") is not None or case.find("error") is not None]
     return "".join(f"\nfailed cocotb test {name}" for name in names)
 
 
