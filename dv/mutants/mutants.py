@@ -21,7 +21,9 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
+from xml.etree import ElementTree
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
@@ -64,7 +66,7 @@ LANDED = ["bt_jobq", "bt_ingest", "bt_rrec", "bt_harq", "bt_load", "bt_dsched", 
           "bt_disp", "bt_out", "bt_csr", "bt_core", "bt_bg_rom", "common", "bt_top"]
 
 MAX_WAIVED = 2
-TIMEOUT_S = 900
+TIMEOUT_S = 2400
 
 CONTROL_NAMES = re.compile(
     r"valid|ready|state|count|ptr|pointer|_en\b|enable|last|first|done|busy|full|empty|req|grant"
@@ -321,7 +323,21 @@ def run_test(tree, test, timeout):
         )
     except subprocess.TimeoutExpired:
         return None, "wall-clock time-out"
-    return result.returncode, result.stdout[-2000:] + result.stderr[-2000:]
+    return result.returncode, result.stdout[-2000:] + result.stderr[-2000:] + failed_cases(tree)
+
+
+def failed_cases(tree):
+    """Names of the cocotb tests that failed in the tree's result files, since pytest names only the bench."""
+    names = []
+    for path in sorted((tree / "build").rglob("*.xml")) if (tree / "build").is_dir() else []:
+        try:
+            cases = ElementTree.parse(path).iter("testcase")
+        except ElementTree.ParseError:
+            names.append(f"{path.name}: unparsed")
+            continue
+        names += [f"{path.name}: {case.get('name')}" for case in cases
+                  if case.find("failure") is not None or case.find("error") is not None]
+    return "".join(f"\nfailed cocotb test {name}" for name in names)
 
 
 def run(args):
@@ -389,18 +405,18 @@ def run(args):
                     result = f"no kill: pytest exit {code}"
         (work / f"{row['id']}.log").write_text(log)
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {result}", flush=True)
+        if args.record:
+            with table_lock:
+                row["status"] = result
+                write_table(args.table, rows)
         if not args.keep:
             shutil.rmtree(tree)
         return result
 
+    # each result is written as it comes, so that a stopped run keeps what it judged
+    table_lock = threading.Lock()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(zip((row["id"] for row in selected), pool.map(judge, selected)))
-
-    if args.record:
-        for row in rows:
-            if row["id"] in results:
-                row["status"] = results[row["id"]]
-        write_table(args.table, rows)
     failed = [key for key, value in results.items()
               if not (value == "killed" or value.startswith(("waived", "equivalent")))]
     print(f"{len(results) - len(failed)} killed or waived, {len(failed)} not killed")
