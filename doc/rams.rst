@@ -158,9 +158,13 @@ one, which is the registered one.
   the old word in both cases.
 
 The macro write pins are driven from registers, so no read address or compare lies on the
-path to them, and the caller's write data end at a register. The cost is 2 x ``WIDTH`` +
-``ADDR_W`` + 3 flops for each instance, a compare of ``ADDR_W`` bits, and a 2-to-1
-multiplexer on the read data. These flops have no reset. A registered write that powers up
+path to them, and the caller's write data end at a register. The compare takes its own copy
+of the write address (``compare_addr_r``), which loads in every cycle, so that it does not
+load the address net of every macro. ``hit_r`` and the read row register also load in every
+cycle, because their values are used only in the cycle after a read. ``i_re`` then drives
+the macro read enables and nothing else. The cost is 2 x ``WIDTH`` + 2 x ``ADDR_W`` + 3
+flops for each instance, a compare of ``ADDR_W`` bits, and a 2-to-1 multiplexer on the read
+data. These flops have no reset. A registered write that powers up
 valid stores an arbitrary word at an arbitrary address, whose contents are undefined
 anyway, and ``write_r`` is 0 from the first edge at which the caller holds ``i_we`` low.
 

@@ -68,6 +68,7 @@ module bt_ram_1r1w #(
 
     logic write_r;
     logic [ADDR_W-1:0] write_addr_r;
+    logic [ADDR_W-1:0] compare_addr_r;
     logic [WIDTH-1:0] write_data_r;
     logic hit;
     logic hit_r;
@@ -86,18 +87,21 @@ module bt_ram_1r1w #(
     // at the same edge gives undefined data, so such a read takes the registered data instead,
     // through forward_r, which is loaded on every registered write to keep the read address off
     // its enable.
-    assign hit = write_r && (i_raddr == write_addr_r);
+    assign hit = write_r && (i_raddr == compare_addr_r);
 
+    // The compare takes its own copy of the write address, so that it does not load the address
+    // net of every macro. The copy loads in every cycle, as it counts only with write_r, and then
+    // synthesis cannot join it with write_addr_r. hit_r and read_row_r also load in every cycle
+    // to keep i_re off their enables, as they count only in the cycle after a read.
     always_ff @(posedge i_clk) begin
       write_r <= i_we;
+      compare_addr_r <= i_waddr;
       if (i_we) begin
         write_addr_r <= i_waddr;
         write_data_r <= i_wdata;
       end
-      if (i_re) begin
-        hit_r <= hit;
-        read_row_r <= read_row;
-      end
+      hit_r <= hit;
+      read_row_r <= read_row;
       if (write_r) begin
         forward_r <= write_data_r;
       end

@@ -115,11 +115,10 @@ module bt_ram_1rw #(
       end
     end
 
-    // the row of the last read picks the output
+    // The row register loads in every cycle, to keep the enables off it, as read data count
+    // only in the cycle after a read.
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        read_row_r <= row;
-      end
+      read_row_r <= row;
     end
 
     // a row past the last, possible only before the first read, selects row 0
