@@ -93,7 +93,8 @@ Each row of a tile is one run of up to 32 values on consecutive virtual indices,
 the row's cursor, which then advances by the run length modulo the span. The advance is
 computed both for the cursor of the running block and for the first row start of the next
 block, and the result is selected by whether a block is active, so the run compare that
-starts a block stays off the cursor path. A run is split into segments of consecutive
+starts a block stays off the cursor path. The room and position of a row's first run are
+formed for both sources in the same way. A run is split into segments of consecutive
 positions at the filler start and at ``Ncb``, and one segment is placed per cycle. A block
 with a span of 32 or more has at most three segments per run (A = 24, BG2, Zc = 7, RV3,
 QPSK, E = 88 gives positions 345 to 349, 0 to 25 and 56). Only limited buffers of A = 24

@@ -71,15 +71,18 @@ module bt_rrec_place
   logic last_row;
   logic [BIT_ROW_W-1:0] last_slot;
   logic [RUN_W-1:0] last_symbols;
-  logic [NCB_W-1:0] filler_start;
   logic [NCB_W-1:0] span;
-  logic [NCB_W-1:0] f;
-  logic has_filler;
   logic last_segment;
   logic [RUN_W-1:0] length;
   logic [NCB_W-1:0] cursor;
   logic [RUN_W-1:0] symbols;
   logic pre_filler;
+  logic run_pre_filler;
+  logic start_pre_filler;
+  logic [NCB_W-1:0] run_room;
+  logic [NCB_W-1:0] start_room;
+  logic [NCB_W-1:0] run_position;
+  logic [NCB_W-1:0] start_position;
   logic [NCB_W-1:0] start_cursor_nxt;
   logic [NCB_W-1:0] run_cursor_nxt;
   logic [NCB_W-1:0] cursor_nxt;
@@ -112,10 +115,7 @@ module bt_rrec_place
   assign last_slot = active_r ? last_row_r : BIT_ROW_W'(i_params.qm - 1'b1);
   assign last_row = (row_r == last_slot);
   assign last_symbols = active_r ? last_symbols_r : i_params.last_symbols;
-  assign filler_start = active_r ? filler_start_r : i_params.filler_start;
   assign span = active_r ? span_r : i_params.span;
-  assign f = active_r ? f_r : NCB_W'(i_params.f);
-  assign has_filler = active_r ? has_filler_r : (i_params.f != '0);
 
   assign o_row = row_r;
   assign o_release = load && last_row;
@@ -126,7 +126,17 @@ module bt_rrec_place
   // row cursor and its advance by one tile, modulo the span
   assign cursor = active_r ? cursor_r[0] : i_params.row_start[0];
   assign symbols = i_tile_last ? last_symbols : RUN_W'(LLR_PER_BEAT);
-  assign pre_filler = has_filler && (cursor < filler_start);
+  assign pre_filler = active_r ? run_pre_filler : start_pre_filler;
+
+  // room and position of the first run, for both cursor sources, selected last
+  assign run_pre_filler = has_filler_r && (cursor_r[0] < filler_start_r);
+  assign start_pre_filler = (i_params.f != '0) && (i_params.row_start[0] < i_params.filler_start);
+  assign run_room = run_pre_filler ? filler_start_r - cursor_r[0] : span_r - cursor_r[0];
+  assign start_room = start_pre_filler ? i_params.filler_start - i_params.row_start[0]
+      : i_params.span - i_params.row_start[0];
+  assign run_position = run_pre_filler ? cursor_r[0] : cursor_r[0] + f_r;
+  assign start_position = start_pre_filler ? i_params.row_start[0]
+      : i_params.row_start[0] + NCB_W'(i_params.f);
 
   // both cursor sources advance in parallel and the result is selected last
   assign start_cursor_nxt = advance(
@@ -218,8 +228,8 @@ module bt_rrec_place
       run_end_r <= 1'b0;
     end else if (load) begin
       run_rem_r <= symbols;
-      run_room_r <= pre_filler ? filler_start - cursor : span - cursor;
-      run_pos_r <= pre_filler ? cursor : cursor + f;
+      run_room_r <= active_r ? run_room : start_room;
+      run_pos_r <= active_r ? run_position : start_position;
       run_offset_r <= '0;
       run_pre_filler_r <= pre_filler;
       run_end_r <= i_tile_last && last_row;
