@@ -30,10 +30,10 @@ Operation
 A block is accepted from ``bt_disp`` when the stage queue has room and its reorder slot
 holds no active hazard entry. One cycle later its entries are allocated: a read entry for a
 combining job, a write entry for every HARQ-enabled block. Both entries of a block share one
-stored address range ``[addr, addr + S)``. At allocation each entry records which older
-active entries overlap that range: a read waits for older writes, and a write waits for
-older reads and writes. These wait bits clear as the
-older entries retire, so a blocked check is one OR over ``ROB_SLOTS`` bits.
+stored address range ``[addr, addr + S)``, whose end is summed when the block is accepted.
+At allocation each entry records which older active entries overlap that range: a read
+waits for older writes, and a write waits for older reads and writes. These wait bits clear
+as the older entries retire, so a blocked check is one OR over ``ROB_SLOTS`` bits.
 
 The read stage takes one block at a time. At a job's first block it reads the slot and
 takes the generation decision of the interface chapter. A combining block waits until its

@@ -124,7 +124,7 @@ module bt_harq
   logic accept;
   logic alloc_valid_r;
   stage_cmd_t alloc_cmd_r;
-  unit_end_t alloc_end;
+  unit_end_t alloc_end_r;
   stage_cmd_t blk_cmd;
 
   logic [ROB_SLOTS-1:0] read_active;
@@ -235,11 +235,13 @@ module bt_harq
     end
   end
 
+  // the end of the range is summed before the register, to keep the adder off the hazard compare
   always_ff @(posedge i_clk) begin
-    if (accept) alloc_cmd_r <= blk_cmd;
+    if (accept) begin
+      alloc_cmd_r <= blk_cmd;
+      alloc_end_r <= {1'b0, blk_cmd.start} + unit_end_t'(blk_cmd.beats);
+    end
   end
-
-  assign alloc_end = {1'b0, alloc_cmd_r.start} + unit_end_t'(alloc_cmd_r.beats);
 
   bt_harq_haz hazards (
       .i_clk,
@@ -249,7 +251,7 @@ module bt_harq
       .i_alloc_read   (alloc_cmd_r.harq_read),
       .i_alloc_write  (alloc_cmd_r.harq_en),
       .i_alloc_start  (alloc_cmd_r.start),
-      .i_alloc_end    (alloc_end),
+      .i_alloc_end    (alloc_end_r),
       .i_read_retire  (read_retire_stage | read_retire_data),
       .i_write_retire (write_retire),
       .o_read_active  (read_active),
