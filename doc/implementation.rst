@@ -103,21 +103,28 @@ Unit      Cells   Registers Area    Macros Macro    Estimate Unrepaired WC setup
                                            area
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
 bt_csr    8,387   1,625     1,107   0      0        2        71         118      276      8       13      met
-bt_jobq   24,832  6,177     5,397   8      1,835    4        -142       72       259      7       -4      met
+bt_jobq   24,832  6,177     5,397   8      1,835    2        27         84       259      7       -4      met
 bt_disp   1,307   77        128     0      0        6        20         60       254      36      17      met
 bt_ingest 16,048  4,331     6,838   16     4,403    206      92         425      1,061    6       12      met
-bt_rrec   65,526  16,810    36,167  96     26,418   120      -68        414      1,108    37      19      met
-bt_harq   55,446  13,122    19,916  44     12,108   0        -124       134      287      -5      -15     met
+bt_rrec   65,526  16,810    36,167  96     26,418   96       50         518      1,108    37      19      met
+bt_harq   55,446  13,122    19,916  44     12,108   7        -15        130      287      -5      -15     met
 bt_out    53,526  13,790    14,616  25     6,650    2        -1,799     -1,502   298      40      -5      missed
 bt_load   72,228  18,083    76,864  24     66,045   219      110        362      396      11      15      met
 bt_chk    17,574  3,995     3,960   6      1,376    70       157        229      334      27      -2      met
-bt_dec    512,631 107,020   125,817 212    51,735   9        -238       -3,672   130      -470    -199    missed
+bt_dec    512,631 107,020   125,817 212    51,735   13       -208       -3,298   130      6       -5      missed
 bt_core   606,124 128,793   207,005 242    119,157  93       -239       -3,672   130      -470    -199    missed
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
 
 ``bt_core`` holds one ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` = 384. The
 register counts include the wrappers' own registers, most of them the registered write and
 the forwarding word of each ``bt_ram_1r1w``.
+
+The slacks of ``bt_jobq``, ``bt_rrec``, ``bt_harq`` and ``bt_dec`` are those of a second
+run, after the RAM wrappers took the read enable off their own read registers and gave the
+write-hit compare its own address register, ``bt_rrec_place`` formed the first run's room
+for both cursor sources, and ``bt_harq`` registered the end of each hazard range. Their
+cell counts, and every figure of ``bt_core`` and of the whole top, are those of the first
+run, before these changes.
 
 Every estimate is met. ``bt_out``, ``bt_dec`` and ``bt_core`` miss their target only on
 the WC setup figure, which is set by one unbuffered net each.
@@ -131,15 +138,22 @@ bt_dec       ``u_dsched.u_issue.o_read_valid``              ``u_dpath.u_sign_ram
 
 In ``bt_out`` the read address of the reorder buffer is an adder output, which drives the
 address pins of 20 macros and the compare of the registered write. The inverter after
-``o_read_valid`` in ``bt_dec`` drives the read enables of the sign store and the enables of
-the wrappers' read registers, several thousand pins.
+``o_read_valid`` in ``bt_dec`` drove the read enables of the sign store and the enables of
+the wrappers' read registers, several thousand pins. In the second run it drives only the
+138 macro read enables and four gates, and the WC setup figure of ``bt_dec`` is -3,298 ps.
+Registering a copy of the read enable and address for each store, or leaving the buffer
+tree to layout, is the remaining step. ``bt_core`` and the whole top were not run again.
 
 Worst paths
 -----------
 
 The table gives the worst endpoint of the leading blocks by the unrepaired figure, as listed
 in ``build/syn/<unit>/paths.rpt`` by ``make synth``. Depth counts the cells after the
-launching register or port.
+launching register or port. The rows are those of the first run. In the second run the worst
+unrepaired path of ``bt_dec`` runs from ``u_dsched.u_issue.o_write`` (the read address)
+through the pool store's 54-macro address net to its ``hit_r`` (-208 ps), ``bt_jobq`` is at
+27 ps, ``bt_rrec`` at 50 ps, and ``bt_harq`` at -15 ps on the new input path from
+``i_blk`` to ``alloc_end_r``.
 
 ========= =============================================== ================================================ ===== =====
 Unit      Start                                           End                                              Depth Slack
