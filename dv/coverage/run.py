@@ -22,7 +22,7 @@ TARGET = 90.0
 TIMEOUT_SECONDS = 120 * 60
 
 # folders under dv/unit that simulate no RTL
-NOT_BENCHES = {"model", "bg_pkg"}
+NOT_BENCHES = {"model", "bg_pkg", "order", "regs"}
 
 # the top level and the core bench already build the full-width decoder
 DESELECTED = ["dv/unit/dec/test_dec.py::test_full_size"]
