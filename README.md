@@ -1,10 +1,11 @@
 # Batam-LDPC
 
-Batam-LDPC is a 5G NR uplink shared-channel LDPC decoding subsystem in SystemVerilog. It
-takes a transport-block descriptor from one of four rings in system memory, recovers every
-code block's circular buffer from the demapper's soft bits, combines it with the stored HARQ
-soft buffer, decodes it on one of four layered normalized min-sum cores, and writes the
-decoded bits, per-block status and a job header back to memory in transport-block order.
+Batam-LDPC is a 5G NR uplink shared-channel LDPC decoding subsystem in SystemVerilog,
+release 1.0. It takes a transport-block descriptor from one of four rings in system memory,
+recovers every code block's circular buffer from the demapper's soft bits, combines it with
+the stored HARQ soft buffer, decodes it on one of four layered normalized min-sum cores,
+and writes the decoded bits, per-block status and a job header back to memory in
+transport-block order.
 
 ```
  APB4 ── bt_csr ───────────────────────────────────────────────────── o_irq
@@ -27,33 +28,51 @@ decoded bits, per-block status and a job header back to memory in transport-bloc
 - HARQ soft combining with saturating 8-bit adds, a slot table with generations and an
   address-hazard table, written back in 16-beat bursts on its own 512-bit AXI port.
 - Four descriptor rings with doorbells, priority queues with aging, in-order completion,
-  ring head write-back and interrupt coalescing.
+  ring head write-back, interrupt coalescing, job abort and per-core counters.
+- Every RAM above 4,096 bits is built from the ASAP7 platform's memory macros inside one of
+  two wrappers, with the team's own simulation models of the macros.
 
 The specification is in `doc/`: `interface.rst` (ports, descriptor, status, registers,
 ordering and error rules), `arithmetic.rst` (every rounding and saturation rule),
-`microarchitecture.rst`, `decoder.rst` and one chapter per unit in `doc/units/`. The
-register header for software is `sw/bt_regs.h`.
+`microarchitecture.rst`, `decoder.rst`, `rams.rst` and one chapter per unit in
+`doc/units/`. Verification is described in `test_plan.rst`, `coverage.rst` and
+`formal.rst`, synthesis, equivalence and layout in `implementation.rst`, and the review of
+the plan in `design_review.rst`. The register header for software is `sw/bt_regs.h`, which
+a test checks against the interface chapter's register tables.
 
 ## Building and testing
 
 The test command is `make lint test elab test-sim2 formal`, which `.ci/run` calls after
-installing the Python packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbext-apb, py3gpp
-and NumPy is needed, plus Verilator 5.052 and slang.
+installing the packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi,
+cocotbext-apb, py3gpp, NumPy, pytest and pytest-xdist is needed, plus Verilator 5.052,
+slang and SymbiYosys. `make test` runs on as many workers as `nproc` reports (`JOBS` sets
+another count).
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on each build, waivers in `rtl/lint_waivers.vlt` |
-| `make test` | every unit bench and top-level test (cocotb on Verilator, pytest) |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the shipped build, waivers in `rtl/lint_waivers.vlt` |
+| `make test` | every unit bench and top-level test (cocotb on Verilator, pytest), the register header check and the generators' self-checks |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `make test-sim2` | `test_smoke` and `test_random_jobs` on the second simulator |
+| `make test-sim2` | every top-level test of `make test` on the second simulator |
+| `make formal` | SymbiYosys proofs of the reorder buffer, the HARQ hazard table and the HARQ slot table |
 | `make perf` | long top-level runs: largest blocks and the throughput test |
+| `make regress SEEDS=N` | the two random top-level tests over seeds 1 to N |
+| `make coverage` | line, branch and functional coverage of every bench, per unit |
 | `make accuracy` | bit-true model against a floating-point decoder in NumPy |
-| `make formal` | SymbiYosys proofs of the reorder buffer and the HARQ hazard table |
-| `make model` | the HARQ ordering models (Murphi), outside CI |
-| `make mutants` | planted one-line faults (`dv/mutants/mutants.csv`) against their tests |
+| `make model` | the HARQ ordering models (Murphi) |
+| `make mutants` | planted one-line faults (`dv/mutants/mutants.csv`, deliberate test bugs applied to a copy of `rtl/`) against their tests |
+| `make synth`, `make synth-top` | every unit, and the whole top, synthesized with its macros and timed at both corners |
+| `make equiv`, `make equiv-routed` | each synthesized or routed unit netlist proved equal to its RTL |
+| `make gate-smoke`, `make gate-reset` | `test_smoke` with a unit's netlist in place of its RTL, and every netlist through reset from unknown state |
+| `make pnr` | layout of every unit small enough to lay out whole, with `syn/config.mk` and `syn/bt_top.sdc` |
 
-The team tools used for synthesis, layout, the second simulator and equivalence are named
-only in `tools/`, whose README gives their versions and which step each runs.
+Only the first five targets run in CI. The team tools used for synthesis, layout, the
+second simulator and equivalence are named only in `tools/`, whose README gives their
+versions and which step each runs.
+
+The block is laid out unit by unit, from one config and one SDC. The whole top (about
+2.7 million cells and 1,157 macros) and the cores are synthesized and timed but not laid
+out.
 
 ## Measured results
 
@@ -68,34 +87,92 @@ only in `tools/`, whose README gives their versions and which step each runs.
 | Cores busy, same run, first doorbell to last completion | no target | 90.8% | `make perf` (`test_throughput`) |
 | Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
 | Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
+| Line and branch coverage, every unit | 90% each | lines 98.5%, branches 98.3% over all units; every unit but two at 90% or more (see known issues) | `make coverage` |
+| Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 2 ps or more | `make synth` |
+| Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in 8 of 11 units; bt_out -1,502 ps, bt_dec -3,298 ps, bt_core -3,672 ps | `make synth` |
+| Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +7 ps; WC setup -3,671 ps, hold -471 ps (WC) and -199 ps (BC) | `make synth-top` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq | `make pnr` |
+| Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
+| Mutants killed or proved equivalent | every row but two waived | 27 of 98 rows judged: 21 killed, 2 equivalent, 2 waived, 2 survive | `make mutants` |
+| CI run (`.ci/run`) on eight cores | 20 minutes or less | not measured on an idle machine; `make test` alone took 68 minutes at a load average near 28 | `.ci/run` |
 
 ## Known issues
 
-- Line and branch coverage is not measured yet (`make coverage` fails, saying so).
-- The mutant rows are judged by `make mutants`, which is not part of the test command
-  because it would take CI past its time budget. Of the 30 rows in
-  `dv/mutants/mutants.csv`, 25 were killed, one was proved equivalent, two are waived with
-  reasons, one survives (M32, which looks equivalent but is not proved), and one row drawn
-  after a later RTL change has not been judged yet.
-- The formal proofs hold the HARQ environment to 4 of the 16 reorder slots, and the write
-  queue room behind the reorder buffer's progress proof is checked only to depth 36
-  (`doc/formal.rst`).
-- Timing was met unit by unit at the slow corner with the RAMs as black boxes, except one
-  input path of `bt_jobq_fetch` at -21 ps against its unit budget. The whole top has not
-  been synthesized, and the RAM wrappers do not yet map to ASAP7 macros.
-- `make test` takes longer than the ten-minute aim, about 35 minutes here: the full top and
-  the full-width decoder each compile for several minutes in Verilator, and the top-level
-  tests run one after another.
+Each line names the issue and its reason or best figure.
+
+- The CI run misses its 20-minute aim. On this eight-core machine, shared with other
+  builds at a load average near 28, `make test` took 68 minutes, and the second
+  simulator's run of all 24 top-level tests about as long again. The decoder bench's
+  `test_full_size` (Zc = 384) and the core bench are the longest single tests. A two-core
+  machine would take far longer than CI's limit allows.
+- `test_random_mixed` fails at seed 3 of `make regress`: a block ends after 5 iterations
+  where the model, following the early-termination rule of the decoder chapter, stops
+  after 4, and both pass. The cause in the design has not been found (test plan, section
+  Random regression).
+- `test_random_mixed` fails at seed 7 of `make regress`: after the reset in mid-traffic the
+  memory model sees a system write burst whose WLAST does not match its AW length. Whether
+  the design or the memory model is at fault has not been settled. Seeds 1, 2, 4 to 6 and
+  8 to 11 pass both random tests, and seeds 12 to 20 have not run.
+- `make coverage` fails. Over every unit, 98.5% of lines and 98.3% of branches were
+  covered (measured before the last timing changes), but the common modules reached
+  86.4% of lines because the RAM wrappers' shape selection functions were not excluded,
+  two exclusions had lost their lines, and three cover bins were not hit: the smallest
+  lifting size on base graph 1 (Zc = 2), a HARQ read error and a head write-back error at
+  the top level. The exclusions have since been corrected, and the run has not been
+  repeated.
+- Timing at 2,500 ps: every synthesis estimate is met, but the netlist figure (WC setup)
+  misses in `bt_out` (-1,502 ps), `bt_dec` (-3,298 ps) and `bt_core` (-3,672 ps), each on
+  one unbuffered net of high fan-out (a macro read address or read enable), and the whole
+  top misses by -3,671 ps on the same nets, with hold at -471 ps before clock tree
+  synthesis. The chain from `i_sys_bvalid` through the output unit's job free and the job
+  queue's abort to every unit's flush takes -225 ps across units by the unrepaired
+  figure. These are the best figures after two attempts (`make synth`, `make synth-top`);
+  `bt_core` and the top were not synthesized again after the second.
+- `bt_disp` meets its estimate with 0 ps to spare, and `bt_dec` and `bt_core` with 12 to
+  13 ps, on paths into the row store's write data.
+- Layout (`make pnr`) is clean for `bt_csr`, `bt_disp` and `bt_jobq` only. `bt_chk` ends
+  global routing with 11 tracks of overflow and `bt_load` with 267. `bt_ingest` (two
+  attempts) and `bt_out` (one attempt) leave 615 and 2,876 router DRC violations at the
+  pins of their `fakeregfile_128x64` macros, with no cause found. `bt_rrec`, `bt_harq`,
+  `bt_dec`, `bt_core` and the whole top were not laid out, at full or reduced size.
+- Equivalence: `bt_harq` and `bt_rrec` ended without an answer within 2,400 s, from
+  power-up and from reset, and `bt_dec` and `bt_core` were not checked.
+- Gate-level: `test_smoke` ran with the `bt_chk` netlist in all four cores only. The
+  netlists of the core and the whole top were taken through reset from unknown state, but
+  no test ran on them.
+- Formal: direct proofs of the HARQ hazard table and its harness with all 16 reorder slots
+  did not finish. The table's properties reach 16 entries through a proof that any two
+  entries behave as entries 0 and 1 (`make -C formal extra`, outside CI for its run
+  time), while the read stage, read and write units around the table and the retire bound
+  are proved with 4 slots in use. The write-queue room that the reorder buffer's earlier
+  progress proof assumed does not hold in every case, by reasoning, so progress is now
+  proved only over cycles in which the drain has queue room.
+- Mutants: 71 of the 98 rows in `dv/mutants/mutants.csv` have not been run on the current
+  RTL, M41 and M43 survive without a new test or a proof, and the rows run so far were
+  checked for a build error by a lint of their own module only.
+- Two rows of the interface chapter's table of requests that meet (a doorbell and a fetch
+  of the same ring in one cycle, two cores finishing in one cycle) cannot be made to meet
+  from the ports and rest on the unit benches.
+- An abort that reaches a core whose result is already offered to dispatch leaves that
+  offer unchanged, because a handshake payload must hold, and relies on the dispatch and
+  output units to report the block as aborted. An abort while the decoder's end record
+  waits cannot be reached inside a core and is tested in the check unit's bench only.
+- The RAM wrappers' registered write, hit and row flops have no reset, because the
+  wrappers have no reset port. A power-up write goes to contents that are undefined anyway
+  (RAM wrappers chapter).
+- The two read-out buffers of `bt_load` use 26% of their `fakeram7_256x256` macros and
+  hold 55% of a core's macro area.
+- The interface chapter does not give the time from a `SLOT_CMD` clear until `SLOT_INFO`
+  shows it. The tests wait 10 cycles.
+- `make perf` was not run again on the final commit. The throughput figure above was
+  measured on the decoder and control timing changes before they were merged.
 - The stimulus uses soft bits of amplitude 12, because check messages saturate at 31 and
   larger inputs, combined retransmissions above all, decode worse.
 - py3gpp's `nrLDPCEncode` picks the wrong shift set and Kb for base graph 2 below K = 640,
   and `nrRateRecoverLDPC` fails when E is a multiple of the non-filler buffer. The
   testbench and the model call py3gpp's encoder core with the set of 38.212 Table 5.3.2-1
   and use their own bit selection in those cases.
-- An abort that arrives after a job's header was issued but before its write response is
-  reported as found, although the header already written does not show it. An abort that
-  arrives while a decoded block waits to hand over its result leaves that result unchanged.
 - The HARQ pipeline model is too small to show the landing-buffer deadlock of reads issued
-  out of order; that case rests on the top-level test alone.
-- Not targeted at the top level: `IRQ_COUNT` above 1, `IRQ_TIMER`, `CNT_CTRL`, and most
-  same-cycle cases of the interface chapter's table of requests that meet.
+  out of order. That case rests on the HARQ bench and the top-level test.
+- The unit benches run in Verilator, which has no unknown values, so unknowns are only
+  seen at the top level on the second simulator.
