@@ -3,7 +3,7 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
 from cocotbext.axi.constants import AxiResp
 from cocotbext.axi.memory import Memory
@@ -59,6 +59,7 @@ class SlowAxiRam(Memory):
         self.set_stall(stall)
         self._tasks = []
         self._start()
+        cocotb.start_soon(self._follow_reset())
 
     def _start(self):
         self._read_queue = deque()
@@ -105,6 +106,14 @@ class SlowAxiRam(Memory):
             channel.clear()
         self._start()
 
+    async def _follow_reset(self):
+        # Flush again half a cycle into reset. The sinks can take a transfer on the last edge
+        # before reset after the caller's flush has run, and the block abandons that one too.
+        while True:
+            await FallingEdge(self.reset)
+            await FallingEdge(self.clock)
+            self.flush()
+
     def release(self, start, end, delay=0):
         """Lets the held write responses of bursts that touch [start, end) go delay cycles from now."""
         self.b_hold = [entry for entry in self.b_hold if entry != (start, end)]
@@ -132,10 +141,10 @@ class SlowAxiRam(Memory):
                 continue
             self.cycles_out_of_reset += 1
             if high(bus_ar.arvalid) and high(bus_ar.arready):
-                self._ar_pending.append(self.cycle)
+                self._ar_pending.append((self.cycle, int(bus_ar.araddr.value), int(bus_ar.arlen.value)))
                 self._handshake.set()
             if high(bus_aw.awvalid) and high(bus_aw.awready):
-                self._aw_pending.append(self.cycle)
+                self._aw_pending.append((self.cycle, int(bus_aw.awaddr.value), int(bus_aw.awlen.value)))
                 self._handshake.set()
             if high(bus_b.bvalid) and high(bus_b.bready):
                 self.writes_open -= 1
@@ -147,12 +156,16 @@ class SlowAxiRam(Memory):
                 if len(self.ready_faults) < 16:
                     self.ready_faults.append(self.cycle)
 
-    async def _stamp(self, pending):
+    async def _stamp(self, pending, address, length):
         # the sink can hand over a transfer before the monitor has seen its edge
         while not pending:
             self._handshake.clear()
             await self._handshake.wait()
-        return pending.popleft()
+        cycle, seen_address, seen_length = pending.popleft()
+        assert (seen_address, seen_length) == (address, length), \
+            f"{self.name}: burst {address:#x} len {length} paired with the handshake of " \
+            f"{seen_address:#x} len {seen_length} in cycle {cycle}"
+        return cycle
 
     async def _accept_reads(self):
         while True:
@@ -163,7 +176,7 @@ class SlowAxiRam(Memory):
             assert size == self.byte_lanes, f"{self.name}: narrow read burst"
             assert int(ar.arburst) == 1, f"{self.name}: read burst not INCR"
             assert (address & 0xFFF) + beats * size <= 0x1000, f"{self.name}: read crosses 4 KB"
-            cycle = await self._stamp(self._ar_pending)
+            cycle = await self._stamp(self._ar_pending, address, int(ar.arlen))
             self.ar_log.append((cycle, int(ar.arid), address, beats))
             self.reads_open += 1
             self._read_queue.append((cycle + self.latency, int(ar.arid), address, beats))
@@ -214,7 +227,7 @@ class SlowAxiRam(Memory):
             assert int(aw.awburst) == 1, f"{self.name}: write burst not INCR"
             assert (address & 0xFFF) + beats * size <= 0x1000, f"{self.name}: write crosses 4 KB"
             index = len(self.aw_log)
-            cycle = await self._stamp(self._aw_pending)
+            cycle = await self._stamp(self._aw_pending, address, int(aw.awlen))
             self.aw_log.append((cycle, int(aw.awid), address, beats))
             self.writes_open += 1
             base = address - address % self.byte_lanes
