@@ -144,10 +144,14 @@ from 1 to N, which reaches the tests in the environment variable ``BT_SEED``, tw
 time, with one log per seed in ``build/regress``. Without ``BT_SEED`` the tests keep seeds
 21 and 241, which ``make test`` runs.
 
-The latest run of ``make regress SEEDS=20`` was stopped after seed 4, so seeds 5 to 20
-have not run yet. It ran with the fix for a block aborted while it waits at its core,
-which cleared the assertion of seed 2. The failure of seed 3 is an open known issue and
-stays in the list until it is fixed.
+``make regress SEEDS=20`` has been run once over seeds 1 to 20. Seeds 1 to 4 ran with the
+fix for a block aborted while it waits at its core, which cleared the assertion of seed 2.
+Seeds 5 to 20 ran on the RTL before the second timing changes (RAM wrapper read registers,
+the rate-recovery first run and the HARQ range end) and before the memory model's second
+flush after a reset. Seed 7 failed on that memory model, which paired a write request
+sampled on the last edge before the reset with the first burst after it. With the second
+flush, seed 7 passes. The failure of seed 3 is an open known issue and stays in the list
+until it is fixed.
 
 ==== ======================== ========================================================
 Seed ``test_random_jobs``     ``test_random_mixed``
@@ -156,6 +160,22 @@ Seed ``test_random_jobs``     ``test_random_mixed``
 2    pass                     pass
 3    pass                     fail, see below
 4    pass                     pass
+5    pass                     pass
+6    pass                     pass
+7    pass                     fail in the memory model, passes with its fix
+8    pass                     pass
+9    pass                     pass
+10   pass                     pass
+11   pass                     pass
+12   pass                     pass
+13   pass                     pass
+14   pass                     pass
+15   pass                     pass
+16   pass                     pass
+17   pass                     pass
+18   pass                     pass
+19   pass                     pass
+20   pass                     pass
 ==== ======================== ========================================================
 
 Seed 3 fails in the first wave. The job at ring 1 index 1 (tag 0x5, ``A`` = 8992, base
