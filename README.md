@@ -115,7 +115,8 @@ Each line names the issue and its reason or best figure.
 - `make coverage` fails. Over every unit, 98.5% of lines and 98.3% of branches were
   covered (measured before the last timing changes), but the common modules reached
   86.4% of lines because the RAM wrappers' shape selection functions were not excluded,
-  two exclusions had lost their lines, and three cover bins were not hit: the smallest
+  `bt_top` counted its port checks' property declaration as two uncovered lines, two
+  exclusions had lost their lines, and three cover bins were not hit: the smallest
   lifting size on base graph 1 (Zc = 2), a HARQ read error and a head write-back error at
   the top level. The exclusions have since been corrected, and the run has not been
   repeated.
