@@ -102,7 +102,7 @@ Each line names the issue and its reason or best figure.
 
 - The CI run misses its 20-minute aim. On this eight-core machine, shared with other
   builds at a load average near 28, `make test` took 68 minutes, and the second
-  simulator's run of all 24 top-level tests about as long again. The decoder bench's
+  simulator's run of all 24 top-level tests took 40 minutes at a load average near 20. The decoder bench's
   `test_full_size` (Zc = 384) and the core bench are the longest single tests. A two-core
   machine would take far longer than CI's limit allows.
 - `test_random_mixed` fails at seed 3 of `make regress`: a block ends after 5 iterations
