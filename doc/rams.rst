@@ -91,10 +91,11 @@ lower bits the word within the macro. Column ``c`` stores bits ``c`` x bits to (
 bits - 1 of the word, and the bits past ``WIDTH`` in the last column are written as 0 and
 never read.
 
-Only the macros of the addressed row are enabled, for a read and for a write. The row of a
-read is registered and selects the row's read data in the next cycle, so the read path is
-the macro's output and a ``ROWS``-to-1 multiplexer. Before the first read this register may
-hold a row past the last, which selects row 0.
+Only the macros of the addressed row are enabled, for a read and for a write. The row of
+the read address is registered in every cycle and selects the row's read data in the next
+cycle, so the read path is the macro's output and a ``ROWS``-to-1 multiplexer. After a cycle
+without a read this register may hold a row past the last, which selects row 0, and the
+read data are undefined then in any case.
 
 The instances of the design map as follows. Fill is the bits of the array over the bits of
 its macros.

@@ -147,7 +147,7 @@ module bt_ram_1r1w #(
       end
     end
 
-    // a row past the last, possible only before the first read, selects row 0
+    // a row past the last, possible only in a cycle after no read, selects row 0
     always_comb begin
       read_word_data = row_rdata[0][WIDTH-1:0];
       for (int unsigned macro_row = 1; macro_row < ROWS; macro_row++) begin
