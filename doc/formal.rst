@@ -261,9 +261,9 @@ haz_bound       smtbmc bitwuzla  unbounded, k-induction the two retire bounds, 4
                                  (depth 2)              in use
 =============== ================ ====================== ============================== =====
 
-``haz_pair`` runs in ``make -C formal extra``, outside CI, for its run time. It passed in
-12.5 minutes of wall time on the shared machine (``make -C formal haz_pair``), and its
-processor time was not recorded.
+``haz_pair`` is the longest task of ``make formal`` and has a time limit of its own
+(1,800 s). It passed in 12.5 minutes of wall time on the shared machine (``make -C formal
+haz_pair``), and its processor time was not recorded.
 
 The lemmas of ``haz_order`` and ``haz_bound`` tie the table's active bits, ranges and wait
 rows to the reference, and give the contents of every queue between allocation and retire:
@@ -335,7 +335,7 @@ Left out
 * The users of the hazard table are proved with 4 of the 16 reorder slots in use, so their
   queues with more than four entries and the retire bound with more than four blocks in
   flight are not covered. The table's ordering holds at the full size through the pair
-  check, which runs outside CI.
+  check.
 * Progress of the reorder buffer is proved in cycles with queue room. That the write path
   drains its queues at the rate of the port, and so bounds the cycles without room, is not
   proved.
@@ -379,8 +379,8 @@ Running
 above and fails on a failed, undecided or timed-out proof. Each task is also a target of its
 own (``make -C formal slot_prove``), and ``make -C formal lint`` checks the concurrent forms
 with Verilator and slang. The work folders go to ``build/formal``. ``TIME_LIMIT`` (900 s)
-stops a task that runs too long, which fails the target. ``make -C formal extra`` runs the
-pair check and the room check.
+stops a task that runs too long, which fails the target (1,800 s for ``haz_pair``).
+``make -C formal extra`` runs the room check.
 
 The times in the tables are the processor time that sby reports for each task, measured
 with ``make -C formal -j2`` and ``make -C formal extra``. The CI tasks take 501 s in all, and

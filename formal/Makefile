@@ -9,20 +9,19 @@ ROB_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f $(ROOT)/rtl
 ROB_TASKS := order order_cover drain
 ROB_EXTRA := room room_cover
 HAZ_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f $(ROOT)/rtl/harq/harq.f)
-HAZ_TASKS := order order_cover bound table
-HAZ_EXTRA := pair
+HAZ_TASKS := order order_cover bound table pair
 SLOT_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/harq/bt_harq_pkg.sv \
             rtl/harq/bt_harq_slot.sv
 SLOT_TASKS := prove cover
 
 PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS))
-EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix haz_,$(HAZ_EXTRA))
+EXTRA := $(addprefix rob_,$(ROB_EXTRA))
 
 .PHONY: all extra lint sim sim-second clean $(PROOFS) $(EXTRA)
 
 all: $(PROOFS)
 
-# the pair check of the hazard table and the bounded room check, left out of CI for their run time
+# the bounded room check, left out of CI for its run time
 extra: $(EXTRA)
 
 # sources as absolute paths, read by the sby scripts from the build folder
@@ -43,10 +42,13 @@ $(BUILD)/slot.f: Makefile $(ROOT)/rtl/common/common.f
 
 $(EXTRA): TIME_LIMIT := $(EXTRA_TIME_LIMIT)
 
+# the pair check carries the table's proofs to all 16 entries and takes longest
+haz_pair: TIME_LIMIT := 1800
+
 $(addprefix rob_,$(ROB_TASKS) $(ROB_EXTRA)): rob_%: $(BUILD)/rob.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/rob_$* rob.sby $*
 
-$(addprefix haz_,$(HAZ_TASKS) $(HAZ_EXTRA)): haz_%: $(BUILD)/haz.f
+$(addprefix haz_,$(HAZ_TASKS)): haz_%: $(BUILD)/haz.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/haz_$* haz.sby $*
 
 $(addprefix slot_,$(SLOT_TASKS)): slot_%: $(BUILD)/slot.f

@@ -142,8 +142,7 @@ Each line names the issue and its reason or best figure.
   no test ran on them.
 - Formal: direct proofs of the HARQ hazard table and its harness with all 16 reorder slots
   did not finish. The table's properties reach 16 entries through a proof that any two
-  entries behave as entries 0 and 1 (`make -C formal extra`, outside CI for its run
-  time), while the read stage, read and write units around the table and the retire bound
+  entries behave as entries 0 and 1 (`make formal`, task `haz_pair`), while the read stage, read and write units around the table and the retire bound
   are proved with 4 slots in use. The write-queue room that the reorder buffer's earlier
   progress proof assumed does not hold in every case, by reasoning, so progress is now
   proved only over cycles in which the drain has queue room.
