@@ -249,7 +249,7 @@ Task            Engine           Result                 Scope                   
 haz_table       smtbmc yices     unbounded, k-induction every property except the      69 s
                                  (depth 1)              bounds, the table alone, 4
                                                         entries in use
-haz_pair        smtbmc yices     unbounded, k-induction any pair of entries behaves    below
+haz_pair        smtbmc yices     unbounded, k-induction any pair of entries behaves    47 s
                                  (depth 1)              as entries 0 and 1
 haz_order       smtbmc bitwuzla  unbounded, k-induction every property except the      130 s
                                  (depth 2)              bounds, 4 slots in use
@@ -261,9 +261,7 @@ haz_bound       smtbmc bitwuzla  unbounded, k-induction the two retire bounds, 4
                                  (depth 2)              in use
 =============== ================ ====================== ============================== =====
 
-``haz_pair`` is the longest task of ``make formal`` and has a time limit of its own
-(1,800 s). It passed in 12.5 minutes of wall time on the shared machine (``make -C formal
-haz_pair``), and its processor time was not recorded.
+``haz_pair`` took 47 s of processor time (``make -C formal haz_pair``).
 
 The lemmas of ``haz_order`` and ``haz_bound`` tie the table's active bits, ranges and wait
 rows to the reference, and give the contents of every queue between allocation and retire:
@@ -379,8 +377,8 @@ Running
 above and fails on a failed, undecided or timed-out proof. Each task is also a target of its
 own (``make -C formal slot_prove``), and ``make -C formal lint`` checks the concurrent forms
 with Verilator and slang. The work folders go to ``build/formal``. ``TIME_LIMIT`` (900 s)
-stops a task that runs too long, which fails the target (1,800 s for ``haz_pair``).
-``make -C formal extra`` runs the room check.
+stops a task that runs too long, which fails the target. ``make -C formal extra`` runs the
+room check.
 
 The times in the tables are the processor time that sby reports for each task, measured
 with ``make -C formal -j2`` and ``make -C formal extra``. The CI tasks take 501 s in all, and

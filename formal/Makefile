@@ -42,9 +42,6 @@ $(BUILD)/slot.f: Makefile $(ROOT)/rtl/common/common.f
 
 $(EXTRA): TIME_LIMIT := $(EXTRA_TIME_LIMIT)
 
-# the pair check carries the table's proofs to all 16 entries and takes longest
-haz_pair: TIME_LIMIT := 1800
-
 $(addprefix rob_,$(ROB_TASKS) $(ROB_EXTRA)): rob_%: $(BUILD)/rob.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/rob_$* rob.sby $*
 
