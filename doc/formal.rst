@@ -381,6 +381,7 @@ stops a task that runs too long, which fails the target. ``make -C formal extra`
 room check.
 
 The times in the tables are the processor time that sby reports for each task, measured
-with ``make -C formal -j2`` and ``make -C formal extra``. The CI tasks take 501 s in all, and
-on two cores the longer of the two chains takes about 260 s. On the shared machine, at a
+with ``make -C formal -j2`` and ``make -C formal extra``. The CI tasks took 501 s in all
+before ``haz_pair`` joined them with its 47 s, and on two cores the longer of the two chains
+takes about 300 s. On the shared machine, at a
 load of about 30 on 8 cores, ``make -C formal -j2`` took 22.6 minutes of wall time.
