@@ -44,6 +44,15 @@ set_reset_inputs i_rst_n
 # registers keep their polarity, so that the equivalence check can pair them
 set_design_rules -same_polarity
 
+# A net that reaches the pins of many macros or registers (a read address or read enable
+# across a wrapper) gets its buffer tree here, so that the netlist is timed as layout gets it.
+if {$env(SYNTH_PIN_TREES) > 0} {
+  set_layout_estimate -figures [list pin_trees $env(SYNTH_PIN_TREES)]
+}
+if {$env(SYNTH_COPY_FANOUT) > 0} {
+  set_register_copies -max_fanout $env(SYNTH_COPY_FANOUT)
+}
+
 read_sdc $env(SYNTH_SDC)
 
 if {$env(SYNTH_STAGES) ne ""} {
