@@ -79,6 +79,8 @@ module bt_out_wr
   logic order_pop;
   logic tag_valid;
   logic bready_r;
+  logic resp_valid_r;
+  logic resp_err_r;
 
   logic w_slice_valid;
   logic w_slice_ready;
@@ -224,8 +226,20 @@ module bt_out_wr
       .o_count(tag_count)
   );
 
-  assign o_resp_valid = i_sys_bvalid && bready_r;
-  assign o_resp_err   = i_sys_bresp[1];
+  // The response is registered at the port, because the job free behind it reaches the abort
+  // lookup and the queue flushes of every unit, which left no time after the port's budget.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resp_valid_r <= 1'b0;
+      resp_err_r   <= 1'b0;
+    end else begin
+      resp_valid_r <= i_sys_bvalid && bready_r;
+      resp_err_r   <= i_sys_bresp[1];
+    end
+  end
+
+  assign o_resp_valid = resp_valid_r;
+  assign o_resp_err   = resp_err_r;
 
 `ifndef SYNTHESIS
   a_aw_stable :
@@ -243,6 +257,8 @@ module bt_out_wr
     o_sys_awvalid |-> (12'(o_sys_awaddr[11:5]) + 12'(o_sys_awlen)) < 12'd128);
   a_resp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sys_bvalid |-> tag_valid);
+  a_resp_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> tag_valid);
   a_resp_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sys_bvalid |-> i_sys_bid == AWID_SYS);
   a_hwb_stable :
