@@ -31,7 +31,7 @@ equiv-run:
 	@rm -rf $(equiv_dir) && mkdir -p $(equiv_dir)/ref $(equiv_dir)/net
 	@$(synth_make) synth-run SYNTH_OUT=$(equiv_dir) SYNTH_NAME=syn SYNTH_TOP=$(equiv_top) \
 	  SYNTH_FILES="$(SYNTH_COMMON) $($(EQUIV_UNIT)_FILES)" SYNTH_STAGES=$(abspath $(equiv_dir))/syn/stages \
-	  || test -f $(equiv_dir)/syn/$(equiv_top).v
+	  SYNTH_PIN_TREES=$(or $($(EQUIV_UNIT)_PIN_TREES),$(SYNTH_PIN_TREES)) || test -f $(equiv_dir)/syn/$(equiv_top).v
 	@test -f $(equiv_dir)/syn/$(equiv_top).v || { echo "equiv-run: no netlist of $(equiv_top)"; exit 1; }
 	@if [ -f $(SYNTH_OUT)/$(EQUIV_UNIT)/$(equiv_top).v ]; then \
 	  if cmp -s $(SYNTH_OUT)/$(EQUIV_UNIT)/$(equiv_top).v $(equiv_dir)/syn/$(equiv_top).v; then \

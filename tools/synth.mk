@@ -48,6 +48,9 @@ rrec_TOP := bt_rrec
 rrec_FILES := -f rtl/rrec/rrec.f
 harq_TOP := bt_harq
 harq_FILES := -f rtl/harq/harq.f
+# The trees cost bt_harq 12 ps of its estimate on the input path from i_blk to o_blk_ready,
+# and its netlist meets timing without them, so it is built without.
+harq_PIN_TREES := 0
 out_TOP := bt_out
 out_FILES := -f rtl/out/out.f
 load_TOP := bt_load
@@ -111,7 +114,7 @@ define synth_unit_rule
 .PHONY: synth-$(1)
 synth-$(1):
 	@$$(synth_make) synth-run SYNTH_NAME=$(1) SYNTH_TOP=$$($(1)_TOP) \
-	  SYNTH_FILES="$$(SYNTH_COMMON) $$($(1)_FILES)"
+	  SYNTH_FILES="$$(SYNTH_COMMON) $$($(1)_FILES)" SYNTH_PIN_TREES=$$(or $$($(1)_PIN_TREES),$$(SYNTH_PIN_TREES))
 endef
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit_rule,$(unit))))
 
