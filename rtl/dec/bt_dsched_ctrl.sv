@@ -202,8 +202,10 @@ module bt_dsched_ctrl
   assign unsat_sum = (i_layer_update ? unsat_acc_r : check_acc_r) + UNSAT_W'(i_layer_unsat);
   assign o_alpha   = alpha_r;
 
+  // A pass of a stopped block can complete while it drains, and its results must not reach the
+  // next block, which runs from the cycle after promotion. They are cleared at promotion.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || o_block_start) begin
+    if (!i_rst_n || promote) begin
       unsat_acc_r <= '0;
       unsat_ready_r <= 1'b0;
       check_acc_r <= '0;
@@ -497,6 +499,11 @@ module bt_dsched_ctrl
       i_start
   ))
   else $error("start request changed while waiting");
+
+  no_stale_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_block_start |-> !unsat_ready_r && !changed_ready_r && !check_ready_r)
+  else $error("results of the previous block pending at the block start");
 
   limit_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_block_start |-> limit != '0)
