@@ -1,5 +1,7 @@
 """Cocotb tests of bt_dec against the reference model."""
 
+import dataclasses
+
 import numpy as np
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -195,6 +197,31 @@ async def rom_contention(dut):
     await bench.run_until_done()
     summary(dut, bench)
 
+
+
+@cocotb.test()
+async def abort_at_pass_end(dut):
+    """Aborts swept across the end of a pass, each followed by a block checked against the model."""
+    rng = np.random.default_rng(21)
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    zc = small_sizes(settings()["lanes"])[-1]
+    victim = codeword_block(rng, False, zc, 8, False, False, snr_db=0.5, name="calibration")
+    follower = codeword_block(rng, True, zc, 8, True, False, snr_db=4.0)
+
+    # without early termination the victim's passes take the same cycles in every trial
+    bench.submit(victim)
+    await bench.run_until_done()
+    start = bench.started[id(victim)]
+    pulse = [cycle for cycle in bench.iter_pulses if cycle > start][1] - start
+
+    for lead in range(1, 61):
+        trial = dataclasses.replace(victim, job=None, expect=None, name=f"abort {lead} before the pulse")
+        trial.abort_after = pulse - lead
+        bench.submit(trial)
+        bench.submit(dataclasses.replace(follower, job=None, name=f"after the abort {lead} before the pulse"))
+        await bench.run_until_done()
+    summary(dut, bench)
 
 
 class PaddedBench(Bench):

@@ -64,6 +64,7 @@ SMALL_TESTS = [
     "crc_mismatch",
     "abort",
     "abort_while_waiting",
+    "abort_at_pass_end",
     "reset_in_block",
     "rom_contention",
     "lanes_above_zc",
