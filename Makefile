@@ -40,13 +40,15 @@ endef
 lint:
 	$(foreach build,$(BUILDS),$(call lint_build,$(build))$(newline))
 
-# tests go out one or two at a time, so the long top-level tests spread over the workers
-test:
-	python3 -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 --durations 20 --junitxml build/test.xml dv
+# tests go out one or two at a time, longest first (dv/conftest.py), so the long ones spread over the workers
+PYTEST_SPREAD = -n $(JOBS) --dist load --maxschedchunk 1
 
-# long top-level runs (largest blocks, throughput), left out of test
+test:
+	python3 -m pytest -q $(PYTEST_SPREAD) --durations 30 --junitxml build/test.xml dv
+
+# the tests marked perf: long top-level runs and the long counts of shortened unit cases
 perf:
-	BT_PERF=1 python3 -m pytest -q -s dv/top
+	BT_PERF=1 python3 -m pytest -q -rA $(PYTEST_SPREAD) --durations 30 --junitxml build/perf.xml dv
 
 # the two random top-level tests over seeds 1 to SEEDS, one log per seed
 SEEDS ?= 20

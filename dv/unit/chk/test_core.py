@@ -1,9 +1,11 @@
+import fcntl
 import random
 import sys
 from pathlib import Path
 from types import SimpleNamespace
 
 import numpy as np
+import pytest
 
 import cocotb
 from cocotb.clock import Clock
@@ -376,10 +378,14 @@ async def test_abort_after_decode(dut):
     bench.check(second)
 
 
-def test_core():
-    from cocotb_tools.runner import get_results, get_runner
+# each cocotb test runs in a simulation of its own, so the four spread over the workers
+CORE_TESTS = [name for name, value in list(globals().items()) if type(value) is type(test_blocks_end_to_end)]
+CORE_BUILD = ROOT / "build" / "core" / "core"
 
-    sys.path.insert(0, str(ROOT / "dv"))
+
+def build_core():
+    from cocotb_tools.runner import get_runner
+
     from env.flist import read_file_list
 
     sources = [ROOT / "rtl/pkg/bt_pkg.sv"]
@@ -389,12 +395,25 @@ def test_core():
         if path not in sources:
             sources.append(path)
     sources.append(ROOT / "dv/unit/chk/tb_core.sv")
-    build_dir = ROOT / "build" / "core" / "core"
     runner = get_runner("verilator")
-    runner.build(sources=sources, hdl_toplevel="tb_core", build_dir=build_dir, always=True,
-                 build_args=["--assert", "-Wno-fatal", "-j", "2", "-O1"], timescale=("1ns", "1ps"))
-    results = runner.test(hdl_toplevel="tb_core", test_module="test_core", test_dir=Path(__file__).parent,
-                          build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1)
+    CORE_BUILD.mkdir(parents=True, exist_ok=True)
+    with open(CORE_BUILD / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(sources=sources, hdl_toplevel="tb_core", build_dir=CORE_BUILD,
+                     build_args=["--assert", "-Wno-fatal", "-j", "2", "-O1"], timescale=("1ns", "1ps"))
+    return runner
+
+
+@pytest.mark.parametrize("name", CORE_TESTS)
+def test_core(name):
+    from cocotb_tools.runner import get_results
+
+    runner = build_core()
+    results_dir = CORE_BUILD / name
+    results_dir.mkdir(parents=True, exist_ok=True)
+    results = runner.test(hdl_toplevel="tb_core", test_module="test_core", testcase=[name],
+                          test_dir=Path(__file__).parent, build_dir=CORE_BUILD,
+                          results_xml=str(results_dir / "results.xml"), seed=1)
     total, failed = get_results(results)
-    assert total == 4, f"expected 4 cocotb tests, found {total}"
-    assert failed == 0, f"{failed} of {total} cocotb tests failed"
+    assert total == 1, f"{name}: {total} cocotb tests ran, 1 expected"
+    assert failed == 0, f"{name} failed"

@@ -21,6 +21,7 @@ class Bench:
         self.depth = cfg["depth"]
         self.two_port = cfg["ports"] == 2
         self.select = cfg.get("select")
+        self.random_cycles = cfg.get("random_cycles", RANDOM_CYCLES)
         self.rng = random.Random(seed)
         self.memory = {}
         self.expected = None
@@ -133,7 +134,7 @@ async def random_access(dut):
         await bench.idle(1)
 
     start_reads = bench.reads
-    for _ in range(RANDOM_CYCLES):
+    for _ in range(bench.random_cycles):
         if bench.rng.random() < 0.15:
             await bench.idle(bench.rng.randrange(1, 4))
             continue
@@ -146,4 +147,5 @@ async def random_access(dut):
             read_address = bench.address()
         await bench.cycle(write, write_address, bench.data(), read, read_address)
     await bench.idle(1)
-    assert bench.reads - start_reads > RANDOM_CYCLES // 3, f"only {bench.reads - start_reads} random reads checked"
+    checked = bench.reads - start_reads
+    assert checked > bench.random_cycles // 3, f"only {checked} random reads checked"

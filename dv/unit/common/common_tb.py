@@ -29,9 +29,12 @@ def ram_sources():
     return [REPO / path for path in (RTL / "common" / "ram.f").read_text().split()]
 
 
-def run(name, toplevel, sources, test_module, parameters=None, settings=None, expect_tests=1, seed=1):
+def run(name, toplevel, sources, test_module, parameters=None, settings=None, expect_tests=1, seed=1, case=None):
     """Build one configuration, run its cocotb tests and fail unless all of them ran and passed."""
     build_dir = BUILD / name
+    # cases of one build run side by side, so each keeps its results in a folder of its own
+    test_dir = build_dir / case if case else build_dir
+    test_dir.mkdir(parents=True, exist_ok=True)
     build_dir.mkdir(parents=True, exist_ok=True)
     sim = cocotb_runner.get_runner("verilator")
     # runs that share a build take turns building it
@@ -49,7 +52,7 @@ def run(name, toplevel, sources, test_module, parameters=None, settings=None, ex
         test_module=test_module,
         hdl_toplevel=toplevel,
         build_dir=build_dir,
-        test_dir=build_dir,
+        test_dir=test_dir,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={"BT_SETTINGS": json.dumps(settings or {})},

@@ -115,17 +115,25 @@ RAM_TILINGS = [
 ]
 
 
-@pytest.mark.parametrize(
-    "select, ports, depth, width",
-    [(select, *tiling) for select, tiling in enumerate(RAM_TILINGS)],
-    ids=[f"{ports}p_{depth}x{width}" for ports, depth, width in RAM_TILINGS],
-)
-def test_ram_tiled(select, ports, depth, width):
+# Every word is written and read back before the random traffic, so the short count of make test
+# still crosses every tile boundary; make perf runs the long count.
+RANDOM_CYCLES = 500
+RANDOM_CYCLES_PERF = 3000
+TILED_CASES = [
+    pytest.param(select, *tiling, cycles, id=f"{tiling[0]}p_{tiling[1]}x{tiling[2]}{suffix}", marks=marks)
+    for cycles, suffix, marks in ((RANDOM_CYCLES, "", ()), (RANDOM_CYCLES_PERF, "_long", pytest.mark.perf))
+    for select, tiling in enumerate(RAM_TILINGS)
+]
+
+
+@pytest.mark.parametrize("select, ports, depth, width, cycles", TILED_CASES)
+def test_ram_tiled(select, ports, depth, width, cycles):
     run(
         "ram_tiled",
         "tb_ram",
         ram_sources() + [HERE / "tb_ram.sv"],
         "common_ram",
-        settings={"width": width, "depth": depth, "ports": ports, "select": select},
+        settings={"width": width, "depth": depth, "ports": ports, "select": select, "random_cycles": cycles},
         expect_tests=1,
+        case=f"select{select}_cycles{cycles}",
     )

@@ -244,8 +244,9 @@ async def full_size(dut):
     iterations = 4
     for bg2 in (False, True):
         bench.submit(codeword_block(rng, bg2, 384, iterations, False, False, snr_db=1.0, name="timing"))
-    bench.submit(codeword_block(rng, False, 384, 6, True, True, snr_db=2.0, name="early stop"))
-    bench.submit(random_block(rng, True, 352, 2, False, False, name="random"))
+    if settings().get("full_size_all", True):
+        bench.submit(codeword_block(rng, False, 384, 6, True, True, snr_db=2.0, name="early stop"))
+        bench.submit(random_block(rng, True, 352, 2, False, False, name="random"))
     await bench.run_until_done()
     summary(dut, bench)
 

@@ -13,8 +13,8 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 BUILD = REPO / "build" / "dec"
 
-# two pytest workers share the machine, so each model compiles on one job
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 1
+# the tests of a lane count wait on its build, so it compiles on several jobs
+BUILD_JOBS = 4
 
 
 def sources():
@@ -22,13 +22,14 @@ def sources():
     return [REPO / path for path in listed] + [HERE / "tb_dec.sv"]
 
 
-def run(name, lanes, testcase=None, expect_tests=None, seed=1):
+def run(name, lanes, testcase=None, expect_tests=None, seed=1, settings=None):
     build_dir = BUILD / f"lanes{lanes}"
     build_dir.mkdir(parents=True, exist_ok=True)
     sim = cocotb_runner.get_runner("verilator")
     # tests of one lane count share a build; parallel workers take turns building it
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
         sim.build(
             sources=sources(),
             hdl_toplevel="tb_dec",
@@ -46,7 +47,7 @@ def run(name, lanes, testcase=None, expect_tests=None, seed=1):
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={
-            "BT_SETTINGS": json.dumps({"lanes": lanes}),
+            "BT_SETTINGS": json.dumps({"lanes": lanes, **(settings or {})}),
             "PYTHONPATH": os.pathsep.join([str(HERE), str(REPO / "dv"), os.environ.get("PYTHONPATH", "")]),
         },
     )
@@ -75,6 +76,15 @@ def test_small(testcase):
     run(testcase, 16, testcase=[testcase], expect_tests=1)
 
 
+# The two timing blocks (both base graphs at Zc = 384) take the full-size path and give the
+# iteration figures. The early-stop block at Zc = 384 and the random block at Zc = 352 follow in
+# make perf, because the 16-lane cases and the top-level tests on 384-lane cores cover that logic.
 def test_full_size():
     """Zc = 384 on both base graphs; prints the cycles per layered iteration."""
-    run("full_size", 384, testcase=["full_size"], expect_tests=1)
+    run("full_size", 384, testcase=["full_size"], expect_tests=1, settings={"full_size_all": False})
+
+
+@pytest.mark.perf
+def test_full_size_all():
+    """test_full_size with its early-stop and Zc = 352 blocks."""
+    run("full_size_all", 384, testcase=["full_size"], expect_tests=1)
