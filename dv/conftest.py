@@ -1,10 +1,8 @@
 import os
 import time
-from pathlib import Path
 
 import pytest
 
-HERE = Path(__file__).resolve().parent
 CPU_SHOWN = 20
 CPU_START = pytest.StashKey[float]()
 TOP = "top/test_top.py::test_top"
@@ -41,8 +39,16 @@ COST = {
     "unit/dec/test_dec.py::test_small[lanes_above_zc]": 480,
 }
 
-# the first top-level test also builds the model that the others wait for
-TOP_BUILD_COST = 1500
+# Tests that share a model wait on its build, which the first of them to start runs. These are
+# the builds' wall times, which the other tests of the group cannot start before.
+BUILDS = {
+    TOP: 600,
+    "unit/chk/test_core.py::test_core": 200,
+    "unit/dec/test_dec.py::test_small": 120,
+    "unit/common/test_common.py::test_ram_tiled": 60,
+    "unit/ingest/test_ingest.py::test_ingest": 60,
+    "unit/jobq/test_jobq.py::test_jobq": 60,
+}
 
 
 def cpu_seconds():
@@ -62,7 +68,7 @@ def top_order(names):
     return names[:1] + rest
 
 
-def test_id(item):
+def node_name(item):
     return item.nodeid.removeprefix("dv/")
 
 
@@ -70,20 +76,56 @@ def cost(name):
     return COST.get(name, 0)
 
 
-def longest_first(items, workers):
-    """Orders the tests for xdist, which hands each worker two at first and then one as each ends.
+def group(name):
+    return next((prefix for prefix in BUILDS if name.startswith(prefix)), None)
 
-    The first two rounds are paired so that the longest test shares its worker with the
-    shortest of the next round, as the first worker to finish would take it.
+
+def schedule(names, workers):
+    """Orders the tests for xdist by playing its hand-out forward with the table's times.
+
+    xdist gives each worker two tests at the start and then one more each time a test ends,
+    which runs after the one already queued there. Each pick takes the longest test that can
+    start at that time, where a test that shares a model waits until the model is built.
     """
-    ranked = sorted(items, key=lambda item: -item[1])
-    head = ranked[:2 * workers]
-    pairs = len(head) // 2
+    pending = sorted(names, key=lambda name: -cost(name))
+    ready = {}
+
+    def length(name):
+        key = group(name)
+        return cost(name) + (BUILDS[key] if key and key not in ready else 0)
+
+    def pick(start):
+        """The test queued for a start at that time, and when it will end."""
+        free = [name for name in pending if ready.get(group(name), 0) <= start]
+        if not free:
+            free = [min(pending, key=lambda name: ready[group(name)])]
+        name = max(free, key=length)
+        pending.remove(name)
+        end = max(start, ready.get(group(name), 0)) + length(name)
+        if group(name) and group(name) not in ready:
+            ready[group(name)] = start + BUILDS[group(name)]
+        return name, end
+
+    first = [pick(0.0) for _ in range(min(workers, len(pending)))]
+    second = {}
+    for index in sorted(range(len(first)), key=lambda index: first[index][1]):
+        if pending:
+            second[index] = pick(first[index][1])
     order = []
-    for index in range(pairs):
-        order += [head[index], head[len(head) - 1 - index]]
-    order += head[pairs:len(head) - pairs]
-    return order + ranked[2 * workers:]
+    for index, entry in enumerate(first):
+        order.append(entry[0])
+        if index in second:
+            order.append(second[index][0])
+
+    # each worker: when its running test ends, the queued one starts and a new one is queued
+    events = sorted((first[index][1], index, second[index][1]) for index in second)
+    while pending and events:
+        _, index, queued_end = events.pop(0)
+        name, end = pick(queued_end)
+        order.append(name)
+        events.append((queued_end, index, end))
+        events.sort()
+    return order + pending
 
 
 def pytest_collection_modifyitems(config, items):
@@ -93,14 +135,9 @@ def pytest_collection_modifyitems(config, items):
         config.hook.pytest_deselected(items=dropped)
         items[:] = [item for item in items if item not in dropped]
 
-    # the model build goes to whichever top-level test starts first
-    costs = [(item, cost(test_id(item))) for item in items]
-    tops = [index for index, (item, _) in enumerate(costs) if test_id(item).startswith(TOP)]
-    if tops:
-        first = max(tops, key=lambda index: costs[index][1])
-        costs[first] = (costs[first][0], costs[first][1] + TOP_BUILD_COST)
     workers = int(getattr(config, "workerinput", {}).get("workercount", 1))
-    items[:] = [item for item, _ in longest_first(costs, workers)]
+    by_name = {node_name(item): item for item in items}
+    items[:] = [by_name[name] for name in schedule(list(by_name), workers)]
 
 
 # CPU time of the worker and of the simulators it waited on, which a loaded machine leaves as it is
