@@ -333,25 +333,42 @@ Where tests run
 CI runs ``.ci/run``, which installs the packages it uses and calls
 ``make -k lint test elab test-sim2 formal``. ``make test`` runs every unit bench and every
 top-level test under pytest on as many workers as ``nproc`` reports (``JOBS`` sets
-another count), and hands the tests out one or two at a time. Each Verilator model is
-built once in a run. The tests that share a model (the top level, the 16-lane decoder and
-the ingest and job queue benches) wait on a lock in its build folder while the first of
-them builds it, and every other bench builds its own model once. The first top-level test
-is handed out ahead of the unit benches, so the top level builds on every core while the
-unit benches run beside it, and the other top-level tests follow them, longest first. The
-top level is compiled at ``-O1``, and ccache serves the Verilator runtime after the first
-build. ``make test-sim2`` runs every top-level test of ``make test`` on the second
-simulator, as many at once as ``nproc`` reports, and ``make formal`` runs its proofs on
-every core.
+another count). ``dv/conftest.py`` orders the tests by a table of their run times, longest
+first. The pytest scheduler gives each worker two tests at the start and one more as each
+ends, so the first two rounds are paired: the longest test shares its worker with the
+shortest test of the second round. The first top-level test to start also builds the top
+level, and its time in the table includes that build.
+
+Each Verilator model is built once in a run. The tests that share a model (the top level,
+the core bench, each lane count of the decoder bench, each configuration of the common
+benches including the twenty RAM tilings, and the ingest and job queue benches) wait on a
+lock in its build folder while the first of them builds it. Every other bench builds its
+own model, and no two benches build the same one. The four tests of the core bench run as
+four pytest tests on one model, so they spread over the workers. The top level is
+compiled at ``-O1`` on every core, the decoder bench's models on four jobs, and ccache
+serves the Verilator runtime after the first build. At its end ``make test`` prints the
+CPU seconds of the longest tests and their sum, which is how a run on a loaded machine is
+read back.
+
+``make test-sim2`` runs every top-level test of ``make test`` on the second simulator.
+The first test builds the model on every core, and the others then run as many at once as
+``nproc`` reports, longest first, in the order of the same table. ``make formal`` runs its
+proofs on every core.
 
 =================== ================================================== ===================
 Target              Tests                                              Where
 =================== ================================================== ===================
-``make test``       every unit bench and the 24 top-level tests        CI
+``make test``       every unit bench and the 24 top-level tests, with  CI
+                    the shortened cases below
 ``make test-sim2``  the same 24 top-level tests on the second          CI
                     simulator
 ``make formal``     the proofs of ``formal/``                          CI
-``make perf``       ``test_large_blocks`` and ``test_throughput``      on demand
+``make perf``       the tests marked ``perf``: ``test_large_blocks``,  on demand
+                    ``test_throughput``, ``test_full_size_all`` and
+                    the twenty ``test_ram_tiled`` cases ending in
+                    ``_long``
+``make regress``    ``test_random_jobs`` and ``test_random_mixed``     on demand
+                    over seeds 1 to ``SEEDS``
 ``make coverage``   every bench and top-level test of ``make test``,   on demand
                     built again with coverage
 ``make accuracy``,  the accuracy sweep, the HARQ ordering models and   on demand
@@ -366,5 +383,22 @@ bench (both base graphs at Zc = 384), the core bench (the full-width core) and
 ``test_harq_multiblock`` and ``test_random_jobs``. ``test_throughput`` measures the
 cores' busy fraction over 48 blocks of K = 8448. It adds a figure, and the blocks, HARQ
 reads and four-core dispatch it drives are those of ``test_random_jobs`` and
-``test_harq_multiblock`` at a larger size. ``make coverage`` stays outside CI
-because it builds every model again.
+``test_harq_multiblock`` at a larger size.
+
+Two unit tests run shorter in CI and in full in ``make perf``:
+
+- ``test_ram_tiled`` writes and reads back every word of the selected tiling and then
+  runs random traffic. In CI each of the twenty tilings runs 500 random cycles, and
+  ``make perf`` runs the 3,000 cycles of the ``_long`` cases. The full write and read-back
+  before the random traffic crosses every tile boundary, every macro row and the padded
+  last column in CI, and the directed collisions are the same in both.
+- ``test_full_size`` of the decoder bench decodes the two timing blocks, one per base
+  graph at Zc = 384, which take the full-size path and give the iteration figures.
+  ``test_full_size_all`` in ``make perf`` adds a Zc = 384 block with early termination
+  and adaptive normalization and a random block at Zc = 352. CI covers that logic with the
+  16-lane cases of the same bench, which cover early termination, both normalization
+  modes and a lifting size below the lane count, and with the core bench and the
+  top-level tests, whose 384-lane cores decode blocks below Zc = 384 with early
+  termination and adaptive normalization.
+
+``make coverage`` stays outside CI because it builds every model again.
