@@ -37,6 +37,11 @@ COST = {
     "unit/dec/test_dec.py::test_small[reset_in_block]": 480,
     "unit/dec/test_dec.py::test_small[rom_contention]": 480,
     "unit/dec/test_dec.py::test_small[lanes_above_zc]": 480,
+    "unit/harq/test_harq.py::test_harq": 450,
+    "unit/jobq/test_jobq.py::test_jobq[test_segmentation_sweep]": 290,
+    "unit/rrec/test_rrec.py::test_rrec": 260,
+    "unit/chk/test_chk.py::test_chk": 150,
+    "unit/load/test_load.py::test_load": 110,
 }
 
 # Tests that share a model wait on its build, which the first of them to start runs. These are

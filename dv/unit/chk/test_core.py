@@ -384,6 +384,7 @@ CORE_BUILD = ROOT / "build" / "core" / "core"
 
 
 def build_core():
+    from cocotb_tools import runner as cocotb_runner
     from cocotb_tools.runner import get_runner
 
     from env.flist import read_file_list
@@ -397,10 +398,12 @@ def build_core():
     sources.append(ROOT / "dv/unit/chk/tb_core.sv")
     runner = get_runner("verilator")
     CORE_BUILD.mkdir(parents=True, exist_ok=True)
+    # the four tests wait on this build, so it takes four jobs
     with open(CORE_BUILD / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 4
         runner.build(sources=sources, hdl_toplevel="tb_core", build_dir=CORE_BUILD,
-                     build_args=["--assert", "-Wno-fatal", "-j", "2", "-O1"], timescale=("1ns", "1ps"))
+                     build_args=["--assert", "-Wno-fatal", "-j", "4", "-O1"], timescale=("1ns", "1ps"))
     return runner
 
 
