@@ -46,7 +46,9 @@ The test command is `make lint test elab test-sim2 formal`, which `.ci/run` call
 installing the packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi,
 cocotbext-apb, py3gpp, NumPy, pytest and pytest-xdist is needed, plus Verilator 5.052,
 slang and SymbiYosys. `make test` runs on as many workers as `nproc` reports (`JOBS` sets
-another count).
+another count), hands the longest tests out first, builds each Verilator model once, and
+ends with the CPU seconds of its longest tests. The test plan (section Where tests run)
+lists the tests that run outside CI and the cases that CI runs shorter.
 
 | Target | What it does |
 |---|---|
@@ -55,7 +57,7 @@ another count).
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test-sim2` | every top-level test of `make test` on the second simulator |
 | `make formal` | SymbiYosys proofs of the reorder buffer, the HARQ hazard table and the HARQ slot table |
-| `make perf` | long top-level runs: largest blocks and the throughput test |
+| `make perf` | the tests marked perf: largest blocks, throughput, the decoder's full-size set and the RAM tilings' long random runs |
 | `make regress SEEDS=N` | the two random top-level tests over seeds 1 to N |
 | `make coverage` | line, branch and functional coverage of every bench, per unit |
 | `make accuracy` | bit-true model against a floating-point decoder in NumPy |
@@ -94,17 +96,21 @@ out.
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq | `make pnr` |
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
 | Mutants killed or proved equivalent | every row but two waived | 27 of 98 rows judged: 21 killed, 2 equivalent, 2 waived, 2 survive | `make mutants` |
-| CI run (`.ci/run`) on eight cores | 20 minutes or less | not measured on an idle machine; `make test` alone took 68 minutes at a load average near 28 | `.ci/run` |
+| CI run (`.ci/run`) on eight cores | 20 minutes or less | not measured on an idle machine; at a load average of 30 to 43, `make test` was stopped after 74 minutes with 200 of 216 tests passed, `make formal` took 11 minutes on three jobs | `.ci/run` |
 
 ## Known issues
 
 Each line names the issue and its reason or best figure.
 
-- The CI run misses its 20-minute aim. On this eight-core machine, shared with other
-  builds at a load average near 28, `make test` took 68 minutes, and the second
-  simulator's run of all 24 top-level tests took 40 minutes at a load average near 20. The decoder bench's
-  `test_full_size` (Zc = 384) and the core bench are the longest single tests. A two-core
-  machine would take far longer than CI's limit allows.
+- The CI run is not shown to meet its 20-minute aim. The run after the scheduling changes
+  was made on this eight-core machine at a load average of 30 to 43, where `make test`
+  received about one core on average (4,730 CPU seconds in 74 minutes) and was stopped
+  with 200 of its 216 tests passed and none failed.
+  `make lint` took 92 s, `make elab` 5 s and `make formal` 663 s on three jobs (648 CPU
+  seconds, every proof passed). `make test-sim2` on three jobs was stopped after 57 minutes
+  with 4 of its 24 tests passed. The builds of the three models with the full-width decoder (the
+  top level, the core bench and the 384-lane decoder bench) were the longest steps, and
+  each took about 50 minutes at that load. A two-core machine has not been tried.
 - `test_random_mixed` fails at seed 3 of `make regress`: a block ends after 5 iterations
   where the model, following the early-termination rule of the decoder chapter, stops
   after 4, and both pass. The cause in the design has not been found (test plan, section
