@@ -50,14 +50,18 @@ test:
 perf:
 	BT_PERF=1 python3 -m pytest -q -rA $(PYTEST_SPREAD) --durations 30 --junitxml build/perf.xml dv
 
-# the two random top-level tests over seeds 1 to SEEDS, one log per seed
+# the two random top-level tests over seeds 1 to SEEDS, one log per seed; the seeds run side by
+# side on two workers each and share one model, whose build the first of them holds a lock for
 SEEDS ?= 20
+regress_seed = BT_SEED=$(1) python3 -m pytest -q -rA -n 2 -p no:cacheprovider dv/top \
+  -k "test_random_jobs or test_random_mixed" > build/regress/seed_$(1).log 2>&1
 regress:
 	@mkdir -p build/regress
+	@seq 1 $(SEEDS) | xargs -P $$(( ($(JOBS) + 1) / 2 )) -I SEED sh -c '$(call regress_seed,SEED) || true'
 	@failed=0; for seed in $$(seq 1 $(SEEDS)); do \
-	  BT_SEED=$$seed python3 -m pytest -q -rA -n $(JOBS) dv/top -k "test_random_jobs or test_random_mixed" \
-	    > build/regress/seed_$$seed.log 2>&1 || failed=1; \
-	  echo "seed $$seed: $$(grep -E '^(PASSED|FAILED|XFAIL|XPASS|ERROR) ' build/regress/seed_$$seed.log | tr '\n' ' ')"; \
+	  result=$$(grep -E '^(PASSED|FAILED|XFAIL|XPASS|ERROR) ' build/regress/seed_$$seed.log | tr '\n' ' '); \
+	  echo "seed $$seed: $${result:-no result}"; \
+	  echo "$$result" | grep -q 'PASSED.*PASSED' && ! echo "$$result" | grep -qE 'FAILED|ERROR' || failed=1; \
 	done; exit $$failed
 
 elab:

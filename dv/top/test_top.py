@@ -106,12 +106,14 @@ def runner():
 
 @pytest.mark.parametrize("name", cases())
 def test_top(runner, name):
+    # seeds of make regress run side by side, each in a folder of its own
+    seed = os.environ.get("BT_SEED")
     results = runner.test(
         hdl_toplevel="tb_top",
         test_module="top_tests",
         testcase=name,
         build_dir=BUILD,
-        test_dir=BUILD / name,
+        test_dir=BUILD / (f"{name}_seed_{seed}" if seed else name),
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
     )
     tree = ElementTree.parse(results)
