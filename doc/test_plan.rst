@@ -140,8 +140,9 @@ retransmits after the reset, where every retransmission must restart. Every wave
 third is checked by the scoreboard and the invariants.
 
 ``make regress SEEDS=N`` runs ``test_random_jobs`` and ``test_random_mixed`` for each seed
-from 1 to N, which reaches the tests in the environment variable ``BT_SEED``, two runs at a
-time, with one log per seed in ``build/regress``. Without ``BT_SEED`` the tests keep seeds
+from 1 to N, which reaches the tests in the environment variable ``BT_SEED``. The seeds run
+side by side on two workers each, half as many seeds at once as ``JOBS``, with one log per
+seed in ``build/regress``, and pass only when both tests of every seed pass. Without ``BT_SEED`` the tests keep seeds
 21 and 241, which ``make test`` runs.
 
 ``make regress SEEDS=20`` has been run once over seeds 1 to 20. Seeds 1 to 4 ran with the
