@@ -40,6 +40,9 @@ TESTS = [
     "test_requests_meet_registers",
     "test_requests_meet_harq",
     "test_random_mixed",
+    "test_bg1_smallest_lifting",
+    "test_harq_read_error",
+    "test_head_write_error",
 ]
 
 # long runs, kept out of `make test` and run by `make perf`

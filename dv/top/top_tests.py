@@ -1850,3 +1850,146 @@ async def test_abort_at_handover(dut):
         info = await tb.slot_info(job.desc.harq_slot)
         assert info["state"] == regs.SLOT_INVALID, f"slot {job.desc.harq_slot} after an abort: {info}"
 
+
+
+@cocotb.test()
+async def test_bg1_smallest_lifting(dut):
+    """Base graph 1 jobs of A = 24, which segment to Zc = 2, plain, combined and with a limited buffer."""
+    bench = await bring_up(dut, seed=261, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+
+    # premise: K' = 40 fits 22 Zc at Zc = 2, by the model and by py3gpp
+    from py3gpp.nrCodeBlockSegmentLDPC import nrCodeBlockSegmentLDPC
+
+    seg = btmodel.segment(24, 0, 0, 2, 1, 0, 0)
+    assert (seg.c, seg.kp, seg.zc, seg.k) == (1, 40, 2, 44), f"A = 24 on base graph 1 segments to Zc = {seg.zc}"
+    assert nrCodeBlockSegmentLDPC(np.zeros(seg.kp - 16, dtype=np.int8), 1).shape == (44, 1)
+
+    # noise-free, then a failing new-data job and its retransmission
+    clean = await bench.run(0, 24, 0, rate=0.5, tag=0x61)
+    desc, transport = failing_harq_job(bench, 110, a=24, bg2=0)
+    first = await bench.submit(0, desc, transport)
+    retx = await bench.run(0, 24, 0, g=96, qm=4, layers=2, rv=2, snr_db=4.0, bits=first.transport.a, harq_en=1,
+                           new_data=0, harq_slot=110, harq_addr=first.desc.harq_addr)
+
+    # limited buffer of Ncb = 96 at RV 3
+    limited = await bench.run(0, 24, 0, g=72, rv=3, tbs_lbrm=64, snr_db=6.0)
+    jobs = [clean, first, retx, limited]
+    await tb.wait_jobs(jobs)
+    await sb.check(jobs)
+
+    assert all(job.expected["prediction"].seg.zc == 2 for job in jobs)
+    assert limited.expected["prediction"].seg.ncb == 96
+    assert tb.header(clean)["tb_pass"] == 1 and tb.output(clean) == btmodel.system.pack_bits(clean.transport.a)
+    assert tb.block_status(first, 0)["pass"] == 0
+    assert tb.block_status(retx, 0)["combined"] == 1
+
+
+@cocotb.test()
+async def test_harq_read_error(dut):
+    """An error response on a HARQ read sets harq_rd_err and makes the slot INVALID, for C = 1 and C = 2."""
+    bench = await bring_up(dut, seed=271, watchdog=1_500_000)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+    await tb.write(regs.IRQ_ENABLE, 1 << 8)
+
+    first = await bench.run(0, 1000, 1, rate=0.6, snr_db=0.0, harq_en=1, harq_slot=120)
+    await tb.wait_jobs([first])
+    await sb.check([first])
+    assert tb.block_status(first, 0)["pass"] == 0, "the first transmission passed, so nothing is stored"
+
+    # second beat of the stored soft bits answers SLVERR
+    start, _ = region(first)
+    tb.harq.read_errors.append((start + 64, start + 128))
+    desc, transport = bench.prepare(1000, 1, rate=0.6, rv=2, snr_db=2.0, bits=first.transport.a, harq_en=1,
+                                    new_data=0, harq_slot=120, harq_addr=first.desc.harq_addr)
+    retx = await bench.submit(0, desc, transport, harq_read_errors={0: (1,)})
+    await tb.wait_jobs([retx])
+    await sb.check([retx])
+    tb.harq.read_errors.clear()
+    header, status = tb.header(retx), tb.block_status(retx, 0)
+    assert header["harq_rd_err"] == 1 and header["bus_err"] == 0, header
+    assert status["harq_rd_err"] == 1 and status["combined"] == 1 and status["bus_err"] == 0, status
+    info = await tb.slot_info(120)
+    assert info["state"] == regs.SLOT_INVALID and info["record_valid"] == 0, f"slot 120: {info}"
+
+    # a read error is no HARQ write error
+    assert (await tb.read(regs.HARQ_ERR)) & 1 == 0
+    assert (await tb.read(regs.IRQ_STATUS)) >> 8 & 1 == 0 and not rises(tb)
+
+    # the next retransmission finds the slot INVALID and starts anew
+    again = await bench.run(0, 1000, 1, rate=0.6, rv=3, snr_db=2.0, bits=first.transport.a, harq_en=1, new_data=0,
+                            harq_slot=120, harq_addr=first.desc.harq_addr)
+    await tb.wait_jobs([again])
+    await sb.check([again])
+    assert tb.header(again)["restarted"] == 1 and tb.block_status(again, 0)["combined"] == 0
+
+    # C = 2 with the error on block 1's read, block 0 combining cleanly
+    spec = c2_job_fields()
+    multi = await bench.run(0, spec["a"], spec["bg2"], g=spec["g"], qm=spec["qm"], snr_db=1.0, harq_en=1,
+                            harq_slot=121)
+    await tb.wait_jobs([multi])
+    await sb.check([multi])
+    start, _ = region(multi, 1)
+    tb.harq.read_errors.append((start + 64, start + 128))
+    desc, transport = bench.prepare(spec["a"], spec["bg2"], g=spec["g"], qm=spec["qm"], rv=2, snr_db=2.0,
+                                    bits=multi.transport.a, harq_en=1, new_data=0, harq_slot=121,
+                                    harq_addr=multi.desc.harq_addr)
+    retx = await bench.submit(0, desc, transport, harq_read_errors={1: (1,)})
+    await tb.wait_jobs([retx])
+    await sb.check([retx])
+    tb.harq.read_errors.clear()
+    blocks = [tb.block_status(retx, r) for r in range(2)]
+    assert [b["harq_rd_err"] for b in blocks] == [0, 1] and [b["combined"] for b in blocks] == [1, 1], blocks
+    assert tb.header(retx)["harq_rd_err"] == 1
+    assert (await tb.slot_info(121))["state"] == regs.SLOT_INVALID
+
+
+@cocotb.test()
+async def test_head_write_error(dut):
+    """An error response on a ring head write halts the ring with wr_err and the interrupt, header unchanged."""
+    bench = await bring_up(dut, seed=281, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(1)
+    await tb.write(regs.IRQ_ENABLE, 0xF0)
+    before = await small_job(bench, 1)
+    await tb.wait_jobs([before])
+    await sb.check([before])
+    assert tb.ring_head_in_memory(1) == 1
+
+    # the failed head write leaves memory alone, so the head is followed through RING_HEAD
+    wb = tb.ring_wb_address(1)
+    tb.sys.write_errors.append((wb, wb + 4))
+    tb.ring_wb[1] = False
+    job = await small_job(bench, 1, tag=0x62)
+    await tb.wait_jobs([job])
+    start = tb.cycles
+    while not (await tb.read(regs.ring(1, regs.RING_STATUS))) & 1:
+        await ClockCycles(tb.dut.clk, 20)
+        assert tb.cycles - start < 20_000, "the ring did not halt after the head write error"
+    await sb.check([job])
+    assert any(entry[2] == wb and entry[3] for entry in tb.sys.b_log), "no head write was answered with an error"
+    assert tb.header(job)["bus_err"] == 0 and tb.header(job)["tag"] == 0x62, tb.header(job)
+    status = await tb.read(regs.ring(1, regs.RING_STATUS))
+    assert status == 0x9, f"RING_STATUS {status:#x}"
+    assert (await tb.read(regs.STATUS)) >> 4 & 0xF == 1 << 1
+    assert (await tb.read(regs.IRQ_STATUS)) >> 5 & 1 and tb.dut.irq.value == 1
+
+    # a halted ring fetches nothing more
+    stopped = await small_job(bench, 1)
+    await ClockCycles(tb.dut.clk, 3000)
+    descriptor = tb.ring_base(1) + 64 * stopped.index
+    assert first_read(tb.sys, descriptor, descriptor + 64) is None, "a halted ring fetched a descriptor"
+    tb.jobs.remove(stopped)
+
+    # clearing the error and re-enabling the ring resumes with head write-back
+    tb.sys.write_errors.clear()
+    await tb.write(regs.ring(1, regs.RING_STATUS), 0xE)
+    await clear_irq(tb, 0xFF)
+    await tb.start_ring(1)
+    assert (await tb.read(regs.ring(1, regs.RING_STATUS))) == 0
+    after = await small_job(bench, 1)
+    await tb.wait_jobs([after])
+    await sb.check([after])
+    assert tb.ring_head_in_memory(1) == 1
