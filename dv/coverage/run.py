@@ -144,8 +144,7 @@ def folder_of(name, targets):
     return name
 
 
-def run_benches(jobs, problems):
-    targets = bench_folders()
+def run_benches(jobs, targets, problems):
     selection = targets
     for folder in ("data", "benches"):
         shutil.rmtree(OUTPUT / folder, ignore_errors=True)
@@ -182,10 +181,9 @@ def run_benches(jobs, problems):
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         problems.append(f"the benches did not finish within {TIMEOUT_SECONDS // 60} minutes")
-        return targets
+        return
     if returncode != 0:
         problems.append(f"pytest exited with {returncode}: a bench failed or did not run")
-    return targets
 
 
 def bench_results(targets, problems):
@@ -378,8 +376,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--report-only", action="store_true", help="measure the data of the last run again")
+    parser.add_argument("--only", action="append", metavar="FOLDER",
+                        help="run only this bench folder (dv/top or a folder under dv/unit), may be repeated")
     arguments = parser.parse_args()
     problems = []
+    targets = bench_folders()
+    if arguments.only:
+        unknown = [folder for folder in arguments.only if folder.rstrip("/") not in targets]
+        if unknown:
+            raise SystemExit(f"coverage: no bench folder {', '.join(unknown)}")
+        targets = [folder for folder in targets if folder in {name.rstrip("/") for name in arguments.only}]
 
     for tool in ("verilator", "verilator_coverage"):
         if shutil.which(tool) is None:
@@ -390,12 +396,15 @@ def main():
             problems.append(f"{TOP_FILE_LIST} names {path}, which does not exist")
     exclusions = read_exclusions(problems)
 
+    report_problems = []
     if arguments.report_only:
-        targets = bench_folders()
-        report_problems = ["measured again from the data of an earlier run"]
+        report_problems.append("measured again from the data of an earlier run")
     else:
-        targets = run_benches(arguments.jobs, problems)
-        report_problems = []
+        run_benches(arguments.jobs, targets, problems)
+
+    # the figures of a partial run say nothing about the requirement
+    if arguments.only:
+        report_problems.append(f"restricted to {', '.join(targets)}, so the unit figures leave out the other benches")
     runs = bench_results(targets, problems)
     points = merge(problems)
 
