@@ -78,6 +78,11 @@ is already built by the top level and by ``dv/unit/chk/test_core.py``, and its b
 add about five minutes. All top-level tests of ``make test`` run. The long top-level runs
 ``test_large_blocks`` and ``test_throughput`` are left out, as in ``make test``.
 
+``--only`` takes a bench folder, such as ``dv/top``, and runs that folder alone, which
+shows the cover bins of the top level in far less time than a full run. It can be given
+more than once. Such a run measures and reports everything as above but always fails,
+because its unit figures leave out the other benches.
+
 Results
 -------
 
@@ -202,17 +207,17 @@ The run failed on the bins that were not hit:
 ================================== =========================================================
 Bin                                Reason, and the test that would reach it
 ================================== =========================================================
-``cg_block`` smallest Zc on base   no top-level test sends a base graph 1 job of A = 24,
-graph 1 (Zc = 2)                   the only one that segments to Zc = 2; a directed job in
-                                   ``test_random_jobs`` or its own test would reach it (the
-                                   decoder bench reaches Zc = 2 on both base graphs)
+``cg_block`` smallest Zc on base   no top-level test sent a base graph 1 job of A = 24,
+graph 1 (Zc = 2)                   the only one that segments to Zc = 2, and
+                                   ``test_bg1_smallest_lifting`` now does
 ``cg_block`` base graph 1 by set 7 no base graph 1 block of Zc 15, 30, 60, 120 or 240 at the
                                    top level; a fixed job of A = 2600 on base graph 1
                                    (Zc = 120) would reach it
-``cg_error`` HARQ read             no top-level test answers a HARQ read with an error
-                                   (the HARQ unit bench does); ``harq_read_errors`` of the
-                                   testbench's job is not used yet
-``cg_error`` head write-back       no top-level test answers a ring head write with an error
+``cg_error`` HARQ read             no top-level test answered a HARQ read with an error
+                                   (the HARQ unit bench does), and ``test_harq_read_error``
+                                   now does
+``cg_error`` head write-back       no top-level test answered a ring head write with an
+                                   error, and ``test_head_write_error`` now does
 ``cg_status`` combined and         the status word from dispatch does not carry the front
 restarted, ``cg_error`` soft-bit   end's flags, so these were sampled at the wrong place;
 read                               the covergroup now takes them from ``flags`` (HARQ
@@ -224,6 +229,39 @@ read                               the covergroup now takes them from ``flags`` 
 ``cg_job`` Qm 1 by four layers     a cross that is not required and that no test drives;
                                    it was removed
 ================================== =========================================================
+
+Top-level run
+-------------
+
+The three tests named above were added after that run, and ``python3 dv/coverage/run.py
+--jobs 2 --only dv/top`` then ran the 27 top-level tests of ``make test`` alone. All 27
+passed and each wrote its data, in 59 minutes on two workers while other builds loaded the
+machine. Its line and branch figures do not count towards the requirement, because no unit
+bench ran, and the run failed for that reason as it must. It reported 127 bins.
+
+=================================== ====== ===============================
+Bin                                 Hits   Test
+=================================== ====== ===============================
+``cg_block`` smallest Zc on base    4      ``test_bg1_smallest_lifting``
+graph 1 (Zc = 2)
+``cg_error`` HARQ read              2      ``test_harq_read_error``
+``cg_error`` head write-back        2      ``test_head_write_error``
+=================================== ====== ===============================
+
+A = 24 is the smallest transport block the block accepts, and with its 16-bit CRC it gives
+K' = 40. Base graph 1 takes Kb = 22 at every size, so Zc = 2 (K = 44) already holds it,
+which py3gpp's segmentation gives as well. The bin is therefore reachable as defined. The
+head write-back bin counts two because the second job's head write goes to the same
+address, which still answers with an error.
+
+Every other bin of ``tb_cover.sv`` was hit in this run, among them base graph 1 by set 7
+(2 hits), the combined and restarted bins of ``cg_status`` (2 hits or more) and
+``cg_abort_invalid`` (13 hits). Three bins of the covergroups bound into units were not,
+which the top level alone does not reach: ``cg_repetition`` two and three cycles apart,
+which the rate recovery bench drives, and ``cg_shift_modulo`` Zc = 2 on base graph 2, which
+segmentation never gives (the smallest lifting size on base graph 2 is 7) and only the
+decoder bench drives. ``make coverage`` has not been run again since the tests were added,
+so the full figures above are still those of the earlier run.
 
 Not measured
 ------------

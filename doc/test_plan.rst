@@ -108,6 +108,17 @@ Test                                       Content                              
 ``test_requests_meet_harq``                the same, for the HARQ rows
 ``test_random_mixed``                      random jobs with aborts, descriptor, soft-bit, HARQ read,
                                            HARQ write and output errors, slot clears and a reset
+``test_bg1_smallest_lifting``              base graph 1 jobs of A = 24, which segment to Zc = 2: a
+                                           noise-free job, a failing new-data job and its combined
+                                           retransmission, and a limited buffer of Ncb = 96 at RV 3
+``test_harq_read_error``                   error response on one beat of a HARQ read, for C = 1 and
+                                           on block 1 of C = 2, harq_rd_err in the block word and
+                                           header, the zeroed beat in the write-back, slot INVALID,
+                                           no HARQ_ERR, then a retransmission that restarts
+``test_head_write_error``                  error response on a ring head write, the header as
+                                           written, ring halted with wr_err, the ring error
+                                           interrupt, no fetch while halted, and a job after the
+                                           ring is enabled again
 ========================================== ========================================================== ========
 
 The two cases planned from the HARQ ordering models run in
@@ -347,8 +358,8 @@ every core.
 =================== ================================================== ===================
 Target              Tests                                              Where
 =================== ================================================== ===================
-``make test``       every unit bench and the 24 top-level tests        CI
-``make test-sim2``  the same 24 top-level tests on the second          CI
+``make test``       every unit bench and the 27 top-level tests        CI
+``make test-sim2``  the same 27 top-level tests on the second          CI
                     simulator
 ``make formal``     the proofs of ``formal/``                          CI
 ``make perf``       ``test_large_blocks`` and ``test_throughput``      on demand
