@@ -1899,11 +1899,16 @@ async def test_harq_read_error(dut):
     await sb.check([first])
     assert tb.block_status(first, 0)["pass"] == 0, "the first transmission passed, so nothing is stored"
 
-    # second beat of the stored soft bits answers SLVERR
+    # Second beat of the stored soft bits answers SLVERR. The retransmission is noisy enough to fail, so its
+    # write-back carries the zeroed beat into the HARQ memory compare.
     start, _ = region(first)
     tb.harq.read_errors.append((start + 64, start + 128))
-    desc, transport = bench.prepare(1000, 1, rate=0.6, rv=2, snr_db=2.0, bits=first.transport.a, harq_en=1,
+    desc, transport = bench.prepare(1000, 1, rate=0.6, rv=2, snr_db=-2.0, bits=first.transport.a, harq_en=1,
                                     new_data=0, harq_slot=120, harq_addr=first.desc.harq_addr)
+    model = btmodel.SystemModel(tb.sys, copy.deepcopy(sb.harq_model))
+    model.slots = copy.deepcopy(sb.model.slots)
+    premise = model.run_job(btmodel.Job(desc=desc, harq_read_errors={0: (1,)}))
+    assert not premise.blocks[0].status["pass"], "the retransmission was meant to fail"
     retx = await bench.submit(0, desc, transport, harq_read_errors={0: (1,)})
     await tb.wait_jobs([retx])
     await sb.check([retx])
@@ -1911,6 +1916,8 @@ async def test_harq_read_error(dut):
     header, status = tb.header(retx), tb.block_status(retx, 0)
     assert header["harq_rd_err"] == 1 and header["bus_err"] == 0, header
     assert status["harq_rd_err"] == 1 and status["combined"] == 1 and status["bus_err"] == 0, status
+    assert any(entry[0] > retx.doorbell_cycle for entry in harq_writes_to(tb, *region(retx))), \
+        "no write-back after the read error"
     info = await tb.slot_info(120)
     assert info["state"] == regs.SLOT_INVALID and info["record_valid"] == 0, f"slot 120: {info}"
 
@@ -1958,19 +1965,28 @@ async def test_head_write_error(dut):
     await sb.check([before])
     assert tb.ring_head_in_memory(1) == 1
 
-    # the failed head write leaves memory alone, so the head is followed through RING_HEAD
+    # The failed head write leaves memory alone, so the head is followed through RING_HEAD. The second
+    # job is fetched before the first completes, so it must complete although the ring halts.
     wb = tb.ring_wb_address(1)
     tb.sys.write_errors.append((wb, wb + 4))
     tb.ring_wb[1] = False
-    job = await small_job(bench, 1, tag=0x62)
-    await tb.wait_jobs([job])
+    jobs = []
+    for tag in (0x62, 0x63):
+        desc, transport = bench.prepare(200, 1, rate=0.5, snr_db=6.0, tag=tag)
+        jobs.append(await bench.submit(1, desc, transport, doorbell=False))
+    await tb.doorbell(1)
+    await tb.wait_jobs(jobs)
     start = tb.cycles
     while not (await tb.read(regs.ring(1, regs.RING_STATUS))) & 1:
         await ClockCycles(tb.dut.clk, 20)
         assert tb.cycles - start < 20_000, "the ring did not halt after the head write error"
-    await sb.check([job])
-    assert any(entry[2] == wb and entry[3] for entry in tb.sys.b_log), "no head write was answered with an error"
-    assert tb.header(job)["bus_err"] == 0 and tb.header(job)["tag"] == 0x62, tb.header(job)
+    await sb.check(jobs)
+    errors = [entry[0] for entry in tb.sys.b_log if entry[2] == wb and entry[3]]
+    assert errors, "no head write was answered with an error"
+    second = tb.ring_base(1) + 64 * jobs[1].index
+    fetched = first_read(tb.sys, second, second + 64)
+    assert fetched is not None and fetched < errors[0], "the second job was fetched only after the head write error"
+    assert [tb.header(job)["bus_err"] for job in jobs] == [0, 0]
     status = await tb.read(regs.ring(1, regs.RING_STATUS))
     assert status == 0x9, f"RING_STATUS {status:#x}"
     assert (await tb.read(regs.STATUS)) >> 4 & 0xF == 1 << 1
