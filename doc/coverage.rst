@@ -78,8 +78,8 @@ is already built by the top level and by ``dv/unit/chk/test_core.py``, and its b
 add about five minutes. All top-level tests of ``make test`` run. The long top-level runs
 ``test_large_blocks`` and ``test_throughput`` are left out, as in ``make test``.
 
-``--only`` takes a bench folder, such as ``dv/top``, and runs that folder alone, which
-shows the cover bins of the top level in far less time than a full run. It can be given
+``--only`` takes a bench folder, such as ``dv/top``, and runs that folder alone, for
+example to see the cover bins of the top level without the unit benches. It can be given
 more than once. Such a run measures and reports everything as above but always fails,
 because its unit figures leave out the other benches.
 
@@ -235,9 +235,11 @@ Top-level run
 
 The three tests named above were added after that run, and ``python3 dv/coverage/run.py
 --jobs 2 --only dv/top`` then ran the 27 top-level tests of ``make test`` alone. All 27
-passed and each wrote its data, in 59 minutes on two workers while other builds loaded the
-machine. Its line and branch figures do not count towards the requirement, because no unit
-bench ran, and the run failed for that reason as it must. It reported 127 bins.
+passed and each wrote its data, in 59 minutes with the build on two workers while other
+builds loaded the machine (load average about 40 on eight cores). Its line and branch
+figures do not count towards the requirement, because no unit bench ran, and the run failed
+on that restriction and on the three bins given at the end of this section. It reported
+127 bins.
 
 =================================== ====== ===============================
 Bin                                 Hits   Test

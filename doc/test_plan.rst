@@ -117,7 +117,8 @@ Test                                       Content                              
                                            no HARQ_ERR, then a retransmission that restarts
 ``test_head_write_error``                  error response on a ring head write, the header as
                                            written, ring halted with wr_err, the ring error
-                                           interrupt, no fetch while halted, and a job after the
+                                           interrupt, a job fetched before the error that still
+                                           completes, no fetch while halted, and a job after the
                                            ring is enabled again
 ========================================== ========================================================== ========
 
