@@ -8,6 +8,9 @@ EQUIV_ROUTED_UNITS ?= $(PNR_UNITS)
 EQUIV_NETLIST ?= synth
 # units whose netlist holds state codes of its own, so that the two agree only from reset
 EQUIV_RESET_UNITS ?= harq rrec
+# what registers that the reset leaves unset may power up as, in a job from reset; empty for
+# the checker's own rule
+EQUIV_UNSET ?=
 equiv_dir = $(EQUIV_OUT)/$(EQUIV_UNIT)$(if $(filter routed,$(EQUIV_NETLIST)),_routed)
 equiv_routed = $(PNR_OUT)/$(EQUIV_UNIT)/results/asap7/bt_$(EQUIV_UNIT)/base/6_final.v
 equiv_candidate = $(if $(filter routed,$(EQUIV_NETLIST)),net/$(equiv_top)_routed.v,syn/$(equiv_top).v)
@@ -56,6 +59,7 @@ equiv-run:
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  $(if $(filter $(EQUIV_UNIT),$(EQUIV_RESET_UNITS)),echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2";) \
+	  $(if $(and $(EQUIV_UNSET),$(filter $(EQUIV_UNIT),$(EQUIV_RESET_UNITS))),echo "unset_registers: $(EQUIV_UNSET)";) \
 	  echo "hints: ['syn/stages']"; \
 	  echo "threads: $(EQUIV_THREADS)"; \
 	  echo "budget_wall_s: $(EQUIV_WALL)"; \
