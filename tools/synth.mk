@@ -9,7 +9,6 @@ SYNTH_KEEP ?=
 SYNTH_CROSSINGS ?= 0
 SYNTH_PATHS ?= 1
 SYNTH_PIN_TREES ?= 16
-SYNTH_COPY_FANOUT ?= 0
 synth_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 # The ram wrappers are built as they are, with arrays above 4,096 bits in PDK macros. With
@@ -91,7 +90,7 @@ synth-run:
 	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_TIE_HIGH="$(SYNTH_TIE_HIGH)" SYNTH_TIE_LOW="$(SYNTH_TIE_LOW)" \
 	SYNTH_BOXES="$(SYNTH_BOXES)" SYNTH_MOCK=$(SYNTH_MOCK) SYNTH_KEEP="$(SYNTH_KEEP)" \
 	SYNTH_SDC=$(SYNTH_SDC) SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_ENDPOINTS=$(SYNTH_ENDPOINTS) SYNTH_PATHS=$(SYNTH_PATHS) \
-	SYNTH_PIN_TREES=$(SYNTH_PIN_TREES) SYNTH_COPY_FANOUT=$(SYNTH_COPY_FANOUT) \
+	SYNTH_PIN_TREES=$(SYNTH_PIN_TREES) \
 	  $(SYNTH_TOOL) --run-record $(synth_dir)/synth.run.json tools/synth.tcl > $(synth_dir)/synth.log 2>&1 \
 	  || { tail -20 $(synth_dir)/synth.log; echo "synth-run: synthesis of $(SYNTH_TOP) failed"; exit 1; }
 	@STA_CORNER=wc STA_LIBS="$(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)" STA_NETLIST=$(synth_dir)/$(SYNTH_TOP).v \

@@ -49,9 +49,6 @@ set_design_rules -same_polarity
 if {$env(SYNTH_PIN_TREES) > 0} {
   set_layout_estimate -figures [list pin_trees $env(SYNTH_PIN_TREES)]
 }
-if {$env(SYNTH_COPY_FANOUT) > 0} {
-  set_register_copies -max_fanout $env(SYNTH_COPY_FANOUT)
-}
 
 read_sdc $env(SYNTH_SDC)
 
