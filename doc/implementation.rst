@@ -66,6 +66,13 @@ macro models in ``rtl/macros`` are read with the sources, and synthesis puts the
 in place of every module that has a cell's name. Registers keep the polarity of the RTL, so
 that the equivalence checker can pair them.
 
+Synthesis builds the buffer tree of every net that reaches 16 or more data pins of
+registers and macros, such as the read address or read enable that a RAM wrapper gives to
+each of its macros. The netlist that layout receives is therefore timed with these trees.
+``bt_harq`` is built without them, because they cost its estimate 12 ps on the input path
+from ``i_blk`` to ``o_blk_ready`` and its netlist meets timing without them. No register is
+copied.
+
 ``SYNTH_RAMS=boxes`` leaves the wrappers as black boxes and ``SYNTH_RAMS=mock`` cuts each
 large array to one word. Neither mode is used for the figures below.
 
@@ -79,18 +86,17 @@ Figure     Meaning
 ========== ===================================================================================
 estimate   the synthesis estimate of the laid-out unit: wires of a rough placement, clock
            tree, port buffers and the buffering of long nets
-unrepaired the netlist with ideal clocks and wire loads by fan-out, before any buffering
-WC setup   the netlist at the slow corner with pin loads only and no buffering
+unrepaired the netlist with ideal clocks and wire loads by fan-out, with the buffer trees of
+           synthesis and before any repair
+WC setup   the netlist at the slow corner with pin loads only and no buffering beyond that of
+           synthesis
 BC setup   the same at the fast corner
 hold       the netlist at each corner with ideal clocks and pin loads only
 ========== ===================================================================================
 
 A unit meets its synthesis target when both the estimate and the WC setup slack are zero or
 more. Hold is repaired and judged after clock tree synthesis, so the hold figures of the
-netlist are listed only. The netlist figures see every net as synthesis left it, and a net
-that drives a macro pin of every macro in a wrapper has no buffer tree yet. Such a net
-dominates the WC setup figure of ``bt_out``, ``bt_dec`` and ``bt_core``, where it costs
-1.5 to 3.7 ns, and layout builds its buffer tree.
+netlist are listed only.
 
 Results
 -------
@@ -102,81 +108,56 @@ include the macros. Slacks are in picoseconds and areas in square micrometres.
 Unit      Cells   Registers Area    Macros Macro    Estimate Unrepaired WC setup BC setup WC hold BC hold Target
                                            area
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
-bt_csr    8,387   1,625     1,107   0      0        2        71         118      276      8       13      met
-bt_jobq   24,832  6,177     5,397   8      1,835    2        27         84       259      7       -4      met
-bt_disp   1,307   77        128     0      0        6        20         60       254      36      17      met
-bt_ingest 16,048  4,331     6,838   16     4,403    206      92         425      1,061    6       12      met
-bt_rrec   65,526  16,810    36,167  96     26,418   96       50         518      1,108    37      19      met
-bt_harq   55,446  13,122    19,916  44     12,108   7        -15        130      287      -5      -15     met
-bt_out    53,526  13,790    14,616  25     6,650    2        -1,799     -1,502   298      40      -5      missed
-bt_load   72,228  18,083    76,864  24     66,045   219      110        362      396      11      15      met
-bt_chk    17,574  3,995     3,960   6      1,376    70       157        229      334      27      -2      met
-bt_dec    512,631 107,020   125,817 212    51,735   13       -208       -3,298   130      6       -5      missed
-bt_core   606,124 128,793   207,005 242    119,157  93       -239       -3,672   130      -470    -199    missed
+bt_csr    8,800   1,659     1,160   0      0        278      243        357      394      33      16      met
+bt_jobq   24,839  6,357     5,457   8      1,835    2        27         84       262      6       -4      met
+bt_disp   1,134   61        108     0      0        0        39         82       256      36      17      met
+bt_ingest 15,828  4,340     6,836   16     4,403    220      105        444      1,082    6       12      met
+bt_rrec   66,784  16,814    36,273  96     26,418   140      -14        524      1,110    36      19      met
+bt_harq   53,577  13,175    19,818  44     12,108   7        -15        130      284      -6      -15     met
+bt_out    53,477  13,808    14,618  25     6,650    15       154        183      304      28      -5      met
+bt_load   72,303  18,085    76,873  24     66,045   236      155        361      395      11      15      met
+bt_chk    17,637  4,002     3,968   6      1,376    51       105        193      314      7       -2      met
+bt_dec    511,754 107,085   125,801 212    51,735   42       403        842      1,230    6       -5      met
+bt_core   606,917 128,863   207,072 242    119,157  63       178        485      970      6       -5      met
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
 
 ``bt_core`` holds one ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` = 384. The
 register counts include the wrappers' own registers, most of them the registered write and
 the forwarding word of each ``bt_ram_1r1w``.
 
-The slacks of ``bt_jobq``, ``bt_rrec``, ``bt_harq`` and ``bt_dec`` are those of a second
-run, after the RAM wrappers took the read enable off their own read registers and gave the
-write-hit compare its own address register, ``bt_rrec_place`` formed the first run's room
-for both cursor sources, and ``bt_harq`` registered the end of each hazard range. Their
-cell counts, and every figure of ``bt_core`` and of the whole top, are those of the first
-run, before these changes.
-
-Every estimate is met. ``bt_out``, ``bt_dec`` and ``bt_core`` miss their target only on
-the WC setup figure, which is set by one unbuffered net each.
-
-============ ============================================== ============================================== ====== ========
-Unit         Start                                          End                                            Cells  WC setup
-============ ============================================== ============================================== ====== ========
-bt_out       ``drain.blk_r``                                ``rob.ram.g_macros.hit_r``, macro ``raddr_in`` 9      -1,502
-bt_dec       ``u_dsched.u_issue.o_read_valid``              ``u_dpath.u_sign_ram`` macro ``ren_in``        2      -3,672
-============ ============================================== ============================================== ====== ========
-
-In ``bt_out`` the read address of the reorder buffer is an adder output, which drives the
-address pins of 20 macros and the compare of the registered write. The inverter after
-``o_read_valid`` in ``bt_dec`` drove the read enables of the sign store and the enables of
-the wrappers' read registers, several thousand pins. In the second run it drives only the
-138 macro read enables and four gates, and the WC setup figure of ``bt_dec`` is -3,298 ps.
-Registering a copy of the read enable and address for each store, or leaving the buffer
-tree to layout, is the remaining step. ``bt_core`` and the whole top were not run again.
+Every unit meets its target. Before synthesis built the buffer trees, ``make synth`` gave
+WC setup figures of -1,502 ps for ``bt_out``, -3,298 ps for ``bt_dec`` and -3,672 ps for
+``bt_core``, each set by one unbuffered net. In ``bt_out`` it was the read address of the reorder buffer, an adder output that
+drives the address pins of its 20 macros and the compare of the registered write. In
+``bt_dec`` it was the read enable after ``u_dsched.u_issue.o_read_valid``, which drives
+the 138 macro read enables of the decoder's stores.
 
 Worst paths
 -----------
 
 The table gives the worst endpoint of the leading blocks by the unrepaired figure, as listed
 in ``build/syn/<unit>/paths.rpt`` by ``make synth``. Depth counts the cells after the
-launching register or port. The rows are those of the first run. In the second run the worst
-unrepaired path of ``bt_dec`` runs from ``u_dsched.u_issue.o_write`` (the read address)
-through the pool store's 54-macro address net to its ``hit_r`` (-208 ps), ``bt_jobq`` is at
-27 ps, ``bt_rrec`` at 50 ps, and ``bt_harq`` at -15 ps on the new input path from
-``i_blk`` to ``alloc_end_r``.
+launching register or port.
 
-========= =============================================== ================================================ ===== =====
-Unit      Start                                           End                                              Depth Slack
-========= =============================================== ================================================ ===== =====
-bt_dec    ``u_dpath.u_pool_ram.g_macros.write_addr_r``    ``u_dpath.u_pool_ram.g_macros.hit_r``            4     -238
-bt_dec    ``u_dsched.u_issue.o_write``                    ``u_dsched.u_issue.o_write``                     2     -179
-bt_dec    ``u_dsched.u_issue.o_write_valid``              ``u_dpath.wb_valid_r``                           2     -79
-bt_dec    ``u_dsched.u_issue.o_read``                     ``u_dpath.u_app_ram.g_macros.hit_r``             4     -29
-bt_dec    ``u_dpath.wb_context_r``                        ``u_dpath.g_lane[*].u_cnu.o_sel_app``            29    488
-bt_jobq   ``i_ring_base``                                 ``u_fetch.ptr_addr_r``                           32    -142
-bt_harq   ``alloc_cmd_r``                                 ``hazards.read_on_write_r``                      36    -124
-bt_out    ``drain.word_r``                                ``rob.ram.g_macros.hit_r``                       9     -1,799
-bt_rrec   ``u_place.active_r``                            ``u_place.run_room_r``                           32    -68
-========= =============================================== ================================================ ===== =====
+========= ============================================= ============================================= ===== =====
+Unit      Start                                         End                                           Depth Slack
+========= ============================================= ============================================= ===== =====
+bt_harq   ``i_blk``                                     ``alloc_end_r``                               30    -15
+bt_rrec   ``u_place.active_r``                          ``u_place.cursor_r``                          26    -14
+bt_jobq   ``i_job_free_id``                             ``o_abort_valid``                             9     27
+bt_harq   ``i_blk``                                     ``o_blk_ready``                               6     63
+bt_jobq   ``u_sched.now_r``                             ``u_sched.wait_r``                            34    106
+bt_out    ``i_rob_valid``                               ``o_rob_ready``                               4     154
+bt_core   ``i_wbrd_start_buffer``                       ``u_load.u_readout.gap_r``                    21    178
+bt_dec    ``u_dsched.u_front.read_ptr_r``               ``u_dsched.u_issue.pool_meta_r``              14    403
+========= ============================================= ============================================= ===== =====
 
-The decoder paths of depth 2 to 4 start at registers of high fan-out, which the wire load
-by fan-out makes slow. ``write_addr_r`` of the pool store drives the write address of its 54
-macros as well as the compare of the forwarding logic, and the scheduler's ``o_read``,
-``o_write`` and ``o_write_valid`` reach every lane or every macro of a store. Layout
-buffers them. The paths of ``bt_jobq``, ``bt_harq`` and ``bt_rrec`` are logic of 32 to 36
-cells. In ``bt_rrec_place`` the active flag selects the cursor (``cursor``), which is
-compared with the filler start and subtracted from it or from the span before
-``run_room_r``.
+The two paths below zero are logic of 26 to 30 cells that the estimate meets (``bt_harq``
+by 7 ps, ``bt_rrec`` by 140 ps). In ``bt_harq`` the end of the hazard range is summed from
+the block's fields before ``alloc_end_r``, and in ``bt_rrec_place`` the active flag chooses
+between the advanced start cursor and the advanced running cursor before ``cursor_r``. The paths from ports to outputs have 20 % of the period.
+In the decoder the worst path is now the scheduler's pool bookkeeping, and the lane logic
+follows at 499 ps.
 
 Memories
 --------
@@ -223,22 +204,28 @@ that times the paths between units.
 ================================= ==========================
 Figure                            ``make synth-top``
 ================================= ==========================
-cells, macros included            2,652,940
-registers                         570,376
-area (µm²)                        912,109
+cells, macros included            2,634,245
+registers                         570,906
+area (µm²)                        914,513
 macros                            1,157
 macro area (µm²)                  528,041
-estimate (ps)                     7
-unrepaired (ps)                   -239
-WC setup (ps)                     -3,671
-BC setup (ps)                     130
-WC hold (ps)                      -471
-BC hold (ps)                      -199
-synthesis time, peak memory       892 s of CPU, 5.6 GB
+estimate (ps)                     27
+unrepaired (ps)                   -1,101
+WC setup (ps)                     3
+BC setup (ps)                     956
+WC hold (ps)                      6
+BC hold (ps)                      -7
+synthesis time, peak memory       902 s of CPU, 6.1 GB
 ================================= ==========================
 
-The latest path of the estimate runs from ``i_apb_psel`` to ``o_apb_prdata`` in ``bt_csr``.
-The worst unrepaired path is that of ``bt_dec`` above, in each core.
+The top meets its target, by 3 ps on the WC setup figure. The latest path of the estimate
+runs from ``u_dec.u_dpath.rf_op_r`` to the row store's write data in a core. The worst
+path by both netlist figures runs from ``u_harq.writes.eng_entry_r`` to the read-out gap
+counter (``u_load.u_readout.gap_r``) of every core. It starts a write-back read-out, and
+two inverters on it, one in ``bt_harq`` and one behind the port of each core, drive their
+whole fan-out without a buffer tree, which costs them about 1 ns at the slow corner. By
+the unrepaired figure, with wire loads by fan-out, the path misses by 1,101 ps. Layout must
+buffer these two nets.
 
 The table gives the worst path between each pair of units, by the unrepaired figure, from
 ``build/syn/top/endpoints.rpt``. Paths that start at a port of the top take the 40 % of the
@@ -248,30 +235,31 @@ units.
 ==================================== ================================================== =========
 Start                                End                                                Slack
 ==================================== ================================================== =========
-``i_sys_bvalid``                     ``u_ingest.u_issue.u_commands`` storage            -225
-``i_sys_bvalid``                     ``u_harq.before_stage_r``                          -193
-``i_sys_bvalid``                     ``g_core[0].u_core`` ``u_cmd`` storage             -192
-``i_sys_bvalid``                     ``u_rrec.u_blk_queue`` storage                     -139
-``i_sys_bvalid``                     ``u_jobq.u_emit.e_r``                              -90
-``i_sys_bvalid``                     ``u_csr.g_ring[0].ring_regs.counted_r``            -45
-``u_harq.writes.eng_entry_r``        ``g_core[2].u_core`` ``u_load.u_readout.gap_r``    123
-``u_out.hdr.done_fifo.write_ptr_r``  ``u_csr.hwb.wait_fifo.count_r``                    428
-any core                             ``u_csr.count.busy_r``                             1,066
+``u_harq.writes.eng_entry_r``        ``g_core[1].u_core`` ``u_load.u_readout.gap_r``    -1,101
+``u_out.hdr.done_fifo.write_ptr_r``  ``u_harq.before_stage_r``                          48
+``u_out.hdr.done_fifo.write_ptr_r``  ``u_jobq.u_emit.last_r``                           61
+``u_out.hdr.done_fifo.write_ptr_r``  ``u_ingest.u_issue.u_commands`` storage            87
+``u_out.hdr.done_fifo.write_ptr_r``  ``u_rrec.u_blk_queue`` storage                     111
+``u_out.hdr.done_fifo.write_ptr_r``  ``g_core[3].u_core`` ``u_cmd`` storage             168
+``u_out.hdr.done_fifo.write_ptr_r``  ``u_disp.used_r``                                  179
+``u_out.wr.tag_fifo.read_ptr_r``     ``u_csr.g_ring[0].ring_regs.counted_r``            304
+any core                             ``u_csr.count.busy_r``                             808
 ==================================== ================================================== =========
 
-The paths from ``i_sys_bvalid`` are one chain. In ``bt_out_wr`` the write response
-(``o_resp_valid``) is ``i_sys_bvalid`` and ``bready_r``, and ``bt_out`` passes it on to
-``o_job_free_valid`` and ``o_job_free_id`` in the same cycle. In ``bt_jobq`` the freed job
-id reaches ``o_abort_job`` without a register, and the abort goes to every unit, which
-flushes its queues of that job in the same cycle. Each unit keeps within its own budget,
-and together they take the whole cycle after the port's 1,000 ps. Registering the response
-in ``bt_out``, or ``o_abort_job`` in ``bt_jobq``, removes the chain at the cost of one cycle.
+The paths from ``bt_harq`` to cores 0, 2 and 3 are as late as that to core 1, within 57 ps.
+
+``bt_out_wr`` registers the write response at the port (``i_sys_bvalid`` and
+``bready_r``), so the job free, the abort lookup in ``bt_jobq`` and the flush of that job in
+every unit start at a register of ``bt_out``. The latest of these paths starts at the head
+of the header's done FIFO, which gives the freed job identifier. The job free and the
+completion count come one cycle after the response, and no rule of the interface chapter
+depends on that cycle.
 
 The netlist timing of the top (``build/syn/top/sta_wc_crossings.rpt``) lists the pairs of
-units among its 20,000 worst setup paths. All of them start at ``i_sys_bvalid``, with WC
-slacks from 231 ps (to ``bt_harq``) to 412 ps (to core 2) by pin loads alone. The other
-paths between units are not among those 20,000, whose ends lie in the unbuffered nets of
-the decoders. The WC setup and hold figures of the top are set by the same nets as those of ``bt_dec``.
+units among its 20,000 worst setup paths. By pin loads alone, ``bt_harq`` to the cores has
+3 to 21 ps at the slow corner. The ports of the top to ``bt_csr``, ``bt_harq`` and
+``bt_out`` and the paths from ``bt_out`` to ``bt_harq`` and ``bt_ingest`` follow with 480 to
+674 ps.
 
 Equivalence
 -----------
