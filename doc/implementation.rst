@@ -286,15 +286,15 @@ listed as undecided.
 ========= ======= ======================== ======== ===============
 Unit      Cells   Netlist                  Time     Result
 ========= ======= ======================== ======== ===============
-bt_disp   1,307   synthesized              5 s      equivalent
-bt_csr    8,387   synthesized              25 s     equivalent
-bt_chk    17,574  synthesized              128 s    equivalent
-bt_jobq   24,832  synthesized              93 s     equivalent
-bt_ingest 16,048  synthesized              53 s     equivalent
+bt_disp   1,134   synthesized              5 s      equivalent
+bt_csr    8,800   synthesized              26 s     equivalent
+bt_chk    17,637  synthesized              156 s    equivalent
+bt_jobq   24,839  synthesized              59 s     equivalent
+bt_ingest 15,828  synthesized              30 s     equivalent
 bt_harq   55,446  synthesized, no reset    1,813 s  no answer
 bt_harq   55,446  synthesized, from reset  2,400 s  no answer
-bt_out    53,526  synthesized              171 s    equivalent
-bt_load   72,228  synthesized              144 s    equivalent
+bt_out    53,477  synthesized              109 s    equivalent
+bt_load   72,303  synthesized              130 s    equivalent
 bt_rrec   65,526  synthesized, no reset    2,419 s  no answer
 bt_rrec   65,526  synthesized, from reset  1,800 s  no answer
 bt_csr    10,023  routed                   31 s     equivalent
@@ -421,6 +421,9 @@ and extraction then refused the layout (362 faults), so it has no timing. Its 20
 Not run
 -------
 
+- The gate-level runs, the layouts and the equivalence runs of routed netlists above were
+  made from the netlists of ``make synth`` before synthesis built the buffer trees and
+  before ``bt_out`` registered its write response. They have not been repeated.
 - No layout of ``bt_core`` or ``bt_dec`` was attempted, at full size or reduced. A core holds
   606,124 cells and 242 macros, 68 of them ``fakeregfile_128x64``, the shape whose pin
   column did not route on ``bt_ingest``. The time went to the units instead.
