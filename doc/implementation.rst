@@ -278,10 +278,14 @@ some registers. ``bt_harq`` and ``bt_rrec`` gave no answer from power-up, becaus
 start in states that the RTL lacks (a state register coded anew, for example). They are
 checked from reset instead, with ``i_rst_n`` low for two cycles, which would prove
 equality of every behaviour after a reset. Neither has been proved. ``bt_rrec`` ran out
-of its 1,800 s, and ``bt_harq`` gave no answer within 2,400 s, for which the checker named registers that the reset leaves unset; a job that lets those take
-any value chosen after reset (``unset_registers``) is the next to try. There is one clock, so no crossing is checked. Only a proof counts as a
-pass, and a run that ends without a verdict within its budget (``EQUIV_WALL``, 3,600 s) is
-listed as undecided.
+of its budget twice, at 1,800 s and, on the netlist with buffer trees, at 2,400 s.
+``bt_harq`` gave no answer within 2,400 s, for which the checker named registers that the
+reset leaves unset. A second job lets those take any value chosen after reset
+(``make equiv-run EQUIV_UNIT=harq EQUIV_UNSET=chosen_after_reset``), under which a pass
+would claim less, and it gave no answer within 2,700 s either. There is one clock, so no
+crossing is checked. Only a proof counts as a pass, and a run that ends without a verdict
+within its budget (``EQUIV_WALL``, 3,600 s unless a row says otherwise) is listed as
+undecided.
 
 ========= ======= ======================== ======== ===============
 Unit      Cells   Netlist                  Time     Result
@@ -293,16 +297,21 @@ bt_jobq   24,839  synthesized              59 s     equivalent
 bt_ingest 15,828  synthesized              30 s     equivalent
 bt_harq   55,446  synthesized, no reset    1,813 s  no answer
 bt_harq   55,446  synthesized, from reset  2,400 s  no answer
+bt_harq   53,577  from reset, unset free   2,700 s  no answer
 bt_out    53,477  synthesized              109 s    equivalent
 bt_load   72,303  synthesized              130 s    equivalent
 bt_rrec   65,526  synthesized, no reset    2,419 s  no answer
 bt_rrec   65,526  synthesized, from reset  1,800 s  no answer
+bt_rrec   66,784  synthesized, from reset  2,400 s  no answer
 bt_csr    10,023  routed                   31 s     equivalent
 bt_disp   1,289   routed                   9 s      equivalent
 bt_jobq   34,387  routed                   86 s     equivalent
 bt_chk    24,598  routed                   189 s    equivalent
 ========= ======= ======================== ======== ===============
 
+Rows whose cell count is that of the results table were measured by ``make equiv`` (each
+unit also by ``make equiv-run EQUIV_UNIT=<unit>``) on the netlists of ``make synth`` as it
+stands. The other rows are of earlier netlists.
 
 Gate-level runs
 ---------------
