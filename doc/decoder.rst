@@ -198,7 +198,9 @@ Block sequencing
 
 The core accepts the next block while one decodes and fills its shift table at once. The
 next block starts when the current end record has been accepted and its shift table is
-complete. The APP load reads input-buffer columns 0 to 65 (BG1) or 0 to 49 (BG2) at one per
+complete. The results of the last pass (the unsatisfied-check count and its ready flags)
+are cleared when the next block is promoted, because a pass of an aborted block can still
+complete while it drains. The APP load reads input-buffer columns 0 to 65 (BG1) or 0 to 49 (BG2) at one per
 cycle and writes zeros to APP columns 0 and 1, and clears the lanes at and above Zc.
 
 An abort names a job. It stops the decoding block of that job at the next layer boundary,

@@ -163,15 +163,14 @@ Seeds 5 to 20 ran on the RTL before the second timing changes (RAM wrapper read 
 the rate-recovery first run and the HARQ range end) and before the memory model's second
 flush after a reset. Seed 7 failed on that memory model, which paired a write request
 sampled on the last edge before the reset with the first burst after it. With the second
-flush, seed 7 passes. The failure of seed 3 is an open known issue and stays in the list
-until it is fixed.
+flush, seed 7 passes. Seed 3 failed on a fault of the decoder, since fixed (below).
 
 ==== ======================== ========================================================
 Seed ``test_random_jobs``     ``test_random_mixed``
 ==== ======================== ========================================================
 1    pass                     pass
 2    pass                     pass
-3    pass                     fail, see below
+3    pass                     fail in the decoder, passes with its fix
 4    pass                     pass
 5    pass                     pass
 6    pass                     pass
@@ -191,16 +190,17 @@ Seed ``test_random_jobs``     ``test_random_mixed``
 20   pass                     pass
 ==== ======================== ========================================================
 
-Seed 3 fails in the first wave. The job at ring 1 index 1 (tag 0x5, ``A`` = 8992, base
-graph 1, ``G`` = 13644, ``Qm`` 2, ``NL`` 3, RV 3, iteration limit 9, early termination on,
-HARQ new data on slot 3) had its slot cleared at cycle 4510 while in flight. Its block 0
-ends after 5 iterations where the model stops after 4, and both pass. The scoreboard
-reports it at the first wave's check, near cycle 9,390. The HARQ bytes written back for
-the block match the model, so the core's input buffer held the model's values. On that
-input the model's unsatisfied-check counts are 3796, 1144, 41 and 0, and iteration 3 is
-clean with a matching CRC, which stops the block by the early-termination rule of the
-decoder chapter (section Iteration control). The model follows that rule, so the extra
-iteration is a fault of the design. Its cause has not been found.
+Seed 3 failed in the first wave. The job at ring 1 index 1 (tag 0x5, ``A`` = 8992, base
+graph 1, RV 3, iteration limit 9, early termination on) had its block 0 end after 5
+iterations where the model stops after 4. Core 0 had aborted job 0 just as that job's
+fourth pass ended, and the pass completed while the stopped block drained. Its results
+(the unsatisfied-check count and the ready flags) were cleared only at the next block's
+start, one cycle after that block began, so the next block counted a false pass and every
+later pass of it was one off. The scheduler now clears them when the next block is
+promoted, an assertion checks that none is pending at a block's start, and the decoder
+bench's ``abort_at_pass_end`` aborts a block 1 to 60 cycles before a pass ends and checks
+the block that follows against the model. It failed before the fix. After the fix, seeds
+1 to 6 of ``test_random_mixed`` and seed 3 of ``test_random_jobs`` pass.
 
 Requests that meet
 ------------------
