@@ -13,15 +13,21 @@ HAZ_TASKS := order order_cover bound table pair
 SLOT_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/harq/bt_harq_pkg.sv \
             rtl/harq/bt_harq_slot.sv
 SLOT_TASKS := prove cover
+WR_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/out/bt_out_pkg.sv \
+          rtl/out/bt_out_burst.sv rtl/out/bt_out_wr.sv
+WR_TASKS := rate rate_tags rate_cover
+WR_EXTRA := queue queue_bmc
 
-PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS))
-EXTRA := $(addprefix rob_,$(ROB_EXTRA))
+PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS)) \
+          $(addprefix wr_,$(WR_TASKS))
+EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix wr_,$(WR_EXTRA))
 
 .PHONY: all extra lint sim sim-second clean $(PROOFS) $(EXTRA)
 
 all: $(PROOFS)
 
-# the bounded room check, left out of CI for its run time
+# the bounded room check, left out of CI for its run time, and the write queue lemmas, which
+# the solver has not decided
 extra: $(EXTRA)
 
 # sources as absolute paths, read by the sby scripts from the build folder
@@ -40,6 +46,10 @@ $(BUILD)/slot.f: Makefile $(ROOT)/rtl/common/common.f
 	@printf '%s\n' $(addprefix $(ROOT)/,$(SLOT_RTL)) $(CURDIR)/bt_slot_fv.sv \
 	  $(CURDIR)/bt_slot_env_fv.sv > $@
 
+$(BUILD)/wr.f: Makefile $(ROOT)/rtl/common/common.f
+	@mkdir -p $(BUILD)
+	@printf '%s\n' $(addprefix $(ROOT)/,$(WR_RTL)) $(CURDIR)/bt_wr_env_fv.sv > $@
+
 $(EXTRA): TIME_LIMIT := $(EXTRA_TIME_LIMIT)
 
 # the pair check carries the table's proofs to all 16 entries and takes longest
@@ -53,6 +63,9 @@ $(addprefix haz_,$(HAZ_TASKS)): haz_%: $(BUILD)/haz.f
 
 $(addprefix slot_,$(SLOT_TASKS)): slot_%: $(BUILD)/slot.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/slot_$* slot.sby $*
+
+$(addprefix wr_,$(WR_TASKS) $(WR_EXTRA)): wr_%: $(BUILD)/wr.f
+	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/wr_$* wr.sby $*
 
 # the concurrent forms, as the simulators read them
 SVA_FLAGS := --lint-only -Wall --assert -DBT_SVA $(ROOT)/rtl/lint_waivers.vlt $(ROOT)/rtl/pkg/bt_pkg.sv
