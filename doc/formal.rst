@@ -3,11 +3,13 @@ Formal verification
 
 SymbiYosys proves, at sizes a solver can finish, the rules that simulation misses most
 easily: ordering, exclusive ownership, nothing lost or duplicated, and progress within a
-bound. The proofs cover the reorder buffer, the HARQ hazard table and the HARQ slot table.
-Each proof wraps the RTL in a harness (``formal/bt_*_env_fv.sv``) that drives its inputs with
-the freedom the neighbouring units have, and instantiates a checker (``formal/bt_rob_fv.sv``,
-``formal/bt_haz_fv.sv``, ``formal/bt_slot_fv.sv``) that holds the properties. The RTL is read
-unchanged.
+bound. The proofs cover the reorder buffer and the write path behind it, the HARQ hazard
+table and the HARQ slot table. Each proof wraps the RTL in a harness
+(``formal/bt_*_env_fv.sv``) that drives its inputs with the freedom the neighbouring units
+have, and instantiates a checker (``formal/bt_rob_fv.sv``, ``formal/bt_haz_fv.sv``,
+``formal/bt_slot_fv.sv``) that holds the properties. The write-path rules hold only under
+the harness's ready port, so they stay in the harness ``formal/bt_wr_env_fv.sv`` and have no
+checker. The RTL is read unchanged.
 
 Every property is written twice. The solver reads single-expression immediate assertions
 (``FORMAL`` defined), because Yosys takes no implication or delay operator. The simulators
@@ -99,26 +101,88 @@ Queue room
 ~~~~~~~~~~
 
 The drain issues a word only when the burst former reports room for the words already in
-its pipeline, the word it issues and one more. An earlier form of ``rob_drain`` assumed room for six beats in
-every cycle, and a bounded check showed that assumption for 36 cycles after reset. The
-assumption does not hold in general, so progress is now stated in cycles with room, as in
-the table above, and needs no assumption.
+its pipeline, the word it issues and one more. ``rob_drain`` does not count the cycles in
+which the drain has a word but lacks that room (``space_ok`` low in ``bt_out_drain``). The
+write path bounds them: with a system write port that takes every address and data beat at
+once, the W channel carries a beat in every such cycle. The drain therefore moves in every
+cycle with room and the port in every cycle without. Note that the beat in a cycle without
+room can be a job header or a ring head write rather than one of the drain's beats.
 
-The reason is the rate of the system write port. With a port that is always ready, the W
-channel carries one beat per cycle, and it carries job headers and ring head writes as well
-as the drain's beats. A one-block job of 8,192 bits takes the drain 34 cycles (start, 32
-data words, status word) and gives 33 beats, and its header and a head write add two more.
-Jobs that follow each other at that rate, with their blocks decoded in time, therefore fill
-the write queues by one beat per job, until the queues hold the drain back. From then on
-a header or head write in the W channel lowers the room below six beats. The harness allows
-such a stream (cores report done at once, one head write per completed job), but the 36-cycle
-check cannot reach it. The drain waits only while the port is saturated, which needs blocks
-decoded faster than four cores decode them. This case was found by reasoning and has not
-been run in a simulation.
+A drain that waits is no fault in itself. With a ready port the W channel carries one beat
+per cycle, and it carries job headers and ring head writes as well as the drain's beats. A
+one-block job of 8,192 bits takes the drain 34 cycles (start, 32 data words, status word)
+and gives 33 beats, and its header and a head write add two more. Jobs that follow each
+other at that rate, with their blocks decoded in time, fill the write queues by one beat per
+job until the queues hold the drain back, and from then on the drain runs at the rate of the
+port. An earlier form of ``rob_drain`` assumed room for six beats in every cycle. That
+assumption is false for such a stream, and ``make -C formal extra`` still runs its bounded
+check (``rob_room``, ``abc bmc3`` to depth 36, 51 s, and ``rob_room_cover``, 205 s), which
+cannot reach the stream and on which no proof relies.
 
-``make -C formal extra`` still runs the bounded room check and its covers (``rob_room``,
-``abc bmc3`` to depth 36, 51 s, and ``rob_room_cover``, 205 s when it last ran in ``make -C
-formal -j2``), outside CI, because no proof relies on them any more.
+Write path
+~~~~~~~~~~
+
+The harness ``bt_wr_env_fv`` instantiates ``bt_out_burst`` and ``bt_out_wr``, connected as in
+``bt_out``, and replaces the drain by its issue rule. The drain may have a word in any cycle
+and issues it only when ``space_ok`` holds, computed from the burst former's room and the
+drain's four pipeline stages as in ``bt_out_drain``. Four cycles later the word leaves the
+pipeline as a beat or as no beat, with a free 32-byte-aligned address, status flag, job and
+ring, so bursts of every length and every break are formed. Job headers and ring head writes
+are offered in any cycle, which admits more than ``bt_out_hdr`` and the ring unit send.
+AWREADY and WREADY are tied high. A write response arrives only for a write whose address
+and last data beat have been taken, in order.
+
+=========== ================================================================================
+Assertion   Rule
+=========== ================================================================================
+rate        in a cycle in which the drain has a word and lacks room, WVALID is high, when
+            every write response arrives within ``B_BOUND`` cycles of the write's last data
+            beat
+rate_tags   with write responses at any time, the same holds unless all ``WR_OUTSTANDING``
+            write tags were in use two cycles earlier
+=========== ================================================================================
+
+``B_BOUND`` is 8 cycles. The tags in use are the writes in the order queue, a last data
+beat in the W register and the writes that wait for their response, so with responses
+within 8 cycles the 64 tags never run out. With slower responses ``rate_tags`` gives the
+only other cause of a wait, 64 writes outstanding.
+
+The proof is split in two. ``wr_queue`` shows by induction, with responses left free, the
+lemmas on the queues. They give the counts and pointers of the data queue (its RAM, its read
+register and its prefetch queue), the order queue, the burst queue and the register slices,
+and the room held for the words in the drain's pipeline. A shadow copy gives every word in
+the data queue the number of its burst and moves with the word. A word belongs to a closed
+burst exactly when its burst is older than the open one. The oldest word belongs to the
+oldest queued burst, the next word belongs to the same burst unless this one is last, and the
+newest closed word is the last word of the newest closed burst. The queued bursts are those
+of the burst queue and the drain entries of the order queue. ``wr_rate`` and ``wr_rate_tags``
+take these lemmas as assumptions and prove, with the lemmas on the tags in use and the
+responses owed, that the W register is loaded in every cycle in which the queues are near
+full, and from that the two rules.
+
+=============== ============ ================================= ============================ ======
+Task            Engine       Result                            Scope                        Time
+=============== ============ ================================= ============================ ======
+wr_rate         smtbmc yices unbounded, k-induction (depth 1), ``rate``, ``B_BOUND`` = 8    31 s
+                             given the queue lemmas
+wr_rate_tags    smtbmc yices unbounded, k-induction (depth 1), ``rate_tags``                28 s
+                             given the queue lemmas
+wr_rate_cover   smtbmc yices cover reached by step 32          the drain lacks room         53 s
+wr_queue        smtbmc yices undecided                         the queue lemmas             1,800 s
+wr_queue_bmc    smtbmc yices no failure to depth 14            every assertion, responses   110 s
+                                                               free
+=============== ============ ================================= ============================ ======
+
+``wr_queue`` is not proved, so ``rate`` and ``rate_tags`` hold only if the queue lemmas do.
+Its induction step was stopped undecided after 30 minutes, in a run of the same model made
+before two port lemmas were renamed. ``make -C formal wr_queue`` itself has not been run to
+its time limit. One induction over the whole harness, with ``B_BOUND`` set to 8, was stopped
+undecided after 8 minutes with yices and after 7 with bitwuzla, and ``abc pdr`` on the
+property alone, without lemmas, after 5. Both ``wr_queue`` and ``wr_queue_bmc`` run outside
+CI in ``make -C formal extra``, where ``wr_queue`` fails at the time limit. A bounded run of
+``wr_queue_bmc`` to depth 24 passed every step up to 13 and did not finish step 14 in 6
+minutes. The first cycle without room is reached at step 32, so the bounded check does not
+reach it.
 
 HARQ hazard table
 -----------------
@@ -336,9 +400,16 @@ Left out
   queues with more than four entries and the retire bound with more than four blocks in
   flight are not covered. The table's ordering holds at the full size through the pair
   check.
-* Progress of the reorder buffer is proved in cycles with queue room. That the write path
-  drains its queues at the rate of the port, and so bounds the cycles without room, is not
-  proved.
+* Progress of the reorder buffer is proved in cycles with queue room, and the write path's
+  rate in the cycles without, but the rate proofs rest on the queue lemmas of ``wr_queue``,
+  which the solver has not decided. The rate is proved for a port that is always ready and
+  answers every write within 8 cycles (or, with ``rate_tags``, at any time). Real response
+  times, such as the 300-cycle memory latency of the performance tests, are covered by
+  ``rate_tags`` only, and how long all 64 write tags stay in use is not bounded here.
+* The beats that the port carries in a cycle without room may be job headers and ring head
+  writes. That ``bt_out_hdr`` sends one header per job and the ring unit at most one head
+  write per completed job is not proved here, and the drain is modelled by its issue rule
+  rather than read from ``bt_out_drain``.
 * Reset is not applied again after the first cycle.
 * The data paths are not checked here: hard bits, CRC, strobes and beat addresses in
   ``bt_out``, and combined values, generations and bitmaps in ``bt_harq`` outside the slot
@@ -380,9 +451,12 @@ above and fails on a failed, undecided or timed-out proof. Each task is also a t
 own (``make -C formal slot_prove``), and ``make -C formal lint`` checks the concurrent forms
 with Verilator and slang. The work folders go to ``build/formal``. ``TIME_LIMIT`` (900 s)
 stops a task that runs too long, which fails the target (1,800 s for ``haz_pair``).
-``make -C formal extra`` runs the room check.
+``make -C formal extra`` runs the room check and the write queue lemmas (``wr_queue``,
+``wr_queue_bmc``).
 
 The times in the tables are the processor time that sby reports for each task, measured
-with ``make -C formal -j2`` and ``make -C formal extra``. The CI tasks take 501 s in all, and
-on two cores the longer of the two chains takes about 260 s. On the shared machine, at a
+with ``make -C formal -j2`` and ``make -C formal extra``, and for the write-path tasks with
+``make -C formal wr_rate`` and the like, one at a time. The CI tasks took 501 s in all before
+the write-path tasks, which add 112 s, and on two cores the longer of the two chains took
+about 260 s. On the shared machine, at a
 load of about 30 on 8 cores, ``make -C formal -j2`` took 22.6 minutes of wall time.
