@@ -182,7 +182,9 @@ property alone, without lemmas, after 5. Both ``wr_queue`` and ``wr_queue_bmc`` 
 CI in ``make -C formal extra``, where ``wr_queue`` fails at the time limit. A bounded run of
 ``wr_queue_bmc`` to depth 24 passed every step up to 13 and did not finish step 14 in 6
 minutes. The first cycle without room is reached at step 32, so the bounded check does not
-reach it.
+reach it. ``wr_rate_cover`` runs without the queue lemmas. The same cover with the lemmas
+taken as assumptions, which would show that they admit a cycle without room, reached step 29
+and was stopped at the 900 s time limit, so the rate proofs are not shown to be non-vacuous.
 
 HARQ hazard table
 -----------------
