@@ -111,13 +111,11 @@ Each line names the issue and its reason or best figure.
   with 4 of its 24 tests passed. The builds of the three models with the full-width decoder (the
   top level, the core bench and the 384-lane decoder bench) were the longest steps, and
   each took about 50 minutes at that load. A two-core machine has not been tried.
-- `test_random_mixed` fails at seed 3 of `make regress`: a block ends after 5 iterations
-  where the model, following the early-termination rule of the decoder chapter, stops
-  after 4, and both pass. The cause in the design has not been found (test plan, section
-  Random regression).
-- `make regress SEEDS=20` ran once: both random tests pass at every other seed. Seeds 5
-  to 20 ran before the last timing changes, and seed 7 failed there on a fault of the
-  memory model across a reset, since fixed (test plan, section Random regression).
+- `make regress SEEDS=20` has not been run again on the final RTL. Its last run over seeds 1
+  to 20 was on older RTL, where seed 3 of `test_random_mixed` found a decoder fault (a pass
+  that completed while an aborted block drained was counted for the next block), since
+  fixed. After the fix, seeds 1 to 6 of `test_random_mixed` and seed 3 of
+  `test_random_jobs` pass (test plan, section Random regression).
 - `make coverage` fails. Over every unit, 98.5% of lines and 98.3% of branches were
   covered (measured before the last timing changes), but the common modules reached
   86.4% of lines because the RAM wrappers' shape selection functions were not excluded,
@@ -145,10 +143,14 @@ Each line names the issue and its reason or best figure.
   no test ran on them.
 - Formal: direct proofs of the HARQ hazard table and its harness with all 16 reorder slots
   did not finish. The table's properties reach 16 entries through a proof that any two
-  entries behave as entries 0 and 1 (`make formal`, task `haz_pair`), while the read stage, read and write units around the table and the retire bound
-  are proved with 4 slots in use. The write-queue room that the reorder buffer's earlier
-  progress proof assumed does not hold in every case, by reasoning, so progress is now
-  proved only over cycles in which the drain has queue room.
+  entries behave as entries 0 and 1 (`make formal`, task `haz_pair`), while the read
+  stage, read and write units around the table and the retire bound are proved with 4
+  slots in use. Progress of the reorder buffer is proved over cycles in which the drain
+  has queue room, and the write path is proved to move a W beat in every cycle without
+  room (`make formal`, tasks `wr_rate` and `wr_rate_tags`), but only given queue lemmas
+  whose own proof (`make -C formal wr_queue`) was undecided after 30 minutes. The rate
+  proof takes a port that answers every write within 8 cycles, or covers any answer time
+  only while fewer than 64 writes are outstanding.
 - Mutants: 71 of the 98 rows in `dv/mutants/mutants.csv` have not been run on the current
   RTL, M41 and M43 survive without a new test or a proof, and the rows run so far were
   checked for a build error by a lint of their own module only.
