@@ -86,32 +86,34 @@ because its unit figures leave out the other benches.
 Results
 -------
 
-The figures below come from ``make coverage`` (``python3 dv/coverage/run.py --jobs 3``),
-run once in full with every unit bench and all 14 top-level tests of ``make test``. All
-67 bench tests passed and every simulation wrote its data. The run took 47 minutes
-on three workers while the machine was shared with other builds (load average about 25
-on eight cores). Every unit is above 90% of its lines and of its branches.
+The figures below come from ``make coverage`` (``python3 dv/coverage/run.py --jobs 4``),
+run once in full on the final RTL with every unit bench and all 27 top-level tests of
+``make test``. All 105 bench tests passed and every simulation wrote its data. The run
+passed. It took 45 minutes on four workers while the machine was shared with other builds
+(load average about 25 on eight cores), and its tests used 4,684 CPU seconds. Every unit is
+above 90% of its lines and of its branches.
 
 ========== ============== ======== ============== ========
 Unit       Lines          %        Branches       %
 ========== ============== ======== ============== ========
-common     155 of 155     100.0    64 of 64       100.0
-core       379 of 380     99.7     114 of 114     100.0
-csr        236 of 236     100.0    101 of 102     99.0
-dec        750 of 758     98.9     279 of 284     98.2
-disp       55 of 55       100.0    22 of 22       100.0
-harq       513 of 517     99.2     203 of 208     97.6
+common     192 of 192     100.0    74 of 74       100.0
+core       415 of 416     99.8     118 of 118     100.0
+csr        253 of 253     100.0    111 of 112     99.1
+dec        804 of 812     99.0     290 of 296     98.0
+disp       58 of 58       100.0    22 of 22       100.0
+harq       526 of 527     99.8     212 of 216     98.1
 ingest     113 of 113     100.0    46 of 46       100.0
-jobq       555 of 562     98.8     186 of 190     97.9
-out        334 of 336     99.4     117 of 118     99.2
-rrec       351 of 355     98.9     135 of 138     97.8
+jobq       595 of 602     98.8     208 of 212     98.1
+macros     17 of 17       100.0    6 of 6         100.0
+out        341 of 343     99.4     119 of 120     99.2
+rrec       410 of 414     99.0     147 of 150     98.0
 top        0 of 0                  0 of 0
-**total**  3441 of 3467   **99.3** 1267 of 1286   **98.5**
+**total**  3724 of 3747   **99.4** 1353 of 1372   **98.6**
 ========== ============== ======== ============== ========
 
 ``bt_top`` holds only instances and continuous assignments, so it has no points of its
-own. The least covered files are ``bt_harq_haz.sv`` (83.3% of branches),
-``bt_jobq_emit.sv`` (92.6% of lines, 87.5% of branches), ``bt_out_rob.sv`` (92.9% of
+own. The least covered files are ``bt_harq_haz.sv`` (87.5% of branches),
+``bt_jobq_emit.sv`` (93.8% of lines, 90.0% of branches), ``bt_out_rob.sv`` (92.9% of
 lines and branches) and ``bt_dpath_cnu.sv`` (93.3% of lines and branches).
 
 Exclusions
@@ -180,39 +182,38 @@ Cover points
 ------------
 
 The covergroups are described under Cover points in the test plan. The counts below come
-from the same run of ``make coverage``, which reported 147 bins. Each covergroup is given
-with its least bin count, and ``build/coverage/report.txt`` lists every bin.
+from the same run of ``make coverage``, which reported 127 bins and hit every one. Each
+covergroup is given with its least bin count, and ``build/coverage/report.txt`` lists
+every bin.
 
 ===================== ======================================================= ==========
 Covergroup            Bins                                                    Least hits
 ===================== ======================================================= ==========
-``cg_job``            base graph, Qm, layers, RV, limited buffer, HARQ use,    2
+``cg_job``            base graph, Qm, layers, RV, limited buffer, HARQ use,    4
                       normalization, early termination, base graph by RV, RV
                       by limited buffer
-``cg_block``          base graph by lifting-size set, base graph by C,          0
-                      smallest Zc, limited buffer at RV 3 wrapping (2 hits)
-``cg_outcome``        early pass, pass and failure at the limit, by             1
-                      normalization, aborted (3 hits)
-``cg_status``         pass and fail by plain, combined and restarted            0
-``cg_error``          every error kind                                          0
-``cg_abort``          found (3 hits) and missed (2 hits)                        2
-``cg_retx_behind_wb`` retransmission read behind a write-back in flight         5
-``cg_abort_invalid``  slot INVALID after an abort in a core                     0
+``cg_block``          base graph by lifting-size set, base graph by C,          1
+                      smallest Zc on each base graph, limited buffer at RV 3
+                      wrapping (4 hits)
+``cg_outcome``        early pass, pass and failure at the limit, by             6
+                      normalization, aborted
+``cg_status``         pass and fail by plain, combined and restarted            2
+``cg_error``          every error kind                                          1
+``cg_abort``          found (32 hits) and missed (12 hits)                      12
+``cg_retx_behind_wb`` retransmission read behind a write-back in flight         20
+``cg_abort_invalid``  slot INVALID after an abort in a core                     13
 ``cg_repetition``     one, two and three cycles apart                           296
 ``cg_shift_modulo``   Zc = 2, 3 to 7 and above, on each base graph              150
 ===================== ======================================================= ==========
 
-The run failed on the bins that were not hit:
+An earlier run failed on bins that were not hit, each mended as follows.
 
 ================================== =========================================================
-Bin                                Reason, and the test that would reach it
+Bin                                Reason, and what reaches it now
 ================================== =========================================================
 ``cg_block`` smallest Zc on base   no top-level test sent a base graph 1 job of A = 24,
 graph 1 (Zc = 2)                   the only one that segments to Zc = 2, and
-                                   ``test_bg1_smallest_lifting`` now does
-``cg_block`` base graph 1 by set 7 no base graph 1 block of Zc 15, 30, 60, 120 or 240 at the
-                                   top level; a fixed job of A = 2600 on base graph 1
-                                   (Zc = 120) would reach it
+                                   ``test_bg1_smallest_lifting`` now does (4 hits)
 ``cg_error`` HARQ read             no top-level test answered a HARQ read with an error
                                    (the HARQ unit bench does), and ``test_harq_read_error``
                                    now does
@@ -221,49 +222,26 @@ graph 1 (Zc = 2)                   the only one that segments to Zc = 2, and
 ``cg_status`` combined and         the status word from dispatch does not carry the front
 restarted, ``cg_error`` soft-bit   end's flags, so these were sampled at the wrong place;
 read                               the covergroup now takes them from ``flags`` (HARQ
-                                   flags by reorder slot), which this run did not include
+                                   flags by reorder slot)
 ``cg_abort_invalid``               the slot is invalidated before the core reports the
                                    aborted block, and the covergroup only looked the other
-                                   way round; it now takes both orders, which this run did
-                                   not include
+                                   way round; it now takes both orders
 ``cg_job`` Qm 1 by four layers     a cross that is not required and that no test drives;
                                    it was removed
 ================================== =========================================================
 
-Top-level run
--------------
-
-The three tests named above were added after that run, and ``python3 dv/coverage/run.py
---jobs 2 --only dv/top`` then ran the 27 top-level tests of ``make test`` alone. All 27
-passed and each wrote its data, in 59 minutes with the build on two workers while other
-builds loaded the machine (load average about 40 on eight cores). Its line and branch
-figures do not count towards the requirement, because no unit bench ran, and the run failed
-on that restriction and on the three bins given at the end of this section. It reported
-127 bins.
-
-=================================== ====== ===============================
-Bin                                 Hits   Test
-=================================== ====== ===============================
-``cg_block`` smallest Zc on base    4      ``test_bg1_smallest_lifting``
-graph 1 (Zc = 2)
-``cg_error`` HARQ read              2      ``test_harq_read_error``
-``cg_error`` head write-back        2      ``test_head_write_error``
-=================================== ====== ===============================
+Smallest lifting size
+---------------------
 
 A = 24 is the smallest transport block the block accepts, and with its 16-bit CRC it gives
 K' = 40. Base graph 1 takes Kb = 22 at every size, so Zc = 2 (K = 44) already holds it,
-which py3gpp's segmentation gives as well. The bin is therefore reachable as defined. The
-head write-back bin counts two because the second job's head write goes to the same
-address, which still answers with an error.
+which py3gpp's segmentation gives as well. The bin is therefore reachable as defined. On
+base graph 2 segmentation never gives Zc = 2 (its smallest lifting size is 7), so
+``cg_shift_modulo`` Zc = 2 on base graph 2 is reached only by the decoder bench.
 
-Every other bin of ``tb_cover.sv`` was hit in this run, among them base graph 1 by set 7
-(2 hits), the combined and restarted bins of ``cg_status`` (2 hits or more) and
-``cg_abort_invalid`` (13 hits). Three bins of the covergroups bound into units were not,
-which the top level alone does not reach: ``cg_repetition`` two and three cycles apart,
-which the rate recovery bench drives, and ``cg_shift_modulo`` Zc = 2 on base graph 2, which
-segmentation never gives (the smallest lifting size on base graph 2 is 7) and only the
-decoder bench drives. ``make coverage`` has not been run again since the tests were added,
-so the full figures above are still those of the earlier run.
+``python3 dv/coverage/run.py --only dv/top`` runs the top-level tests alone, which is
+useful while writing a test. Such a run measures and reports as above but always fails,
+because its unit figures leave out the unit benches.
 
 Not measured
 ------------
