@@ -52,26 +52,11 @@ def check(arguments):
         if not (Path(arguments.reports) / report).is_file():
             raise ReportError(f"{report} is missing")
 
-    # the last congestion table of global routing ends in the total overflow, horizontal and vertical
-    route_log = Path(arguments.logs) / "5_1_grt.log"
-    if not route_log.is_file():
-        raise ReportError(f"{route_log} is missing")
-    totals = re.findall(r"^Total\s+\d+\s+\d+\s+[\d.]+%\s+(\d+)\s*/\s*(\d+)\s*/\s*(\d+)\s*$",
-                        route_log.read_text(), re.M)
-    if not totals:
-        raise ReportError(f"{route_log} has no congestion total")
-    values["globalroute__route__overflow"] = float(totals[-1][2])
-
-    # the router writes a congestion report only where edges are over capacity; the latest
-    # stage's report is the state that detailed routing starts from
-    congested = 0
-    for report in ("congestion_post_recover_power.rpt", "congestion_post_repair_timing.rpt",
-                   "congestion_post_repair_design.rpt", "congestion.rpt"):
-        path = Path(arguments.reports) / report
-        if path.is_file():
-            congested = path.read_text().count("violation type:")
-            break
-    values["globalroute__congested_edges"] = float(congested)
+    # the last congestion table of global routing ends in the total overflow, horizontal and
+    # vertical; the router writes a congestion report only where edges are over capacity, and the
+    # latest stage's report is the state that detailed routing starts from
+    values["globalroute__route__overflow"], values["globalroute__congested_edges"] = global_route_overflow(
+        arguments.logs, arguments.reports)
 
     faults = []
     if (values["globalroute__route__overflow"] != 0 or values["globalroute__design__violations"] != 0
@@ -97,6 +82,68 @@ def check(arguments):
           f"{values['wc_hold_wns']:.0f} ps (slow) {values['bc_hold_wns']:.0f} ps (fast): "
           + ("clean" if not faults else "not clean (" + ", ".join(faults) + ")"))
     return 0 if not faults else 1
+
+
+def global_route_overflow(logs, reports):
+    route_log = Path(logs) / "5_1_grt.log"
+    if not route_log.is_file():
+        raise ReportError(f"{route_log} is missing")
+    totals = re.findall(r"^Total\s+\d+\s+\d+\s+[\d.]+%\s+(\d+)\s*/\s*(\d+)\s*/\s*(\d+)\s*$",
+                        route_log.read_text(), re.M)
+    if not totals:
+        raise ReportError(f"{route_log} has no congestion total")
+    congested = 0
+    for report in ("congestion_post_recover_power.rpt", "congestion_post_repair_timing.rpt",
+                   "congestion_post_repair_design.rpt", "congestion.rpt"):
+        path = Path(reports) / report
+        if path.is_file():
+            congested = path.read_text().count("violation type:")
+            break
+    return float(totals[-1][2]), float(congested)
+
+
+# A layout that stopped early is timed at its last finished stage by syn/stage_check.tcl; the
+# figures are reported, and the layout is never counted as clean.
+def stage(arguments):
+    directory = Path(arguments.dir)
+    path = directory / f"stage_{arguments.stage}.txt"
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    values = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 2:
+            raise ReportError(f"{path}: line not understood: {line!r}")
+        values[fields[0]] = fields[1]
+    for key in TIMING_KEYS + ("cells", "macros", "core_area", "parasitics"):
+        if key not in values:
+            raise ReportError(f"{path} has no {key}")
+
+    if arguments.stage == "5_1_grt":
+        overflow, congested = global_route_overflow(arguments.logs, arguments.reports)
+        values["globalroute__route__overflow"] = f"{overflow:.0f}"
+        values["globalroute__congested_edges"] = f"{congested:.0f}"
+
+    # passes of detailed routing that ended, and the violations after the last of them
+    for name in ("5_2_route.log", "5_2_route.tmp.log"):
+        route_log = Path(arguments.logs) / name
+        if route_log.is_file():
+            counts = re.findall(r"Number of violations = (\d+)", route_log.read_text())
+            values["route_passes"] = str(len(counts))
+            values["route_violations"] = counts[-1] if counts else "-"
+            break
+
+    with open(directory / "stage_summary.txt", "w") as summary:
+        summary.write(f"stage {arguments.stage}\n")
+        for key, value in values.items():
+            summary.write(f"{key} {value}\n")
+    print(f"{arguments.name} stopped after {arguments.stage}: {values['cells']} cells, {values['macros']} macros, "
+          f"core {values['core_area']} um2, overflow {values.get('globalroute__route__overflow', '-')}, "
+          f"router passes {values.get('route_passes', '0')} with {values.get('route_violations', '-')} violations")
+    print(f"  by {values['parasitics']} parasitics: setup {float(values['wc_setup_wns']):.0f} ps (slow) "
+          f"{float(values['bc_setup_wns']):.0f} ps (fast), hold {float(values['wc_hold_wns']):.0f} ps (slow) "
+          f"{float(values['bc_hold_wns']):.0f} ps (fast): not clean (layout unfinished)")
+    return 1
 
 
 def table(arguments):
@@ -127,6 +174,7 @@ def table(arguments):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", action="store_true")
+    parser.add_argument("--stage")
     parser.add_argument("--out")
     parser.add_argument("--name")
     parser.add_argument("--dir")
@@ -137,6 +185,8 @@ def main():
     try:
         if arguments.table:
             return table(arguments)
+        if arguments.stage:
+            return stage(arguments)
         return check(arguments)
     except ReportError as error:
         print(f"layout report: {error}", file=sys.stderr)
