@@ -138,7 +138,7 @@ PNR_BUDGET ?=
 pnr_dir = $(PNR_OUT)/$(PNR_UNIT)
 pnr_netlist = $(SYNTH_OUT)/$(PNR_UNIT)/bt_$(PNR_UNIT).v
 
-.PHONY: pnr-run pnr-units
+.PHONY: pnr-run pnr-stage pnr-units
 
 pnr-run:
 	@command -v $(LAYOUT_TOOL) >/dev/null || { echo "pnr-run: $(LAYOUT_TOOL) is not installed"; exit 1; }
@@ -159,6 +159,23 @@ pnr-run:
 	  $(LAYOUT_TOOL) -exit syn/layout_check.tcl > $(pnr_dir)/layout_check.log 2>&1 \
 	  || { tail -20 $(pnr_dir)/layout_check.log; echo "pnr-run: timing of the layout failed"; exit 1; }
 	@python3 syn/layout_report.py --name bt_$(PNR_UNIT) --dir $(pnr_dir) \
+	  --logs $(pnr_dir)/logs/asap7/bt_$(PNR_UNIT)/base --reports $(pnr_dir)/reports/asap7/bt_$(PNR_UNIT)/base
+
+# a layout that stopped before its end, timed at both corners at its last finished stage; it is
+# never counted as clean
+pnr-stage:
+	@results=$(pnr_dir)/results/asap7/bt_$(PNR_UNIT)/base; stage=""; \
+	for candidate in 5_1_grt 4_cts 3_place 2_floorplan; do \
+	  if [ -f $$results/$$candidate.odb ] && [ -f $$results/$$candidate.sdc ]; then stage=$$candidate; break; fi; \
+	done; \
+	test -n "$$stage" || { echo "pnr-stage: no finished stage in $$results"; exit 1; }; \
+	echo "pnr-stage: bt_$(PNR_UNIT) after $$stage"; \
+	CHECK_RESULTS_DIR=$$results CHECK_STAGE=$$stage CHECK_OUT_DIR=$(pnr_dir) \
+	CHECK_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
+	CHECK_WC_LIBS="$(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)" CHECK_BC_LIBS="$(SYNTH_BC_LIBS) $(SYNTH_MACRO_LIBS)" \
+	  $(LAYOUT_TOOL) -exit syn/stage_check.tcl > $(pnr_dir)/stage_check.log 2>&1 \
+	  || { tail -20 $(pnr_dir)/stage_check.log; echo "pnr-stage: timing of $$stage failed"; exit 1; }; \
+	python3 syn/layout_report.py --name bt_$(PNR_UNIT) --stage $$stage --dir $(pnr_dir) \
 	  --logs $(pnr_dir)/logs/asap7/bt_$(PNR_UNIT)/base --reports $(pnr_dir)/reports/asap7/bt_$(PNR_UNIT)/base
 
 # every unit that is laid out whole, one at a time; any failure fails the target
