@@ -29,10 +29,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# bt_load's 24 fakeram7_256x256 bring 525 pins each in one column, so its macros get a wider
-# halo to leave global routing room beside those columns
-halo_load = 8 8
-export MACRO_PLACE_HALO = $(or $(halo_$(BT_UNIT)),2 2)
+export MACRO_PLACE_HALO = 2 2
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
 # one unit cannot hold the run for an hour.
