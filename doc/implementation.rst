@@ -367,11 +367,13 @@ Layout
 ``make pnr`` lays out every unit that fits whole (``bt_csr``, ``bt_disp``, ``bt_jobq``,
 ``bt_ingest``, ``bt_rrec``, ``bt_harq``, ``bt_out``, ``bt_load`` and ``bt_chk``) with the
 stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
-``make pnr-run PNR_UNIT=<unit>`` lays out one. Every unit takes ``syn/config.mk`` and
-``syn/bt_top.sdc`` (``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for
-``bt_disp``, whose die is sized by its 1,303 ports). The macros are placed by the flow's
-macro placer with a halo of 2 µm. Detailed routing stops after 20 passes, and a unit that
-has not converged by then is reported with its violations.
+``make pnr-run PNR_UNIT=<unit>`` lays out one, and ``PNR_UNIT=core`` lays out one
+``bt_core`` with its macros. Every unit takes ``syn/config.mk`` and ``syn/bt_top.sdc``
+(``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for ``bt_disp``, whose die is sized
+by its 1,303 ports, and 40 % for ``bt_core``). The macros are placed by the flow's macro
+placer with a halo of 2 µm. Detailed routing stops after 20 passes, and a unit that has not
+converged by then is reported with its violations. ``PNR_BUDGET`` (seconds) ends the long
+steps of a run early, and the run then fails.
 
 The routed design is then timed at both corners with the extracted parasitics
 (``syn/layout_check.tcl``), and ``syn/layout_report.py`` reads the flow's reports. A
@@ -379,21 +381,33 @@ missing report or section fails the run. A layout is clean when every signal net
 or more pins has wires, detailed routing reports no DRC violation, global routing ends with
 no overflow and no edge over capacity, and no slack is negative.
 
-========= ======= ====== ========= ======== ====== ======== ======== ======== ======== ======== ==========
-Unit      Cells   Macros Core area Overflow Router Unrouted WC setup BC setup WC hold  BC hold  Result
-                         (µm²)              DRC    nets
-========= ======= ====== ========= ======== ====== ======== ======== ======== ======== ======== ==========
-bt_csr    10,023  0      2,447     0        0      0        126      278      48       19       clean
-bt_disp   1,289   0      1,262     0        0      0        31       231      12       6        clean
-bt_jobq   34,387  8      12,040    0        0      0        63       256      64       11       clean
-bt_chk    24,598  6      8,839     11       0      0        168      303      45       12       not clean
-bt_load   128,589 24     172,800   267      0      0        268      388      44       12       not clean
-bt_ingest -       -      -         -        -      -        -        -        -        -        not clean
-bt_out    -       -      -         -        -      -        -        -        -        -        not clean
-========= ======= ====== ========= ======== ====== ======== ======== ======== ======== ======== ==========
+A run that stopped before its end is timed by ``make pnr-stage PNR_UNIT=<unit>`` at its
+last finished stage (global routing, clock tree, placement or floorplan), at both corners,
+with the parasitics of global routing or, before it, of the placement
+(``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
+never counted as clean. The layouts of ``bt_rrec``, ``bt_harq`` and ``bt_core`` and the
+second attempt on ``bt_load`` were made from netlists of the RTL at commit ``d425fc9``.
 
-Cells are the standard cells after layout, buffers and taps included, without fill. Slacks
-are in picoseconds.
+========= ======= ====== ========= ======== ========== ======== ======== ======== ======== ================ ======== ===========
+Unit      Cells   Macros Core area Overflow Router DRC WC setup BC setup WC hold  BC hold  Stage reached    Attempts Measured by
+                         (µm²)              (passes)
+========= ======= ====== ========= ======== ========== ======== ======== ======== ======== ================ ======== ===========
+bt_csr    10,023  0      2,447     0        0          126      278      48       19       finished, clean  1        pnr-run
+bt_disp   1,289   0      1,262     0        0          31       231      12       6        finished, clean  1        pnr-run
+bt_jobq   34,387  8      12,040    0        0          63       256      64       11       finished, clean  1        pnr-run
+bt_chk    24,598  6      8,839     11       0          168      303      45       12       finished         2        pnr-run
+bt_load   128,589 24     172,800   267      0          268      388      44       12       finished         2        pnr-run
+bt_rrec   105,409 96     81,694    35       7,349 (3)  455      871      30       0        detailed routing 1        pnr-stage
+bt_harq   103,326 44     44,512    598      3,486 (9)  26       231      -27      -54      extraction       1        pnr-stage
+bt_ingest -       -      -         -        615 (11)   -        -        -        -        detailed routing 2        pnr-run
+bt_out    -       -      -         -        2,876 (9)  -        -        -        -        extraction       1        pnr-run
+bt_core   870,687 242    522,582   2,485    -          64       650      38       0        global routing   1        pnr-stage
+========= ======= ====== ========= ======== ========== ======== ======== ======== ======== ================ ======== ===========
+
+Cells are the standard cells, buffers and taps included, without fill. Slacks are in
+picoseconds. Where the run stopped in detailed routing, the violations are those of the last
+pass that ended, and the number of passes is in parentheses. Rows measured by ``pnr-stage``
+give the timing after the repair of the last finished stage. ``bt_dec`` was not laid out.
 
 ``bt_csr``, ``bt_disp`` and ``bt_jobq`` were laid out before detailed routing was limited
 to 20 passes, and converged in 6 to 8.
@@ -405,45 +419,124 @@ utilization (``make pnr-run PNR_UNIT=chk`` with ``utilization_chk = 35``) left 1
 and 6 edges, with setup slacks of 245 and 336 ps and hold slacks of 42 and 12 ps. The table
 gives the first attempt, whose settings ``syn/config.mk`` holds.
 
-``bt_ingest`` did not route. Its 16 ``fakeregfile_128x64`` macros have 212 pins each in one
-column on one edge, at a pitch of 0.144 µm and 0.076 µm from the macro's M4 obstruction.
-Detailed routing left spacing violations on M4 at those pins, nearly all within 0.1 µm of
-the pin edge inside the macro outline.
-
-======= =============== ================================ ==========================
-Attempt Macro halo (µm) Detailed routing                 Stopped
-======= =============== ================================ ==========================
-1       2 x 2           615 violations after 11 passes   by hand, not converging
-2       10 x 10         1,406 violations after 11 passes by hand, not converging
-======= =============== ================================ ==========================
-
-Both attempts were stopped in detailed routing, so they have no timing. After two attempts
-``bt_ingest`` is reported as not clean. ``bt_jobq`` and ``bt_chk`` use
-``fakeregfile_64x64`` macros with the same pin column and obstruction, and routed without a
-violation, so the cause has not been found. ``bt_rrec``, ``bt_harq`` and ``bt_out`` also use
-``fakeregfile_128x64`` and may meet the same fault.
 ``bt_load`` routes without a violation and meets timing at both corners, but global routing
 ends with 267 tracks of overflow, and 219 edges are still over capacity after repair. Its
-24 ``fakeram7_256x256`` macros each have 525 pins in one column on one edge. This is its
-first attempt.
-``bt_out`` was laid out once. Detailed routing ended after 9 passes with 2,876 violations,
-and extraction then refused the layout (362 faults), so it has no timing. Its 20
-``fakeregfile_128x64`` macros hold the reorder buffer.
+24 ``fakeram7_256x256`` macros each have 525 pins in one column on one edge. A second
+attempt with a macro halo of 8 µm left more overflow (760 tracks, 703 edges after repair)
+and was stopped at the start of detailed routing. Its timing after global routing was 267
+and 383 ps of setup slack and 39 and 12 ps of hold slack (``make pnr-stage``). Of the edges
+over capacity, 441 lie within 12 µm of a macro's pin column. The table gives the first
+attempt, whose settings ``syn/config.mk`` holds.
+
+Macros with pins beside their supply rails
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit with ``fakeregfile_128x64`` macros (``bt_ingest``, ``bt_rrec``, ``bt_harq``,
+``bt_out`` and ``bt_core``) stops in detailed routing with thousands of violations at those
+macros' pin columns. The cause is in the macro's LEF. Its M4 supply rails start 0.048 µm
+from the pin edge, so a signal pin ends 0.024 µm from a rail. M4 needs 0.072 µm beside metal
+wider than 0.025 µm, and the rails are 0.096 µm wide. Of the 210 signal pins, 78 lie beside a
+rail. A wire or via that lands on one of them in M4 breaks that spacing against the macro's
+own rail unless its metal stays within the pin's outline, which leaves the router few legal
+ways in. ``fakeregfile_64x64`` and ``fakeregfile_32x46`` start their rails 0.096 µm from the
+pin edge, 0.072 µm from the pin, and route clean in ``bt_jobq`` and ``bt_chk``.
+``fakeram7_256x256`` has the same rails as ``fakeregfile_128x64`` but an M4 obstruction over
+its whole outline, and routes clean in ``bt_load``.
+
+In ``bt_harq``, 3,201 of the 3,648 violations after 6 passes were of this kind (M4, against
+a fixed shape, within 0.15 µm of a ``fakeregfile_128x64`` pin column), and in ``bt_rrec``
+5,728 of 7,349 after 3 passes, with nearly all the rest on M5 and M6 at the same columns.
+A larger halo (``bt_ingest``, second attempt) does not act on this spacing, and neither do
+vias kept inside the pins, because the M4 enclosure of the platform's M4 to M5 via reaches
+0.011 µm past the pin towards the rail. No setting of ``syn/config.mk`` changes the
+geometry. The macro's abstract would have to keep its rails 0.072 µm from the pins, as the
+other ``fakeregfile`` shapes do, and until then no layout that holds ``fakeregfile_128x64``
+has routed clean here, which includes every core and the whole top.
+
+======= =============== ================================ ===================================
+Attempt Macro halo (µm) Detailed routing                 Stopped
+======= =============== ================================ ===================================
+1       2 x 2           615 violations after 11 passes   ``bt_ingest``, by hand, not converging
+2       10 x 10         1,406 violations after 11 passes ``bt_ingest``, by hand, not converging
+======= =============== ================================ ===================================
+
+``bt_ingest`` was stopped in detailed routing twice, so it has no timing. ``bt_out`` was laid
+out once. Detailed routing ended after 9 passes with 2,876 violations, and extraction then
+refused the layout (362 faults), so it has no timing. Its 20 ``fakeregfile_128x64`` macros
+hold the reorder buffer. It was not laid out a second time, because neither setting that
+was open to it (a larger halo, or vias kept inside the pins) acts on the cause above.
+
+``bt_rrec`` was stopped by hand after 3 passes, and ``bt_harq`` after 7 passes of its
+first run, both to free memory for the core. The flow of ``bt_harq`` was then resumed from
+its global routing. Detailed routing ended by itself after 9 passes with 3,486 violations,
+525 shorts and 28 opens among them, nearly all at the ``fakeregfile_128x64`` pin columns,
+and extraction refused the layout (534 faults). Neither unit has timing after detailed
+routing, and both rows give the timing after global routing.
+
+Both meet setup after global routing. ``bt_harq`` misses hold on its inputs by up to 54 ps
+at BC. Its clock tree has a latency of about 235 ps at BC, and ``syn/bt_top.sdc`` gives the
+inputs a minimum delay of 35 ps from the ideal clock edge, so repair has to pad every input
+path by the tree's latency. Repair added 17,226 hold buffers and left 730 ends failing.
+
+Core
+~~~~
+
+One ``bt_core`` was laid out once, with its 242 macros (24 ``fakeram7_256x256``, 68
+``fakeregfile_128x64`` and 150 ``fakeregfile_64x64``, 121,245 µm² with the flow's count) and
+606,282 cells from synthesis. At a core utilization of 40 % the die is 727 µm square
+(528,615 µm²), and the standard cells fill 25 % of the core after placement. The run was
+given a budget of 10,348 s (``PNR_BUDGET``), after which its long steps end.
+
+============================== ========== ======= ======= ======== ========
+Stage                          Wall time  Peak    Cells   Setup    Hold
+                               (min)      (GB)            (ps)     (ps)
+============================== ========== ======= ======= ======== ========
+floorplan and its repair       8.3        3.8     620,739 13       -5
+macro placement                7.0        2.4     -       -        -
+taps and power grid            0.7        1.3     -       -        -
+global placement and pins      27.7       5.5     817,495 103      -2
+placement repair               3.7        3.7     819,242 244      -2
+detailed placement             7.8        4.1     819,242 256      -3
+clock tree and its repair      34.0       7.2     846,787 67       0
+global routing and its repair  13.9       7.3     870,687 71       0
+detailed routing, first pass   4, stopped 8.2     -       -        -
+============================== ========== ======= ======= ======== ========
+
+The times and memory are those of the flow's logs, on a machine shared with other jobs.
+The slacks are the flow's own figures at the end of each stage, with ideal clocks before the
+clock tree.
+
+The core reached global routing. After the repair of that stage it meets setup and hold at
+both corners by the parasitics of global routing (``make pnr-stage PNR_UNIT=core``). Global
+routing ends with 2,485 tracks of overflow, and 2,280 edges are still over capacity after
+repair. Of these, 879 lie within 12 µm of a ``fakeram7_256x256`` pin column and 457 within
+12 µm of the other macros' pin columns. After clock tree synthesis, 7,535 ends missed hold
+by up to 665 ps, and repair met hold with 31,259 buffers.
+
+Detailed routing was stopped by hand four minutes into its first pass, with 8.2 GB in use
+and growing by about 0.75 GB a minute, to keep the two layout runs under the 14 GB that the
+machine allowed them. The run took 103 minutes from the floorplan to the end of global
+routing, after 17 minutes of synthesis. A second attempt was not made, because the first
+did not end early for a cause that a setting could change. Its 68 ``fakeregfile_128x64``
+would stop it in detailed routing, as above, and its overflow is of the same kind as that
+of ``bt_load``.
+
+The top around four cores needs the abstract of a finished core layout (LEF and Liberty),
+and no core layout finished. The top was therefore not laid out.
 
 Not run
 -------
 
-- No layout of ``bt_core`` or ``bt_dec`` was attempted, at full size or reduced. A core holds
-  606,124 cells and 242 macros, 68 of them ``fakeregfile_128x64``, the shape whose pin
-  column did not route on ``bt_ingest``. The time went to the units instead.
+- ``bt_dec`` was not laid out. Its turn came when the core run ended, and a unit of 512,631
+  cells could not have reached global routing in the time left, since the core took 103
+  minutes to get there. The whole top was not laid out, because no core layout finished.
 - ``bt_dec`` and ``bt_core`` have no equivalence run, for lack of time. A decoder has
   512,631 cells, and the units of 50,000 to 70,000 cells took 2 to 30 minutes each, so the
   decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.
 - ``test_smoke`` has not run on the netlist of the whole top or of a core. Only ``bt_chk``
   ran as gates inside the RTL top.
-- ``bt_rrec`` and ``bt_harq`` were not laid out, for lack of time, and ``make pnr`` has
-  not run through all its units in one go. The figures in the layout table come from
-  ``make pnr-run`` of each unit.
+- ``make pnr`` has not run through all its units in one go. The figures in the layout
+  table come from ``make pnr-run`` and ``make pnr-stage`` of each unit.
 - ``make equiv-routed`` has run only on the units whose layout finished (``bt_csr``,
   ``bt_disp``, ``bt_jobq`` and ``bt_chk``).
 - The RTL top does not build in the team's Verilator test flow on this branch, because
