@@ -64,15 +64,15 @@ another count).
 | `make synth`, `make synth-top` | every unit, and the whole top, synthesized with its macros and timed at both corners |
 | `make equiv`, `make equiv-routed` | each synthesized or routed unit netlist proved equal to its RTL |
 | `make gate-smoke`, `make gate-reset` | `test_smoke` with a unit's netlist in place of its RTL, and every netlist through reset from unknown state |
-| `make pnr` | layout of every unit small enough to lay out whole, with `syn/config.mk` and `syn/bt_top.sdc` |
+| `make pnr` | layout of every unit small enough to lay out whole, with `syn/config.mk` and `syn/bt_top.sdc`; `make pnr-run PNR_UNIT=core` lays out one core, and `make pnr-stage` times a stopped layout at its last finished stage |
 
 Only the first five targets run in CI. The team tools used for synthesis, layout, the
 second simulator and equivalence are named only in `tools/`, whose README gives their
 versions and which step each runs.
 
-The block is laid out unit by unit, from one config and one SDC. The whole top (about
-2.7 million cells and 1,157 macros) and the cores are synthesized and timed but not laid
-out.
+The block is laid out unit by unit, from one config and one SDC, and one core has been
+taken as far as global routing. The whole top (about 2.7 million cells and 1,157 macros) is
+synthesized and timed but not laid out.
 
 ## Measured results
 
@@ -91,7 +91,7 @@ out.
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 2 ps or more | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in 8 of 11 units; bt_out -1,502 ps, bt_dec -3,298 ps, bt_core -3,672 ps | `make synth` |
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +7 ps; WC setup -3,671 ps, hold -471 ps (WC) and -199 ps (BC) | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq | `make pnr` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq; bt_core reached global routing with 2,485 tracks of overflow | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
 | Mutants killed or proved equivalent | every row but two waived | 27 of 98 rows judged: 21 killed, 2 equivalent, 2 waived, 2 survive | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | not measured on an idle machine; `make test` alone took 68 minutes at a load average near 28 | `.ci/run` |
@@ -131,10 +131,14 @@ Each line names the issue and its reason or best figure.
 - `bt_disp` meets its estimate with 0 ps to spare, and `bt_dec` and `bt_core` with 12 to
   13 ps, on paths into the row store's write data.
 - Layout (`make pnr`) is clean for `bt_csr`, `bt_disp` and `bt_jobq` only. `bt_chk` ends
-  global routing with 11 tracks of overflow and `bt_load` with 267. `bt_ingest` (two
-  attempts) and `bt_out` (one attempt) leave 615 and 2,876 router DRC violations at the
-  pins of their `fakeregfile_128x64` macros, with no cause found. `bt_rrec`, `bt_harq`,
-  `bt_dec`, `bt_core` and the whole top were not laid out, at full or reduced size.
+  global routing with 11 tracks of overflow and `bt_load` with 267, after two attempts
+  each. Every unit with `fakeregfile_128x64` macros that reached detailed routing (`bt_ingest`,
+  `bt_rrec`, `bt_harq` and `bt_out`) ends it with hundreds to thousands of violations at
+  their pins, because the macro's LEF draws its M4 supply rails 0.024 µm from the pins, under the
+  0.072 µm that M4 needs beside wide metal. No layout setting changes that. `bt_core` was
+  taken through global routing (2,485 tracks of overflow, setup and hold met at both
+  corners) and stopped early in detailed routing. `bt_dec` and the whole top around four
+  cores were not laid out, the top because no core layout finished.
 - Equivalence: `bt_harq` and `bt_rrec` ended without an answer within 2,400 s, from
   power-up and from reset, and `bt_dec` and `bt_core` were not checked.
 - Gate-level: `test_smoke` ran with the `bt_chk` netlist in all four cores only. The
