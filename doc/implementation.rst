@@ -431,9 +431,9 @@ attempt, whose settings ``syn/config.mk`` holds.
 Macros with pins beside their supply rails
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit with ``fakeregfile_128x64`` macros (``bt_ingest``, ``bt_rrec``, ``bt_harq``,
-``bt_out`` and ``bt_core``) stops in detailed routing with thousands of violations at those
-macros' pin columns. The cause is in the macro's LEF. Its M4 supply rails start 0.048 µm
+Every unit with ``fakeregfile_128x64`` macros that reached detailed routing (``bt_ingest``,
+``bt_rrec``, ``bt_harq`` and ``bt_out``) ends it with hundreds to thousands of violations at
+those macros' pin columns, and ``bt_core`` holds 68 of them. The cause is in the macro's LEF. Its M4 supply rails start 0.048 µm
 from the pin edge, so a signal pin ends 0.024 µm from a rail. M4 needs 0.072 µm beside metal
 wider than 0.025 µm, and the rails are 0.096 µm wide. Of the 210 signal pins, 78 lie beside a
 rail. A wire or via that lands on one of them in M4 breaks that spacing against the macro's
