@@ -385,8 +385,8 @@ A run that stopped before its end is timed by ``make pnr-stage PNR_UNIT=<unit>``
 last finished stage (global routing, clock tree, placement or floorplan), at both corners,
 with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
-never counted as clean. The layouts of ``bt_rrec``, ``bt_harq`` and ``bt_core`` and the
-second attempt on ``bt_load`` were made from netlists of the RTL at commit ``d425fc9``.
+never counted as clean. The layouts of ``bt_rrec``, ``bt_harq``, ``bt_core`` and ``bt_dec`` and
+the second attempt on ``bt_load`` were made from netlists of the RTL at commit ``d425fc9``.
 
 ========= ======= ====== ========= ======== ========== ======== ======== ======== ======== ================ ======== ===========
 Unit      Cells   Macros Core area Overflow Router DRC WC setup BC setup WC hold  BC hold  Stage reached    Attempts Measured by
@@ -402,12 +402,13 @@ bt_harq   103,326 44     44,512    598      3,486 (9)  26       231      -27    
 bt_ingest -       -      -         -        615 (11)   -        -        -        -        detailed routing 2        pnr-run
 bt_out    -       -      -         -        2,876 (9)  -        -        -        -        extraction       1        pnr-run
 bt_core   870,687 242    522,582   2,485    -          64       650      38       0        global routing   1        pnr-stage
+bt_dec    649,906 212    281,627   -        -          221      1,114    40       -3       placement        1        pnr-stage
 ========= ======= ====== ========= ======== ========== ======== ======== ======== ======== ================ ======== ===========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
 picoseconds. Where the run stopped in detailed routing, the violations are those of the last
 pass that ended, and the number of passes is in parentheses. Rows measured by ``pnr-stage``
-give the timing after the repair of the last finished stage. ``bt_dec`` was not laid out.
+give the timing after the repair of the last finished stage.
 
 ``bt_csr``, ``bt_disp`` and ``bt_jobq`` were laid out before detailed routing was limited
 to 20 passes, and converged in 6 to 8.
@@ -521,15 +522,20 @@ did not end early for a cause that a setting could change. Its 68 ``fakeregfile_
 would stop it in detailed routing, as above, and its overflow is of the same kind as that
 of ``bt_load``.
 
+``bt_dec`` (511,567 cells from synthesis and 212 macros, 68 of them ``fakeregfile_128x64``)
+was laid out once at 45 % utilization after the core run had ended. It was stopped by hand
+19 minutes into the hold repair of its clock tree stage, with 10,178 ends still to repair,
+to leave time for this chapter. Its row gives the timing after placement with ideal clocks,
+so its hold slacks say little.
+
 The top around four cores needs the abstract of a finished core layout (LEF and Liberty),
 and no core layout finished. The top was therefore not laid out.
 
 Not run
 -------
 
-- ``bt_dec`` was not laid out. Its turn came when the core run ended, and a unit of 512,631
-  cells could not have reached global routing in the time left, since the core took 103
-  minutes to get there. The whole top was not laid out, because no core layout finished.
+- ``bt_dec`` was laid out only as far as placement. The whole top was not laid out, because
+  no core layout finished.
 - ``bt_dec`` and ``bt_core`` have no equivalence run, for lack of time. A decoder has
   512,631 cells, and the units of 50,000 to 70,000 cells took 2 to 30 minutes each, so the
   decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.
