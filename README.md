@@ -137,8 +137,10 @@ Each line names the issue and its reason or best figure.
   their pins, because the macro's LEF draws its M4 supply rails 0.024 µm from the pins, under the
   0.072 µm that M4 needs beside wide metal. No layout setting changes that. `bt_core` was
   taken through global routing (2,485 tracks of overflow, setup and hold met at both
-  corners) and stopped early in detailed routing. `bt_dec` and the whole top around four
-  cores were not laid out, the top because no core layout finished.
+  corners) and stopped early in detailed routing. `bt_harq` misses hold at its inputs by up
+  to 54 ps after global routing, because the SDC's minimum input delay of 35 ps does not
+  cover its clock tree's latency (about 235 ps at BC). `bt_dec` was stopped after placement,
+  and the whole top around four cores was not laid out, because no core layout finished.
 - Equivalence: `bt_harq` and `bt_rrec` ended without an answer within 2,400 s, from
   power-up and from reset, and `bt_dec` and `bt_core` were not checked.
 - Gate-level: `test_smoke` ran with the `bt_chk` netlist in all four cores only. The
