@@ -434,8 +434,8 @@ Macros with pins beside their supply rails
 
 Every unit with ``fakeregfile_128x64`` macros that reached detailed routing (``bt_ingest``,
 ``bt_rrec``, ``bt_harq`` and ``bt_out``) ends it with hundreds to thousands of violations at
-those macros' pin columns, and ``bt_core`` holds 68 of them. The cause is in the macro's LEF. Its M4 supply rails start 0.048 µm
-from the pin edge, so a signal pin ends 0.024 µm from a rail. M4 needs 0.072 µm beside metal
+those macros' pin columns, and ``bt_core`` holds 68 of them. The cause is in the macro's
+LEF. Its M4 supply rails start 0.048 µm from the pin edge, so a signal pin ends 0.024 µm from a rail. M4 needs 0.072 µm beside metal
 wider than 0.025 µm, and the rails are 0.096 µm wide. Of the 210 signal pins, 78 lie beside a
 rail. A wire or via that lands on one of them in M4 breaks that spacing against the macro's
 own rail unless its metal stays within the pin's outline, which leaves the router few legal
@@ -519,13 +519,13 @@ and growing by about 0.75 GB a minute, to keep the two layout runs under the 14 
 machine allowed them. The run took 103 minutes from the floorplan to the end of global
 routing, after 17 minutes of synthesis. A second attempt was not made, because the first
 did not end early for a cause that a setting could change. Its 68 ``fakeregfile_128x64``
-would stop it in detailed routing, as above, and its overflow is of the same kind as that
+are expected to stop it in detailed routing, as above, and its overflow is of the same kind as that
 of ``bt_load``.
 
 ``bt_dec`` (511,567 cells from synthesis and 212 macros, 68 of them ``fakeregfile_128x64``)
 was laid out once at 45 % utilization after the core run had ended. It was stopped by hand
-19 minutes into the hold repair of its clock tree stage, with 10,178 ends still to repair,
-to leave time for this chapter. Its row gives the timing after placement with ideal clocks,
+19 minutes into the hold repair of its clock tree stage, in which 10,178 ends had missed
+hold before repair, to leave time for this chapter. Its row gives the timing after placement with ideal clocks,
 so its hold slacks say little.
 
 The top around four cores needs the abstract of a finished core layout (LEF and Liberty),
