@@ -19,6 +19,9 @@ HARQ_MEMORY = 1 << 20
 SLOT_EMPTY, SLOT_HELD, SLOT_DONE, SLOT_INVALID = range(4)
 STATE_NAMES = ("EMPTY", "HELD", "DONE", "INVALID")
 
+# far above the longest gap between handshakes of any test, the 1,500-cycle decodes included
+STALL_LIMIT = 20000
+
 
 def seg_of(a, bg2, g, qm=2):
     seg = segment(a, bg2, g, qm, 1, 0, 0)
@@ -171,12 +174,16 @@ class Harness:
     async def run(self, until, limit=200000):
         d = self.dut
         start = self.cycle
+        quiet = 0
         while not until():
             if self.cycle - start > limit:
                 raise AssertionError(f"watchdog: {limit} cycles without finishing")
+            if quiet > STALL_LIMIT:
+                raise AssertionError(f"watchdog: {STALL_LIMIT} cycles without a handshake")
             self._drive()
             await ReadOnly()
             fires = self._sample()
+            quiet = 0 if any(fires.values()) else quiet + 1
             await RisingEdge(d.clk)
             self.cycle += 1
             self._update(fires)
