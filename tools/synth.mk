@@ -8,6 +8,8 @@ SYNTH_STAGES ?=
 SYNTH_KEEP ?=
 SYNTH_CROSSINGS ?= 0
 SYNTH_PATHS ?= 1
+SYNTH_PIN_TREES ?= 16
+SYNTH_COPY_FANOUT ?= 0
 synth_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 # The ram wrappers are built as they are, with arrays above 4,096 bits in PDK macros. With
@@ -46,6 +48,9 @@ rrec_TOP := bt_rrec
 rrec_FILES := -f rtl/rrec/rrec.f
 harq_TOP := bt_harq
 harq_FILES := -f rtl/harq/harq.f
+# The trees cost bt_harq 12 ps of its estimate on the input path from i_blk to o_blk_ready,
+# and its netlist meets timing without them, so it is built without.
+harq_PIN_TREES := 0
 out_TOP := bt_out
 out_FILES := -f rtl/out/out.f
 load_TOP := bt_load
@@ -86,6 +91,7 @@ synth-run:
 	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_TIE_HIGH="$(SYNTH_TIE_HIGH)" SYNTH_TIE_LOW="$(SYNTH_TIE_LOW)" \
 	SYNTH_BOXES="$(SYNTH_BOXES)" SYNTH_MOCK=$(SYNTH_MOCK) SYNTH_KEEP="$(SYNTH_KEEP)" \
 	SYNTH_SDC=$(SYNTH_SDC) SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_ENDPOINTS=$(SYNTH_ENDPOINTS) SYNTH_PATHS=$(SYNTH_PATHS) \
+	SYNTH_PIN_TREES=$(SYNTH_PIN_TREES) SYNTH_COPY_FANOUT=$(SYNTH_COPY_FANOUT) \
 	  $(SYNTH_TOOL) --run-record $(synth_dir)/synth.run.json tools/synth.tcl > $(synth_dir)/synth.log 2>&1 \
 	  || { tail -20 $(synth_dir)/synth.log; echo "synth-run: synthesis of $(SYNTH_TOP) failed"; exit 1; }
 	@STA_CORNER=wc STA_LIBS="$(SYNTH_WC_LIBS) $(SYNTH_MACRO_LIBS)" STA_NETLIST=$(synth_dir)/$(SYNTH_TOP).v \
@@ -108,7 +114,7 @@ define synth_unit_rule
 .PHONY: synth-$(1)
 synth-$(1):
 	@$$(synth_make) synth-run SYNTH_NAME=$(1) SYNTH_TOP=$$($(1)_TOP) \
-	  SYNTH_FILES="$$(SYNTH_COMMON) $$($(1)_FILES)"
+	  SYNTH_FILES="$$(SYNTH_COMMON) $$($(1)_FILES)" SYNTH_PIN_TREES=$$(or $$($(1)_PIN_TREES),$$(SYNTH_PIN_TREES))
 endef
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit_rule,$(unit))))
 
