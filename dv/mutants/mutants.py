@@ -458,7 +458,8 @@ def prove(args):
         (folder / "gate.f").write_text("".join(f"{path}\n" for path in gate))
         config = folder / f"{key}.eqy"
         config.write_text(script.read_text().replace("{gold}", str(folder / "gold.f"))
-                          .replace("{gate}", str(folder / "gate.f")))
+                          .replace("{gate}", str(folder / "gate.f")).replace("{proofs}", str(PROOFS))
+                          .replace("{repo}", str(REPO)))
         result = subprocess.run(["eqy", "-f", "-d", str(folder / "run"), str(config)],
                                 cwd=folder, capture_output=True, text=True)
         (work / f"eqy_{key}.log").write_text(result.stdout + result.stderr)
