@@ -40,22 +40,28 @@ endef
 lint:
 	$(foreach build,$(BUILDS),$(call lint_build,$(build))$(newline))
 
-# tests go out one or two at a time, so the long top-level tests spread over the workers
+# tests go out one or two at a time, longest first (dv/conftest.py), so the long ones spread over the workers
+PYTEST_SPREAD = -n $(JOBS) --dist load --maxschedchunk 1
+
 test:
-	python3 -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 --durations 20 --junitxml build/test.xml dv
+	python3 -m pytest -q $(PYTEST_SPREAD) --durations 30 --junitxml build/test.xml dv
 
-# long top-level runs (largest blocks, throughput), left out of test
+# the tests marked perf: long top-level runs and the long counts of shortened unit cases
 perf:
-	BT_PERF=1 python3 -m pytest -q -s dv/top
+	BT_PERF=1 python3 -m pytest -q -rA $(PYTEST_SPREAD) --durations 30 --junitxml build/perf.xml dv
 
-# the two random top-level tests over seeds 1 to SEEDS, one log per seed
+# the two random top-level tests over seeds 1 to SEEDS, one log per seed; the seeds run side by
+# side on two workers each and share one model, whose build the first of them holds a lock for
 SEEDS ?= 20
+regress_seed = BT_SEED=$(1) python3 -m pytest -q -rA -n 2 -p no:cacheprovider dv/top \
+  -k "test_random_jobs or test_random_mixed" > build/regress/seed_$(1).log 2>&1
 regress:
 	@mkdir -p build/regress
+	@seq 1 $(SEEDS) | xargs -P $$(( ($(JOBS) + 1) / 2 )) -I SEED sh -c '$(call regress_seed,SEED) || true'
 	@failed=0; for seed in $$(seq 1 $(SEEDS)); do \
-	  BT_SEED=$$seed python3 -m pytest -q -rA -n $(JOBS) dv/top -k "test_random_jobs or test_random_mixed" \
-	    > build/regress/seed_$$seed.log 2>&1 || failed=1; \
-	  echo "seed $$seed: $$(grep -E '^(PASSED|FAILED|XFAIL|XPASS|ERROR) ' build/regress/seed_$$seed.log | tr '\n' ' ')"; \
+	  result=$$(grep -E '^(PASSED|FAILED|XFAIL|XPASS|ERROR) ' build/regress/seed_$$seed.log | tr '\n' ' '); \
+	  echo "seed $$seed: $${result:-no result}"; \
+	  echo "$$result" | grep -q 'PASSED.*PASSED' && ! echo "$$result" | grep -qE 'FAILED|ERROR' || failed=1; \
 	done; exit $$failed
 
 elab:

@@ -108,6 +108,18 @@ Test                                       Content                              
 ``test_requests_meet_harq``                the same, for the HARQ rows
 ``test_random_mixed``                      random jobs with aborts, descriptor, soft-bit, HARQ read,
                                            HARQ write and output errors, slot clears and a reset
+``test_bg1_smallest_lifting``              base graph 1 jobs of A = 24, which segment to Zc = 2: a
+                                           noise-free job, a failing new-data job and its combined
+                                           retransmission, and a limited buffer of Ncb = 96 at RV 3
+``test_harq_read_error``                   error response on one beat of a HARQ read, for C = 1 and
+                                           on block 1 of C = 2, harq_rd_err in the block word and
+                                           header, the zeroed beat in the write-back, slot INVALID,
+                                           no HARQ_ERR, then a retransmission that restarts
+``test_head_write_error``                  error response on a ring head write, the header as
+                                           written, ring halted with wr_err, the ring error
+                                           interrupt, a job fetched before the error that still
+                                           completes, no fetch while halted, and a job after the
+                                           ring is enabled again
 ========================================== ========================================================== ========
 
 The two cases planned from the HARQ ordering models run in
@@ -140,8 +152,9 @@ retransmits after the reset, where every retransmission must restart. Every wave
 third is checked by the scoreboard and the invariants.
 
 ``make regress SEEDS=N`` runs ``test_random_jobs`` and ``test_random_mixed`` for each seed
-from 1 to N, which reaches the tests in the environment variable ``BT_SEED``, two runs at a
-time, with one log per seed in ``build/regress``. Without ``BT_SEED`` the tests keep seeds
+from 1 to N, which reaches the tests in the environment variable ``BT_SEED``. The seeds run
+side by side on two workers each, half as many seeds at once as ``JOBS``, with one log per
+seed in ``build/regress``, and pass only when both tests of every seed pass. Without ``BT_SEED`` the tests keep seeds
 21 and 241, which ``make test`` runs.
 
 ``make regress SEEDS=20`` has been run once over seeds 1 to 20. Seeds 1 to 4 ran with the
@@ -333,25 +346,42 @@ Where tests run
 CI runs ``.ci/run``, which installs the packages it uses and calls
 ``make -k lint test elab test-sim2 formal``. ``make test`` runs every unit bench and every
 top-level test under pytest on as many workers as ``nproc`` reports (``JOBS`` sets
-another count), and hands the tests out one or two at a time. Each Verilator model is
-built once in a run. The tests that share a model (the top level, the 16-lane decoder and
-the ingest and job queue benches) wait on a lock in its build folder while the first of
-them builds it, and every other bench builds its own model once. The first top-level test
-is handed out ahead of the unit benches, so the top level builds on every core while the
-unit benches run beside it, and the other top-level tests follow them, longest first. The
-top level is compiled at ``-O1``, and ccache serves the Verilator runtime after the first
-build. ``make test-sim2`` runs every top-level test of ``make test`` on the second
-simulator, as many at once as ``nproc`` reports, and ``make formal`` runs its proofs on
-every core.
+another count). ``dv/conftest.py`` orders the tests by a table of their run times, longest
+first. The pytest scheduler gives each worker two tests at the start and one more as each
+ends, so the first two rounds are paired: the longest test shares its worker with the
+shortest test of the second round. The first top-level test to start also builds the top
+level, and its time in the table includes that build.
+
+Each Verilator model is built once in a run. The tests that share a model (the top level,
+the core bench, each lane count of the decoder bench, each configuration of the common
+benches including the twenty RAM tilings, and the ingest and job queue benches) wait on a
+lock in its build folder while the first of them builds it. Every other bench builds its
+own model, and no two benches build the same one. The four tests of the core bench run as
+four pytest tests on one model, so they spread over the workers. The top level is
+compiled at ``-O1`` on every core, the decoder bench's models on four jobs, and ccache
+serves the Verilator runtime after the first build. At its end ``make test`` prints the
+CPU seconds of the longest tests and their sum, which is how a run on a loaded machine is
+read back.
+
+``make test-sim2`` runs every top-level test of ``make test`` on the second simulator.
+The first test builds the model on every core, and the others then run as many at once as
+``nproc`` reports, longest first, in the order of the same table. ``make formal`` runs its
+proofs on every core.
 
 =================== ================================================== ===================
 Target              Tests                                              Where
 =================== ================================================== ===================
-``make test``       every unit bench and the 24 top-level tests        CI
-``make test-sim2``  the same 24 top-level tests on the second          CI
+``make test``       every unit bench and the 27 top-level tests, with  CI
+                    the shortened cases below
+``make test-sim2``  the same 27 top-level tests on the second          CI
                     simulator
 ``make formal``     the proofs of ``formal/``                          CI
-``make perf``       ``test_large_blocks`` and ``test_throughput``      on demand
+``make perf``       the tests marked ``perf``: ``test_large_blocks``,  on demand
+                    ``test_throughput``, ``test_full_size_all`` and
+                    the twenty ``test_ram_tiled`` cases ending in
+                    ``_long``
+``make regress``    ``test_random_jobs`` and ``test_random_mixed``     on demand
+                    over seeds 1 to ``SEEDS``
 ``make coverage``   every bench and top-level test of ``make test``,   on demand
                     built again with coverage
 ``make accuracy``,  the accuracy sweep, the HARQ ordering models and   on demand
@@ -366,5 +396,22 @@ bench (both base graphs at Zc = 384), the core bench (the full-width core) and
 ``test_harq_multiblock`` and ``test_random_jobs``. ``test_throughput`` measures the
 cores' busy fraction over 48 blocks of K = 8448. It adds a figure, and the blocks, HARQ
 reads and four-core dispatch it drives are those of ``test_random_jobs`` and
-``test_harq_multiblock`` at a larger size. ``make coverage`` stays outside CI
-because it builds every model again.
+``test_harq_multiblock`` at a larger size.
+
+Two unit tests run shorter in CI and in full in ``make perf``:
+
+- ``test_ram_tiled`` writes and reads back every word of the selected tiling and then
+  runs random traffic. In CI each of the twenty tilings runs 500 random cycles, and
+  ``make perf`` runs the 3,000 cycles of the ``_long`` cases. The full write and read-back
+  before the random traffic crosses every tile boundary, every macro row and the padded
+  last column in CI, and the directed collisions are the same in both.
+- ``test_full_size`` of the decoder bench decodes the two timing blocks, one per base
+  graph at Zc = 384, which take the full-size path and give the iteration figures.
+  ``test_full_size_all`` in ``make perf`` adds a Zc = 384 block with early termination
+  and adaptive normalization and a random block at Zc = 352. CI covers that logic with the
+  16-lane cases of the same bench, which cover early termination, both normalization
+  modes and a lifting size below the lane count, and with the core bench and the
+  top-level tests, whose 384-lane cores decode blocks below Zc = 384 with early
+  termination and adaptive normalization.
+
+``make coverage`` stays outside CI because it builds every model again.
