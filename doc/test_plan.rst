@@ -340,6 +340,84 @@ Covergroup                       Sampled and binned
                                  7 and larger, on each base graph
 ================================ ============================================================
 
+Mutants
+-------
+
+``dv/mutants/mutants.csv`` lists one-line faults planted in the RTL on purpose. They are
+deliberate test bugs and are only ever applied to a copy of the repository. Each row gives
+the unit, the file and line, the original and the mutated text, the test that must catch
+the fault and its result. ``make mutants`` applies each row to its own copy and runs the
+row's test there under ``pytest -x``. Before any row is judged, every test named by the
+selected rows must pass on an unmutated copy.
+
+A failing test kills the mutant, and so does a bench's cycle watchdog or a failed
+assertion. A copy that fails the lint of the whole top (``rtl/bt_top.f``), a test that
+runs past the 40-minute wall-clock limit and a crash of pytest are not kills. The decoder
+rows name ``test_dec.py::test_small`` and the check and core rows name ``test_chk.py``,
+because the full-size decoder and core tests take 30 to 40 minutes, and each common row
+names the one case of its module. A row that survives its short test is run again with
+the unit's longer test, and its status says where that was not done.
+
+A row that no test can observe is proved equivalent with eqy.
+``python3 dv/mutants/mutants.py prove --id M..`` reads the original module as gold and the
+mutated copy as gate, with the row's script in ``dv/mutants/eqy``.
+
+===== ========================================================== ===========================
+Row   Fault                                                      Why it changes nothing
+===== ========================================================== ===========================
+M29   the hazard loop runs once more, past the reorder slots     writes out of range are
+                                                                 dropped
+M32   a quotient equal to N takes the other branch               both branches give N
+M43   the ring loop runs once more, past the rings               writes out of range are
+                                                                 dropped
+M99   the register slice pushes without its ready term           both uses of the push need
+                                                                 an empty skid register, so
+                                                                 the ready is high
+M41   the scheduler writes a job's entry time without its        holds only while an offer
+      ready term                                                 always finds room
+===== ========================================================== ===========================
+
+M41 is proved on a wrapper that gates the offer with the scheduler's ready on both sides.
+The wrapper matches the design as long as the scheduler's ``enqueue_has_room`` assertion
+holds, which every simulation checks but no proof covers. M13 and M28 are waived with the
+reasons given in their rows.
+
+The HARQ bench stops a run after 20,000 cycles without a handshake at its ports, far above
+its longest decode of 1,500 cycles. A mutant that hangs the unit then ends at that
+watchdog instead of the wall-clock limit.
+
+Verilator 5.052 writes an index past the top of a packed vector into its lowest element,
+where the language drops the write. M16 runs a loop one element past such a vector and was
+killed only through that fault. It counts as killed below, although by the language rules
+it is equivalent, which was not proved.
+
+============= ==== ====== ========== ====== ======== ======= =======
+Unit          Rows Killed Equivalent Waived Survived Not run Ran on
+============= ==== ====== ========== ====== ======== ======= =======
+``common``    6    5      1          0      0        0       cda2e72
+``bt_dsched`` 7    6      0          1      0        0       cda2e72
+``bt_dpath``  7    5      0          0      2        0       cda2e72
+``bt_bg_rom`` 6    2      0          0      1        3       cda2e72
+``bt_chk``    6    0      0          0      0        6
+``bt_core``   6    0      0          0      0        6
+``bt_rrec``   7    0      0          0      0        7
+``bt_load``   6    0      0          0      0        6
+``bt_ingest`` 6    0      0          0      0        6
+``bt_harq``   8    0      1          1      0        6
+``bt_top``    6    0      0          0      0        6
+``bt_disp``   7    7      0          0      0        0       0e6cb89
+``bt_csr``    6    6      0          0      0        0       0e6cb89
+``bt_out``    7    0      0          0      0        7
+``bt_jobq``   7    0      3          0      0        4
+all           98   31     5          2      3        57
+============= ==== ====== ========== ====== ======== ======= =======
+
+The rows with a result ran on commit cda2e72, whose ``rtl/`` is identical to that of
+the merge 733a4ee, except the ``bt_disp`` and ``bt_csr`` rows, which ran on 0e6cb89.
+``rtl/disp``, ``rtl/csr``, ``rtl/pkg`` and the common modules those units use are the
+same on all three commits. The eqy proofs hold on the RTL of 733a4ee. The run was stopped
+before every row had run, and the rows not run are listed among the known issues.
+
 Where tests run
 ---------------
 

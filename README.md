@@ -95,7 +95,7 @@ out.
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +7 ps; WC setup -3,671 ps, hold -471 ps (WC) and -199 ps (BC) | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq | `make pnr` |
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
-| Mutants killed or proved equivalent | every row but two waived | 27 of 98 rows judged: 21 killed, 2 equivalent, 2 waived, 2 survive | `make mutants` |
+| Mutants killed or proved equivalent | every row but two waived | 41 of 98 rows judged on the current RTL: 31 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 3 survive, 57 not run | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | not measured on an idle machine; at a load average of 30 to 43, `make test` was stopped after 74 minutes with 200 of 216 tests passed, `make formal` took 11 minutes on three jobs | `.ci/run` |
 
 ## Known issues
@@ -152,9 +152,31 @@ Each line names the issue and its reason or best figure.
   are proved with 4 slots in use. The write-queue room that the reorder buffer's earlier
   progress proof assumed does not hold in every case, by reasoning, so progress is now
   proved only over cycles in which the drain has queue room.
-- Mutants: 71 of the 98 rows in `dv/mutants/mutants.csv` have not been run on the current
-  RTL, M41 and M43 survive without a new test or a proof, and the rows run so far were
-  checked for a build error by a lint of their own module only.
+- Mutants: 57 of the 98 rows in `dv/mutants/mutants.csv` were not run on the current RTL.
+  The rows ran in the order common, decoder, check, rate recovery, load, ingest, HARQ, top,
+  output and job queue, at a load average of 12 to 42, and the run was stopped unfinished,
+  leaving `bt_bg_rom`, `bt_chk`, `bt_core`, `bt_rrec`, `bt_load`, `bt_ingest`, `bt_harq`,
+  `bt_top`, `bt_out` and `bt_jobq` with rows not run. The `bt_harq` and `bt_jobq` rows
+  killed on an earlier RTL were not run again although those units have changed. The
+  `bt_disp` and `bt_csr` rows were judged on that earlier RTL, which is the same for those
+  units, with a lint of their own module only, where later rows lint the whole top.
+- Mutants: M41 is proved equivalent only while the scheduler's `enqueue_has_room` assertion
+  holds, which simulation checks and no proof covers.
+- Mutants: Verilator 5.052 writes an index past the top of a packed vector into its lowest
+  element, where the language drops the write. M16, a loop run one lane too far, was killed
+  only through that fault. By the language rules it is equivalent, which was not proved.
+- Mutants: M65 (rtl/dec/bt_dpath.sv, line 516) survives
+  `dv/unit/dec/test_dec.py::test_small`, the test that should catch it, and was not run with
+  the unit's longer test. It is equivalent by reasoning, because the dropped busy term is
+  only set with `rf_valid_r`, which was not proved.
+- Mutants: M67 (rtl/dec/bt_dpath.sv, line 300) survives
+  `dv/unit/dec/test_dec.py::test_small`, the test that should catch it, and was not run with
+  the unit's longer test. By the language rules it is equivalent, because the write past the
+  vector is dropped, which was not proved.
+- Mutants: M91 (rtl/dec/bt_bg_rom.sv, line 39) survives
+  `dv/unit/dec/test_dec.py::test_small`, the test that should catch it, and was not run with
+  the unit's longer test. It is equivalent by reasoning, because the ROM entry it changes is
+  padding past the last BG1 circulant that no read addresses, which was not proved.
 - Two rows of the interface chapter's table of requests that meet (a doorbell and a fetch
   of the same ring in one cycle, two cores finishing in one cycle) cannot be made to meet
   from the ports and rest on the unit benches.
