@@ -157,50 +157,29 @@ side by side on two workers each, half as many seeds at once as ``JOBS``, with o
 seed in ``build/regress``, and pass only when both tests of every seed pass. Without ``BT_SEED`` the tests keep seeds
 21 and 241, which ``make test`` runs.
 
-``make regress SEEDS=20`` has been run once over seeds 1 to 20. Seeds 1 to 4 ran with the
-fix for a block aborted while it waits at its core, which cleared the assertion of seed 2.
-Seeds 5 to 20 ran on the RTL before the second timing changes (RAM wrapper read registers,
-the rate-recovery first run and the HARQ range end) and before the memory model's second
-flush after a reset. Seed 7 failed on that memory model, which paired a write request
-sampled on the last edge before the reset with the first burst after it. With the second
-flush, seed 7 passes. Seed 3 failed on a fault of the decoder, since fixed (below).
+``make regress SEEDS=20`` was run on the final RTL over seeds 1 to 20, three seeds at a
+time (``JOBS=6``), in 21 minutes at a load average of about 15 on eight cores. Both tests
+passed at every seed.
 
 ==== ======================== ========================================================
 Seed ``test_random_jobs``     ``test_random_mixed``
 ==== ======================== ========================================================
-1    pass                     pass
-2    pass                     pass
-3    pass                     fail in the decoder, passes with its fix
-4    pass                     pass
-5    pass                     pass
-6    pass                     pass
-7    pass                     fail in the memory model, passes with its fix
-8    pass                     pass
-9    pass                     pass
-10   pass                     pass
-11   pass                     pass
-12   pass                     pass
-13   pass                     pass
-14   pass                     pass
-15   pass                     pass
-16   pass                     pass
-17   pass                     pass
-18   pass                     pass
-19   pass                     pass
-20   pass                     pass
+1-20 pass                     pass
 ==== ======================== ========================================================
 
-Seed 3 failed in the first wave. The job at ring 1 index 1 (tag 0x5, ``A`` = 8992, base
-graph 1, RV 3, iteration limit 9, early termination on) had its block 0 end after 5
-iterations where the model stops after 4. Core 0 had aborted job 0 just as that job's
-fourth pass ended, and the pass completed while the stopped block drained. Its results
-(the unsatisfied-check count and the ready flags) were cleared only at the next block's
-start, one cycle after that block began, so the next block counted a false pass and every
-later pass of it was one off. The scheduler now clears them when the next block is
-promoted, an assertion checks that none is pending at a block's start, and the decoder
+Two earlier runs over the same seeds found faults, each since fixed. Seed 7 failed on the
+memory model, which paired a write request sampled on the last edge before a reset with
+the first burst after it, and a second flush after the reset mends it. Seed 3 of
+``test_random_mixed`` failed in the first wave. The job at ring 1 index 1 (tag 0x5, ``A`` =
+8992, base graph 1, RV 3, iteration limit 9, early termination on) had its block 0 end
+after 5 iterations where the model stops after 4. Core 0 had aborted job 0 just as that
+job's fourth pass ended, and the pass completed while the stopped block drained. Its
+results (the unsatisfied-check count and the ready flags) were cleared only at the next
+block's start, one cycle after that block began, so the next block counted a false pass
+and every later pass of it was one off. The scheduler now clears them when the next block
+is promoted, an assertion checks that none is pending at a block's start, and the decoder
 bench's ``abort_at_pass_end`` aborts a block 1 to 60 cycles before a pass ends and checks
-the block that follows against the model. It failed before the fix. After the fix, seeds
-1 to 6 of ``test_random_mixed`` and seed 3 of ``test_random_jobs`` pass.
+the block that follows against the model. It failed before the fix.
 
 Requests that meet
 ------------------
