@@ -363,11 +363,14 @@ module bt_wr_env_fv
       l_aw_skid : assert (!u_wr.aw_slice.skid_valid_r);
       l_w_skid : assert (!u_wr.w_slice.skid_valid_r);
 
-      // writes in flight: in the order queue, as a last beat in the W register, or answered next
-      l_aw_tags : assert (32'(tag_count) == 32'(aw_open_r) + 32'(u_wr.aw_slice.out_valid_r));
+      // writes in flight: in the order queue, as a last beat in the W register, or answered
+      // and waiting in the registered response
+      l_aw_tags :
+      assert (32'(tag_count) == 32'(aw_open_r) + 32'(u_wr.aw_slice.out_valid_r)
+              + 32'(u_wr.resp_valid_r));
       l_w_tags :
       assert (32'(tag_count) == 32'(order_count) + 32'(w_open_r)
-              + 32'(u_wr.w_slice.out_valid_r && u_wr.w_slice.out_data_r[0]));
+              + 32'(u_wr.w_slice.out_valid_r && u_wr.w_slice.out_data_r[0]) + 32'(u_wr.resp_valid_r));
       if (B_BOUND != 0) l_tags_free : assert (!tags_full && tags_full_r == '0);
 
       // the beats after the newest last are those of the held beat's burst
