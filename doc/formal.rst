@@ -143,7 +143,8 @@ rate_tags   with write responses at any time, the same holds unless all ``WR_OUT
 =========== ================================================================================
 
 ``B_BOUND`` is 8 cycles. The tags in use are the writes in the order queue, a last data
-beat in the W register and the writes that wait for their response, so with responses
+beat in the W register, the writes that wait for their response and a response held in
+``bt_out_wr``'s response register for one cycle, so with responses
 within 8 cycles the 64 tags never run out. With slower responses ``rate_tags`` gives the
 only other cause of a wait, 64 writes outstanding.
 
