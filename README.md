@@ -97,21 +97,22 @@ synthesized and timed but not laid out.
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 41 of 98 rows judged on the current RTL: 31 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 3 survive, 57 not run | `make mutants` |
-| CI run (`.ci/run`) on eight cores | 20 minutes or less | not measured on an idle machine; at a load average of 30 to 43, `make test` was stopped after 74 minutes with 200 of 216 tests passed, `make formal` took 11 minutes on three jobs | `.ci/run` |
+| CI run (`.ci/run`) on eight cores | 20 minutes or less | 79 minutes on a clean clone at a load average of 11 to 21 (`make test` 31 minutes, `make test-sim2` 41, `make formal` 5); not measured on an idle machine | `.ci/run` |
 
 ## Known issues
 
 Each line names the issue and its reason or best figure.
 
-- The CI run is not shown to meet its 20-minute aim. The run after the scheduling changes
-  was made on this eight-core machine at a load average of 30 to 43, where `make test`
-  received about one core on average (4,730 CPU seconds in 74 minutes) and was stopped
-  with 200 of its 216 tests passed and none failed.
-  `make lint` took 92 s, `make elab` 5 s and `make formal` 663 s on three jobs (648 CPU
-  seconds, every proof passed). `make test-sim2` on three jobs was stopped after 57 minutes
-  with 4 of its 24 tests passed. The builds of the three models with the full-width decoder (the
-  top level, the core bench and the 384-lane decoder bench) were the longest steps, and
-  each took about 50 minutes at that load. A two-core machine has not been tried.
+- The CI run misses its 20-minute aim after two attempts. The second, which builds each
+  model once, hands the longest tests out first, splits the core bench, runs the second
+  simulator's tests side by side and moves the long RAM and full-size cases to `make perf`,
+  took 79 minutes for `.ci/run` on a clean clone with an empty HOME, while other runs kept
+  the machine at a load average of 11 to 21. All 220 tests of `make test` passed in 31
+  minutes (5,001 CPU seconds), all 27 top-level tests passed on the second simulator in
+  41 minutes, and every proof of `make formal` passed. The models with the full-width
+  decoder (the top level, the core bench and the 384-lane decoder bench) are built three
+  times, once for each bench, and with the second simulator's run of every top-level test
+  they set the time. A two-core machine has not been tried.
 - Timing at 2,500 ps is met with little margin. The whole top meets its WC setup figure
   by 3 ps, on the path from the HARQ unit's write engine to the read-out of every core,
   whose two inverters drive their fan-out without a buffer tree. With wire loads by
