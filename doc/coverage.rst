@@ -146,36 +146,37 @@ Uncovered code
 --------------
 
 Every line and branch that no run reached is listed below with the case that would reach
-it. Two of them cannot be reached by construction, and an assertion in the unit would
-state it. The others are reachable, and none is excluded.
+it, with the line numbers of the run above. Two of them cannot be reached by construction,
+and no assertion in the unit states it yet. The others are reachable, and none is excluded.
 
 ============================ ================ =============================================
 File                         Line (arm)       Case not reached
 ============================ ================ =============================================
-``bt_dpath.sv``              480 (else)       unreachable at the built widths: ``LANES``
+``bt_dpath.sv``              485 (else)       unreachable at the built widths: ``LANES``
                                               (16 and 384) is a multiple of the group of 8
 ``bt_jobq_segment.sv``       325 (if)         no lifting size found, unreachable while the
                                               block count keeps K' at or below Kcb (8448
                                               and 3840), which Zc = 384 always covers
 ``bt_jobq_segment.sv``       441 (else)       a finished result held by ``i_ready`` low
 ``bt_harq_comb.sv``          136 (if)         a stored HARQ value of -128
-``bt_harq_haz.sv``           76, 77 (else)    an allocation without a write
-``bt_harq_slot.sv``          135 (if)         a job end that forces the slot INVALID
-``bt_harq.sv``               294 (else)       the pass stage held without a pop
-``bt_rrec_tile.sv``          123 (if)         a soft bit of -128 at the rate recovery input
-``bt_rrec_place.sv``         95, 96 (if)      a placement step that wraps the circular
+``bt_harq_haz.sv``           77, 78 (else)    an allocation without a write
+``bt_harq.sv``               296 (else)       the pass stage held without a pop
+``bt_rrec_tile.sv``          138 (if)         a soft bit of -128 at the rate recovery input
+``bt_rrec_place.sv``         98, 99 (if)      a placement step that wraps the circular
                                               buffer once or twice
 ``bt_dpath_cnu.sv``          57, 60 (if)      a posterior value beyond the APP limit
-``bt_dpath.sv``              537 (if)         a load write to the column being counted
-``bt_dsched_ctrl.sv``        110 (if)         an abort for a block offered but not yet
+``bt_dpath.sv``              543 (if)         a load write to the column being counted
+``bt_dsched_ctrl.sv``        116 (if)         an abort for a block offered but not yet
                                               taken
+``bt_dsched_issue.sv``       306 (else)       a write-back head position one past the
+                                              widest row
 ``bt_col_unpack.sv``         201              an issue cycle that neither advances nor
                                               emits
-``bt_jobq_fetch.sv``         171 (if)         a ring reset with a descriptor read in flight
+``bt_jobq_fetch.sv``         172 (if)         a ring reset with a descriptor read in flight
 ``bt_jobq_emit.sv``          37 (if)          the block length of a descriptor in error
 ``bt_out_rob.sv``            100 (if)         flags and allocation of one slot in one cycle
 ``bt_out_drain.sv``          268              an issue while idle
-``bt_csr.sv``                261 (else)       an abort write without the ring byte strobe
+``bt_csr.sv``                306 (else)       an abort write without the ring byte strobe
 ============================ ================ =============================================
 
 Cover points
