@@ -113,7 +113,7 @@ Each line names the issue and its reason or best figure.
   decoder (the top level, the core bench and the 384-lane decoder bench) are built three
   times, once for each bench, and with the second simulator's run of every top-level test
   they set the time. A two-core machine has not been tried.
-- Coverage leaves 19 lines and branches unreached, each listed with the case that would
+- Coverage leaves 23 lines and 19 branches unreached, each listed with the case that would
   reach it in the coverage chapter. Two cannot be reached by construction at the built
   sizes (`bt_dpath` line 485, `bt_jobq_segment` line 325), and no assertion states that yet.
 - Timing at 2,500 ps is met with little margin. The whole top meets its WC setup figure
