@@ -27,9 +27,8 @@ def read_json(path):
     return json.loads(path.read_text())
 
 
-def check(arguments):
-    directory = Path(arguments.dir)
-    path = directory / "layout.txt"
+def read_values(path, keys, convert=str):
+    """The name and value pairs of a report written by the layout checks, one pair a line."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     values = {}
@@ -37,10 +36,16 @@ def check(arguments):
         fields = line.split()
         if len(fields) != 2:
             raise ReportError(f"{path}: line not understood: {line!r}")
-        values[fields[0]] = float(fields[1])
-    for key in CHECK_KEYS:
+        values[fields[0]] = convert(fields[1])
+    for key in keys:
         if key not in values:
             raise ReportError(f"{path} has no {key}")
+    return values
+
+
+def check(arguments):
+    directory = Path(arguments.dir)
+    values = read_values(directory / "layout.txt", CHECK_KEYS, float)
 
     for log, keys in METRICS.items():
         metrics = read_json(Path(arguments.logs) / log)
@@ -106,18 +111,8 @@ def global_route_overflow(logs, reports):
 # figures are reported, and the layout is never counted as clean.
 def stage(arguments):
     directory = Path(arguments.dir)
-    path = directory / f"stage_{arguments.stage}.txt"
-    if not path.is_file():
-        raise ReportError(f"{path} is missing")
-    values = {}
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if len(fields) != 2:
-            raise ReportError(f"{path}: line not understood: {line!r}")
-        values[fields[0]] = fields[1]
-    for key in TIMING_KEYS + ("cells", "macros", "core_area", "parasitics"):
-        if key not in values:
-            raise ReportError(f"{path} has no {key}")
+    values = read_values(directory / f"stage_{arguments.stage}.txt",
+                         TIMING_KEYS + ("cells", "macros", "core_area", "parasitics"))
 
     if arguments.stage == "5_1_grt":
         overflow, congested = global_route_overflow(arguments.logs, arguments.reports)
