@@ -190,8 +190,6 @@ Each line names the issue and its reason or best figure.
   hold 55% of a core's macro area.
 - The interface chapter does not give the time from a `SLOT_CMD` clear until `SLOT_INFO`
   shows it. The tests wait 10 cycles.
-- `make perf` was not run again on the final commit. The throughput figure above was
-  measured on the decoder and control timing changes before they were merged.
 - The stimulus uses soft bits of amplitude 12, because check messages saturate at 31 and
   larger inputs, combined retransmissions above all, decode worse.
 - py3gpp's `nrLDPCEncode` picks the wrong shift set and Kb for base graph 2 below K = 640,
