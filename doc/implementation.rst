@@ -117,9 +117,13 @@ bt_harq   53,577  13,175    19,818  44     12,108   7        -15        130     
 bt_out    53,477  13,808    14,618  25     6,650    15       154        183      304      28      -5      met
 bt_load   72,303  18,085    76,873  24     66,045   236      155        361      395      11      15      met
 bt_chk    17,637  4,002     3,968   6      1,376    51       105        193      314      7       -2      met
-bt_dec    511,754 107,085   125,801 212    51,735   42       403        842      1,230    6       -5      met
-bt_core   606,917 128,863   207,072 242    119,157  63       178        485      970      6       -5      met
+bt_dec    511,815 107,085   125,777 212    51,735   26       397        851      1,223    6       -5      met
+bt_core   606,767 128,863   207,080 242    119,157  121      146        442      950      6       -5      met
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
+
+The rows of ``bt_dec`` and ``bt_core`` were measured again after the decoder's pass results
+were moved to clear at promotion (``make synth-dec``, ``make synth-core``), and their worst
+paths below are those of the run before it.
 
 ``bt_core`` holds one ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` = 384. The
 register counts include the wrappers' own registers, most of them the registered write and
