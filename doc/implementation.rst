@@ -208,28 +208,29 @@ that times the paths between units.
 ================================= ==========================
 Figure                            ``make synth-top``
 ================================= ==========================
-cells, macros included            2,634,245
+cells, macros included            2,626,346
 registers                         570,906
-area (µm²)                        914,513
+area (µm²)                        914,122
 macros                            1,157
 macro area (µm²)                  528,041
-estimate (ps)                     27
-unrepaired (ps)                   -1,101
-WC setup (ps)                     3
-BC setup (ps)                     956
+estimate (ps)                     6
+unrepaired (ps)                   -141
+WC setup (ps)                     21
+BC setup (ps)                     963
 WC hold (ps)                      6
 BC hold (ps)                      -7
-synthesis time, peak memory       902 s of CPU, 6.1 GB
+synthesis time, peak memory       902 s of CPU, 6.1 GB (earlier run)
 ================================= ==========================
 
-The top meets its target, by 3 ps on the WC setup figure. The latest path of the estimate
-runs from ``u_dec.u_dpath.rf_op_r`` to the row store's write data in a core. The worst
-path by both netlist figures runs from ``u_harq.writes.eng_entry_r`` to the read-out gap
-counter (``u_load.u_readout.gap_r``) of every core. It starts a write-back read-out, and
-two inverters on it, one in ``bt_harq`` and one behind the port of each core, drive their
-whole fan-out without a buffer tree, which costs them about 1 ns at the slow corner. By
-the unrepaired figure, with wire loads by fan-out, the path misses by 1,101 ps. Layout must
-buffer these two nets.
+The top meets its target, by 6 ps on the estimate and 21 ps on the WC setup figure. These
+are the figures of the final RTL. The worst unrepaired path (-141 ps, wire loads by fan-out)
+runs from the header unit's done queue (``u_out.hdr.done_fifo.write_ptr_r``) to the next
+block register of a core's decoder control (``u_dec.u_dsched.u_ctrl.next_blk_r``). In the
+run before the decoder's pass-result change, the worst path by both netlist figures ran
+from ``u_harq.writes.eng_entry_r`` to the read-out gap counter (``u_load.u_readout.gap_r``)
+of every core, with 3 ps of WC setup slack and -1,101 ps unrepaired, because two inverters
+on it drive their whole fan-out without a buffer tree. Layout must buffer such nets, and
+the table below is that of the earlier run.
 
 The table gives the worst path between each pair of units, by the unrepaired figure, from
 ``build/syn/top/endpoints.rpt``. Paths that start at a port of the top take the 40 % of the

@@ -92,7 +92,7 @@ synthesized and timed but not laid out.
 | Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.6% over all units; every unit 98.0% or more; all 127 cover bins hit | `make coverage` |
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
-| Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +27 ps; WC setup +3 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
+| Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq; bt_core reached global routing with 2,485 tracks of overflow | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
@@ -116,13 +116,13 @@ Each line names the issue and its reason or best figure.
 - Coverage leaves 23 lines and 19 branches unreached, each listed with the case that would
   reach it in the coverage chapter. Two cannot be reached by construction at the built
   sizes (`bt_dpath` line 485, `bt_jobq_segment` line 325), and no assertion states that yet.
-- Timing at 2,500 ps is met with little margin. The whole top meets its WC setup figure
-  by 3 ps, on the path from the HARQ unit's write engine to the read-out of every core,
-  whose two inverters drive their fan-out without a buffer tree. With wire loads by
-  fan-out that path misses by 1,101 ps, so layout must buffer it (`make synth-top`).
-  `bt_disp` meets its estimate with 0 ps to spare, `bt_jobq` with 2 ps and `bt_harq` with
-  7 ps, which is why `bt_harq` is synthesized without the buffer trees that cost it 12 ps
-  there (`make synth`).
+- Timing at 2,500 ps is met with little margin. The whole top meets its estimate by 6 ps
+  and its WC setup figure by 21 ps, and by wire loads by fan-out its worst path, from the
+  header unit's done queue to a core's next-block register, misses by 141 ps
+  (`make synth-top`). `bt_disp` meets its estimate with 0 ps to spare, `bt_jobq` with 2 ps
+  and `bt_harq` with 7 ps, which is why `bt_harq` is synthesized without the buffer trees
+  that cost it 12 ps there (`make synth`). The worst paths listed in the implementation
+  chapter are partly those of the run before the decoder's last change.
 - Layout (`make pnr`) is clean for `bt_csr`, `bt_disp` and `bt_jobq` only. `bt_chk` ends
   global routing with 11 tracks of overflow and `bt_load` with 267, after two attempts
   each. Every unit with `fakeregfile_128x64` macros that reached detailed routing (`bt_ingest`,
