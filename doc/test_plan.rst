@@ -370,32 +370,38 @@ where the language drops the write. M16 runs a loop one element past such a vect
 killed only through that fault. It counts as killed below, although by the language rules
 it is equivalent, which was not proved.
 
-============= ==== ====== ========== ====== ======== ======= =======
-Unit          Rows Killed Equivalent Waived Survived Not run Ran on
-============= ==== ====== ========== ====== ======== ======= =======
-``common``    6    5      1          0      0        0       cda2e72
-``bt_dsched`` 7    6      0          1      0        0       cda2e72
-``bt_dpath``  7    5      0          0      2        0       cda2e72
-``bt_bg_rom`` 6    2      0          0      1        3       cda2e72
-``bt_chk``    6    0      0          0      0        6
-``bt_core``   6    0      0          0      0        6
-``bt_rrec``   7    0      0          0      0        7
-``bt_load``   6    0      0          0      0        6
-``bt_ingest`` 6    0      0          0      0        6
-``bt_harq``   8    0      1          1      0        6
-``bt_top``    6    0      0          0      0        6
-``bt_disp``   7    7      0          0      0        0       0e6cb89
-``bt_csr``    6    6      0          0      0        0       0e6cb89
-``bt_out``    7    0      0          0      0        7
-``bt_jobq``   7    0      3          0      0        4
-all           98   31     5          2      3        57
-============= ==== ====== ========== ====== ======== ======= =======
+============= ==== ====== ========== ====== ======== =======
+Unit          Rows Killed Equivalent Waived Survived Ran on
+============= ==== ====== ========== ====== ======== =======
+``common``    6    5      1          0      0        cda2e72
+``bt_dsched`` 7    6      0          1      0        cda2e72
+``bt_dpath``  7    5      0          0      2        cda2e72
+``bt_bg_rom`` 6    2      0          0      4        both
+``bt_chk``    6    5      0          0      1        d8bb059
+``bt_core``   6    6      0          0      0        d8bb059
+``bt_rrec``   7    7      0          0      0        d8bb059
+``bt_load``   6    5      0          0      1        d8bb059
+``bt_ingest`` 6    5      0          0      1        d8bb059
+``bt_harq``   8    6      1          1      0        both
+``bt_top``    6    1      0          0      5        d8bb059
+``bt_disp``   7    7      0          0      0        0e6cb89
+``bt_csr``    6    6      0          0      0        0e6cb89
+``bt_out``    7    7      0          0      0        d8bb059
+``bt_jobq``   7    4      3          0      0        both
+all           98   77     5          2      14
+============= ==== ====== ========== ====== ======== =======
 
-The rows with a result ran on commit cda2e72, whose ``rtl/`` is identical to that of
-the merge 733a4ee, except the ``bt_disp`` and ``bt_csr`` rows, which ran on 0e6cb89.
-``rtl/disp``, ``rtl/csr``, ``rtl/pkg`` and the common modules those units use are the
-same on all three commits. The eqy proofs hold on the RTL of 733a4ee. The run was stopped
-before every row had run, and the rows not run are listed among the known issues.
+Every row has a result on the final RTL. The rows ran on commits cda2e72 and d8bb059, whose
+``rtl/`` is that of the release, except the ``bt_disp`` and ``bt_csr`` rows, which ran on
+0e6cb89. ``rtl/disp``, ``rtl/csr``, ``rtl/pkg`` and the common modules those units use are
+the same on all three commits. The eqy proofs hold on the final RTL.
+
+The fourteen survivors are listed among the README's known issues with the test that should
+have caught each. M65, M67 and M91 are equivalent by reasoning, which was not proved. The
+five ``bt_top`` survivors change the reset gating of a port or a counter's block pulse,
+which ``test_smoke`` does not observe. M93 to M95 change ``bt_bg_rom`` entries and survive
+the 16-lane decoder cases, and were not run with ``test_full_size``. M45, M57 and M70 have
+not been analysed.
 
 Where tests run
 ---------------

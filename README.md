@@ -96,7 +96,7 @@ synthesized and timed but not laid out.
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq; bt_core reached global routing with 2,485 tracks of overflow | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
-| Mutants killed or proved equivalent | every row but two waived | 41 of 98 rows judged on the current RTL: 31 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 3 survive, 57 not run | `make mutants` |
+| Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 77 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 14 survive | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 79 minutes on a clean clone at a load average of 11 to 21 (`make test` 31 minutes, `make test-sim2` 41, `make formal` 5); not measured on an idle machine | `.ci/run` |
 
 ## Known issues
@@ -151,14 +151,18 @@ Each line names the issue and its reason or best figure.
   whose own proof (`make -C formal wr_queue`) was undecided after 30 minutes. The rate
   proof takes a port that answers every write within 8 cycles, or covers any answer time
   only while fewer than 64 writes are outstanding.
-- Mutants: 57 of the 98 rows in `dv/mutants/mutants.csv` were not run on the current RTL.
-  The rows ran in the order common, decoder, check, rate recovery, load, ingest, HARQ, top,
-  output and job queue, at a load average of 12 to 42, and the run was stopped unfinished,
-  leaving `bt_bg_rom`, `bt_chk`, `bt_core`, `bt_rrec`, `bt_load`, `bt_ingest`, `bt_harq`,
-  `bt_top`, `bt_out` and `bt_jobq` with rows not run. The `bt_harq` and `bt_jobq` rows
-  killed on an earlier RTL were not run again although those units have changed. The
-  `bt_disp` and `bt_csr` rows were judged on that earlier RTL, which is the same for those
-  units, with a lint of their own module only, where later rows lint the whole top.
+- Mutants: every row of `dv/mutants/mutants.csv` has a result on the final RTL: 77 killed,
+  5 proved equivalent, 2 waived and 14 surviving (`make mutants`). The `bt_disp` and
+  `bt_csr` rows were judged on an earlier commit whose RTL is the same for those units,
+  with a lint of their own module only, where later rows lint the whole top.
+- Mutants surviving, each with the test that should have caught it: M45
+  (`bt_ingest_stream` reset of `s1_valid_r`, `dv/unit/ingest`), M57 (`bt_load` fill flag
+  in its flush state, `dv/unit/load`), M70 (`bt_chk` CRC take without the unpacker's ready,
+  `dv/unit/chk/test_chk.py` and `test_core.py`), M93, M94 and M95 (`bt_bg_rom` entries,
+  `dv/unit/dec/test_dec.py::test_small`), and M103 to M107 (`bt_top` reset gating of four
+  ports and the core block pulse of the counters, `test_smoke`). M45, M57 and M70 have
+  not been analysed, and the `bt_top` rows were not run with the tests that observe those
+  ports in reset or read the counters.
 - Mutants: M41 is proved equivalent only while the scheduler's `enqueue_has_room` assertion
   holds, which simulation checks and no proof covers.
 - Mutants: Verilator 5.052 writes an index past the top of a packed vector into its lowest
