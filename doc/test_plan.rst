@@ -399,9 +399,9 @@ the same on all three commits. The eqy proofs hold on the final RTL.
 The fourteen survivors are listed among the README's known issues with the test that should
 have caught each. M65, M67 and M91 are equivalent by reasoning, which was not proved. The
 five ``bt_top`` survivors change the reset gating of a port or a counter's block pulse,
-which ``test_smoke`` does not observe. M93 to M95 change ``bt_bg_rom`` entries and survive
+which ``test_smoke`` does not observe, and M107 survives ``test_core_counters`` as well. M93 to M95 change ``bt_bg_rom`` entries and survive
 the 16-lane decoder cases, and were not run with ``test_full_size``. M45, M57 and M70 have
-not been analysed.
+not been analysed, nor has M107.
 
 Where tests run
 ---------------

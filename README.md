@@ -160,9 +160,9 @@ Each line names the issue and its reason or best figure.
   in its flush state, `dv/unit/load`), M70 (`bt_chk` CRC take without the unpacker's ready,
   `dv/unit/chk/test_chk.py` and `test_core.py`), M93, M94 and M95 (`bt_bg_rom` entries,
   `dv/unit/dec/test_dec.py::test_small`), and M103 to M107 (`bt_top` reset gating of four
-  ports and the core block pulse of the counters, `test_smoke`). M45, M57 and M70 have
-  not been analysed, and the `bt_top` rows were not run with the tests that observe those
-  ports in reset or read the counters.
+  ports and the core block pulse of the counters, `test_smoke`, and M107 also
+  `test_core_counters`). M45, M57, M70 and M107 have not been analysed, and M103 to M106
+  were not run with a test that observes those ports in reset.
 - Mutants: M41 is proved equivalent only while the scheduler's `enqueue_has_room` assertion
   holds, which simulation checks and no proof covers.
 - Mutants: Verilator 5.052 writes an index past the top of a packed vector into its lowest
