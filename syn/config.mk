@@ -1,4 +1,4 @@
-# set by the caller: BT_ROOT, BT_UNIT and BT_NETLIST
+# set by the caller: BT_ROOT, BT_UNIT, BT_NETLIST and BT_LEF_DIR
 export PLATFORM = asap7
 
 export DESIGN_NAME = bt_$(BT_UNIT)
@@ -12,7 +12,11 @@ BT_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
   fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
   fakeram7_256x34 fakeram7_128x64 fakeram7_256x32 fakeram_512x8 fakeram7_64x28 \
   fakeram7_64x25 fakeram_32x46 fakeram_64x22 fakeram7_64x21 fakeram_64x20
-export ADDITIONAL_LEFS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# The caller writes corrected copies of the abstracts in BT_FIXED_MACROS into BT_LEF_DIR, with
+# their M4 supply rails kept 0.072 um from the signal pins (syn/macro_lef.py).
+BT_FIXED_MACROS = fakeregfile_128x64
+macro_lef = $(if $(filter $(1),$(BT_FIXED_MACROS)),$(BT_LEF_DIR),$(PLATFORM_DIR)/lef)/$(1).lef
+export ADDITIONAL_LEFS = $(foreach macro,$(BT_MACROS),$(call macro_lef,$(macro)))
 export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 # corners
