@@ -140,6 +140,8 @@ PNR_CORES ?= 4
 PNR_SYNTH ?= 1
 # seconds after which the router's long steps end early; empty for none
 PNR_BUDGET ?=
+# macros whose abstracts are corrected at run time (syn/config.mk, syn/macro_lef.py)
+PNR_FIXED_MACROS = $(shell sed -n 's/^BT_FIXED_MACROS = //p' syn/config.mk)
 pnr_dir = $(PNR_OUT)/$(PNR_UNIT)
 pnr_netlist = $(SYNTH_OUT)/$(PNR_UNIT)/bt_$(PNR_UNIT).v
 
@@ -152,10 +154,12 @@ pnr-run:
 	@if [ "$(PNR_SYNTH)" = 1 ] || [ ! -f $(pnr_netlist) ]; then \
 	  $(synth_make) synth-$(PNR_UNIT) || test -f $(SYNTH_OUT)/$(PNR_UNIT)/summary.txt; fi
 	@test -f $(pnr_netlist) || { echo "pnr-run: $(pnr_netlist) is missing"; exit 1; }
-	@rm -rf $(pnr_dir) && mkdir -p $(pnr_dir)
+	@rm -rf $(pnr_dir) && mkdir -p $(pnr_dir)/lef
+	@for macro in $(PNR_FIXED_MACROS); do \
+	  python3 syn/macro_lef.py $(FLOW_HOME)/platforms/asap7/lef/$$macro.lef $(pnr_dir)/lef/$$macro.lef || exit 1; done
 	@echo "pnr-run: bt_$(PNR_UNIT) in $(pnr_dir)"
 	@$(MAKE) --no-print-directory -C $(pnr_dir) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  BT_ROOT=$(CURDIR) BT_UNIT=$(PNR_UNIT) BT_NETLIST=$(abspath $(pnr_netlist)) \
+	  BT_ROOT=$(CURDIR) BT_UNIT=$(PNR_UNIT) BT_NETLIST=$(abspath $(pnr_netlist)) BT_LEF_DIR=$(abspath $(pnr_dir)/lef) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
 	  $(if $(PNR_BUDGET),PNR_DEADLINE=$$(( $$(date +%s) + $(PNR_BUDGET) ))) > $(pnr_dir)/flow.log 2>&1 \
 	  || { tail -30 $(pnr_dir)/flow.log; echo "pnr-run: layout of bt_$(PNR_UNIT) failed"; exit 1; }
