@@ -78,9 +78,9 @@ their name in ``dv/top``. The test plan lists every test.
      - target missed
      - A pool of 38 column entries freed at write, check-node state for five layers, and an
        order generator that checks occupancy and models the single APP write port.
-     - decoder bench ``test_full_size``, which measures the cycles per iteration. The order
-       generator's own check (``python3 gen/order_table.py --check``) is run by no make
-       target.
+     - decoder bench ``test_full_size``, which measures the cycles per iteration, and
+       ``test_order_table_check`` in ``dv/unit/order``, which runs the order generator's own
+       check (``gen/order_table.py --check``) in ``make test``
    * - R8
      - With C > 1, a block that passes at RV0 skips write-back while the transport block
        fails on another block. At RV2 the passed block has only RV2 soft bits and fails,
@@ -110,8 +110,8 @@ their name in ``dv/top``. The test plan lists every test.
      - Budget restated at about 2,950 cycles per block, arrays added, one shared base-graph
        ROM.
      - decoder bench ``test_full_size`` for the budget. The arrays are listed in the RAM
-       chapter and each one above 4,096 bits is built in ``test_ram_tiled``. No synthesis
-       run with the macros is reported, so the macro counts are not covered by a run.
+       chapter, each one above 4,096 bits is built in ``test_ram_tiled``, and ``make synth``
+       checks the macros of every instance (Implementation, Memories).
    * - D1
      - A new-data job dispatched behind a waiting retransmission of the same slot took its
        generation at dispatch and cleared the bitmap, so the retransmission combined
@@ -154,8 +154,7 @@ their name in ``dv/top``. The test plan lists every test.
      - A job stops matching an abort once ``bt_out`` issues its header, and an abort in the
        cycle of the issue is answered not found.
      - the header-issue check that every test of the output bench runs, and top-level
-       ``test_abort_after_header``, which the top-level test list still marks as a known
-       issue with the reason from before the fix
+       ``test_abort_after_header``
    * - A2
      - An abort that arrived while a decoded block waited at its core to hand over its
        result left the result unchanged, so the block could report a pass and be written
