@@ -39,15 +39,15 @@ they work.
    ======= ======================================================================
    Cycle   Work
    ======= ======================================================================
-   t       issue: scoreboard, pool entry, context and factor checks
+   t       issue, with scoreboard, pool entry, context and factor checks
    t+1     APP, row-message and sign RAM reads
    t+2     write-to-read bypass, hard decisions, first shifter stage (shift bits
            8 to 4), old message rebuilt from ``n1``, ``n2``, position and sign
    t+3     second shifter stage (bits 3 to 0) and lane select
    t+4     ``Q = sat(L - R)``, syndrome parity of the layer
    t+5     pool write, running ``min1``, ``min2``, position and sign product
-   t+6     after the last column: normalization into the layer context and the
-           row-message RAM
+   t+6     normalization into the layer context and the row-message RAM, after
+           the last column
    t+5..8  unsatisfied-check count of the layer (three adder stages)
    ======= ======================================================================
 
@@ -56,7 +56,7 @@ they work.
    ======= ======================================================================
    Cycle   Work
    ======= ======================================================================
-   w       issue: next column of the oldest closed layer, pool entry freed
+   w       issue of the next column of the oldest closed layer, pool entry freed
    w+1     pool RAM read
    w+2     selection of ``n1`` or ``n2``, sign, ``sat(Q + R')``, sign change
    w+3     first inverse-shifter stage, message sign RAM write
@@ -255,7 +255,7 @@ stable while ``i_start_valid`` is high and ``o_start_ready`` low, and the same h
 previous end record has been accepted, and writes no hard decision into a bank whose CRC is
 being checked.
 
-.. table:: bt_bg_rom ports (parameter NUM_CORES)
+.. table:: bt_bg_rom ports (parameters NUM_CORES and SHIFTS_PER_WORD, default 8)
 
    =========== ===== ============================= ==========================================
    Port        Dir   Type                          Description
