@@ -152,9 +152,10 @@ one, which is the registered one.
 
 - A read that does not hit the registered write reads the macros. The word is not written
   at that edge, so the macros return it, with every earlier write in place.
-- A read that hits the registered write copies ``write_data_r`` into ``forward_r``, and
-  ``o_rdata`` takes ``forward_r`` in the next cycle. The macros write and read the word at
-  the same edge, and their data are not used.
+- A read that hits the registered write takes ``forward_r`` as ``o_rdata`` in the next
+  cycle. ``forward_r`` loads ``write_data_r`` at every registered write, so that the read
+  address does not reach its enable. The macros write and read the word at the same edge,
+  and their data are not used.
 - A write in the same cycle as a read is only registered at that edge, so the read returns
   the old word in both cases.
 
@@ -226,6 +227,8 @@ cycle. Read data are compared only in the cycle after a read.
 Synthesis
 ---------
 
-``make synth-<unit> SYNTH_RAMS=macros`` builds a unit with its macros, in
-``build/syn/<unit>_macros``. The default (``SYNTH_RAMS=boxes``) still leaves the wrappers
-as black boxes, and the figures of the implementation chapter come from that mode.
+``make synth`` and ``make synth-<unit>`` build every wrapper with its macros
+(``SYNTH_RAMS=macros``, the default), in ``build/syn/<unit>``, and the figures of the
+implementation chapter come from that mode. ``SYNTH_RAMS=boxes`` leaves the wrappers as
+black boxes and ``SYNTH_RAMS=mock`` cuts each large array to one word. Their results go to
+``build/syn/<unit>_boxes`` and ``build/syn/<unit>_mock``.
