@@ -43,8 +43,8 @@ rest as follows.
 #. With ``G' = G / (NL * Qm)``, block ``r`` receives ``E_r = NL * Qm * floor(G' / C)``
    when ``r <= C - (G' mod C) - 1``, and ``E_r = NL * Qm * ceil(G' / C)`` otherwise.
 
-A descriptor is rejected (descriptor-error status, see the interface chapter) when any of
-these holds: ``A < 24``, ``A`` not a multiple of 8, ``C > 152`` (``MAX_CB``), ``B`` not a multiple of
+A descriptor is rejected with the descriptor-error status of the interface chapter when
+any of these holds: ``A < 24``, ``A`` not a multiple of 8, ``C > 152`` (``MAX_CB``), ``B`` not a multiple of
 ``C`` (``C > 1`` only), ``Qm`` not one of 1, 2, 4, 6, 8, ``NL`` outside 1 to 4, ``G`` not a
 multiple of ``NL * Qm``, ``G' < C``, an iteration limit outside 1 to 31,
 ``Ncb < K - 2 Zc``, ``E_r > 16 * (Ncb - F)`` for any ``r``, or an address that breaks its
@@ -69,7 +69,7 @@ order. Every byte of value -128 is read as -127 before any other step.
 #. Bit selection (section 5.4.2.1): ``e_0`` maps to the first non-filler position at or
    after ``k0``. Each following ``e`` maps to the next non-filler position, and the
    position after ``Ncb - 1`` is 0.
-#. Accumulation: the recovered value ``s_k`` of position ``k`` is the exact sum of every
+#. Accumulation. The recovered value ``s_k`` of position ``k`` is the exact sum of every
    ``e`` mapped to it in this transmission. It is kept in 12 bits, which the limit of
    16 hits per position makes exact. Positions that receive nothing have ``s_k = 0``.
 
@@ -121,8 +121,8 @@ lane ``z``, with ``v_j = (z + V_j) mod Zc`` for each column ``j`` of the layer:
 #. ``m1`` is the smallest ``|Q_j|`` and ``m2`` the second smallest, counting repeats
    (two equal smallest values give ``m2 = m1``). ``jmin`` is a column that holds ``m1``.
    When several columns hold ``m1``, ``m1 = m2`` and the choice does not matter.
-#. Normalization: ``n(m) = min(31, floor(alpha * m / 16))``, so ``n1 = n(m1)`` and
-   ``n2 = n(m2)``.
+#. The magnitudes are normalized as ``n(m) = min(31, floor(alpha * m / 16))``, so
+   ``n1 = n(m1)`` and ``n2 = n(m2)``.
 #. The new message is ``R'[l][j][z] = (-1)^(S xor sign_j) * (n2 if j = jmin else n1)``.
    A magnitude of 0 gives 0 whatever the sign.
 #. ``L[j][v_j] = sat(Q_j + R'[l][j][z])``, and ``R[l][j][z] = R'[l][j][z]``.
@@ -155,8 +155,8 @@ The hard decision of an APP value is 1 when the value is negative and 0 otherwis
 After a clean iteration the hard decisions equal those read in the iteration, so the
 syndrome of the block's hard decisions is zero. The block's CRC is then checked over the
 first ``K'`` hard decisions ``c_0 .. c_(K'-1)`` (``c_k`` is column ``floor(k / Zc)``,
-lane ``k mod Zc``): CRC24B when ``C > 1``, otherwise the transport-block CRC (CRC24A or
-CRC16). The CRC matches when the remainder of the ``K'`` bits, parity included, is 0.
+lane ``k mod Zc``). The CRC is CRC24B when ``C > 1`` and otherwise the transport-block CRC
+(CRC24A or CRC16). It matches when the remainder of the ``K'`` bits, parity included, is 0.
 
 With early termination enabled, a block stops after the first clean iteration whose CRC
 matches, and passes. Otherwise it runs until the iteration limit ``T``. When it reaches
