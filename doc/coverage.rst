@@ -89,8 +89,8 @@ Results
 The figures below come from ``make coverage`` (``python3 dv/coverage/run.py --jobs 4``),
 run once in full on the final RTL with every unit bench and all 27 top-level tests of
 ``make test``. All 105 bench tests passed and every simulation wrote its data. The run
-passed. It took 45 minutes on four workers while the machine was shared with other builds
-(load average about 25 on eight cores), and its tests used 4,684 CPU seconds. Every unit is
+passed. It took 45 minutes on four workers of a shared machine, and its tests used 4,684
+CPU seconds. Every unit is
 above 90% of its lines and of its branches.
 
 ========== ============== ======== ============== ========
@@ -147,7 +147,7 @@ Uncovered code
 
 Every line and branch that no run reached is listed below with the case that would reach
 it, with the line numbers of the run above. Two of them cannot be reached by construction,
-and no assertion in the unit states it yet. The others are reachable, and none is excluded.
+although no assertion in the unit states it. The others are reachable, and none is excluded.
 
 ============================ ================ =============================================
 File                         Line (arm)       Case not reached
@@ -221,14 +221,14 @@ graph 1 (Zc = 2)                   the only one that segments to Zc = 2, and
 ``cg_error`` head write-back       no top-level test answered a ring head write with an
                                    error, and ``test_head_write_error`` now does
 ``cg_status`` combined and         the status word from dispatch does not carry the front
-restarted, ``cg_error`` soft-bit   end's flags, so these were sampled at the wrong place;
-read                               the covergroup now takes them from ``flags`` (HARQ
+restarted, ``cg_error`` soft-bit   end's flags, so these were sampled at the wrong place.
+read                               The covergroup now takes them from ``flags`` (HARQ
                                    flags by reorder slot)
 ``cg_abort_invalid``               the slot is invalidated before the core reports the
                                    aborted block, and the covergroup only looked the other
-                                   way round; it now takes both orders
-``cg_job`` Qm 1 by four layers     a cross that is not required and that no test drives;
-                                   it was removed
+                                   way round. It now takes both orders
+``cg_job`` Qm 1 by four layers     a cross that is not required and that no test drives,
+                                   which was removed
 ================================== =========================================================
 
 Smallest lifting size
@@ -239,10 +239,6 @@ K' = 40. Base graph 1 takes Kb = 22 at every size, so Zc = 2 (K = 44) already ho
 which py3gpp's segmentation gives as well. The bin is therefore reachable as defined. On
 base graph 2 segmentation never gives Zc = 2 (its smallest lifting size is 7), so
 ``cg_shift_modulo`` Zc = 2 on base graph 2 is reached only by the decoder bench.
-
-``python3 dv/coverage/run.py --only dv/top`` runs the top-level tests alone, which is
-useful while writing a test. Such a run measures and reports as above but always fails,
-because its unit figures leave out the unit benches.
 
 Not measured
 ------------
