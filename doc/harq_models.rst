@@ -130,17 +130,17 @@ alloc_beside_retire pipeline  allocation counts an entry retiring in the same cy
 Findings
 --------
 
-Generation at dispatch. The earlier plan took a new generation when a job's first block
-was dispatched. The message model fails it with J0 new data, J1 combining and J2 of the
-same slot with another size (or new data), dispatched while J1 waits for J0's write-back:
-J2 clears the bitmap, J0's write-back is then dropped and J1 adds zero. Taking the
-generation at the read stage, as the interface chapter does, passes every check.
+Generation at dispatch. A new generation taken when a job's first block is dispatched
+fails the message model with J0 new data, J1 combining and J2 of the same slot with another
+size (or new data), dispatched while J1 waits for J0's write-back. J2 clears the bitmap,
+J0's write-back is then dropped and J1 adds zero. Taking the generation at the read stage,
+as the interface chapter does, passes every check.
 
-Soft-bit errors. The plan made the slot INVALID when the block left the read stage, but a
-block leaves the read stage before its sums are complete, and the error is not known then.
-The interface chapter, the unit and the models apply it when the block's last beat is
-combined, under the generation rule. Every older reader has decided by then, and a younger job that
-took a new generation is not touched. HARQ read errors are applied at the same point.
+Soft-bit errors. Making the slot INVALID when the block leaves the read stage is too early,
+because a block leaves the read stage before its sums are complete, and the error is not
+known then. The interface chapter, the unit and the models apply it when the block's last
+beat is combined, under the generation rule. Every older reader has decided by then, and a
+younger job that took a new generation is not touched. HARQ read errors are applied at the same point.
 
 Aborts after the job end. A job's identifier is reused once its header is written, which
 can come before the last write response of its write-backs. The unit therefore applies an
