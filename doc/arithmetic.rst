@@ -44,11 +44,15 @@ rest as follows.
    when ``r <= C - (G' mod C) - 1``, and ``E_r = NL * Qm * ceil(G' / C)`` otherwise.
 
 A descriptor is rejected with the descriptor-error status of the interface chapter when
-any of these holds: ``A < 24``, ``A`` not a multiple of 8, ``C > 152`` (``MAX_CB``), ``B`` not a multiple of
-``C`` (``C > 1`` only), ``Qm`` not one of 1, 2, 4, 6, 8, ``NL`` outside 1 to 4, ``G`` not a
-multiple of ``NL * Qm``, ``G' < C``, an iteration limit outside 1 to 31,
-``Ncb < K - 2 Zc``, ``E_r > 16 * (Ncb - F)`` for any ``r``, or an address that breaks its
-alignment rule.
+any of these holds:
+
+* ``A < 24``, or ``A`` not a multiple of 8,
+* ``C > 152`` (``MAX_CB``), or ``B`` not a multiple of ``C`` (``C > 1`` only),
+* ``Qm`` not one of 1, 2, 4, 6 and 8, or ``NL`` outside 1 to 4,
+* ``G`` not a multiple of ``NL * Qm``, or ``G' < C``,
+* an iteration limit outside 1 to 31,
+* ``Ncb < K - 2 Zc``, or ``E_r > 16 * (Ncb - F)`` for any ``r``,
+* an address that breaks its alignment rule.
 
 Circular buffer
 ---------------

@@ -200,8 +200,9 @@ The core accepts the next block while one decodes and fills its shift table at o
 next block starts when the current end record has been accepted and its shift table is
 complete. The results of the last pass (the unsatisfied-check count and its ready flags)
 are cleared when the next block is promoted, because a pass of an aborted block can still
-complete while it drains. The APP load reads input-buffer columns 0 to 65 (BG1) or 0 to 49 (BG2) at one per
-cycle and writes zeros to APP columns 0 and 1, and clears the lanes at and above Zc.
+complete while it drains. The APP load reads input-buffer columns 0 to 65 (BG1) or 0 to 49
+(BG2) at one per cycle, writes zeros to APP columns 0 and 1, and clears the lanes at and
+above Zc.
 
 An abort names a job. It stops the decoding block of that job at the next layer boundary,
 marks a waiting next block of the job, which then ends without decoding, and is held for a

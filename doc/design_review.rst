@@ -122,7 +122,8 @@ their name in ``dv/top``. The test plan lists every test.
        read stage, and an abort's INVALID waits until every dispatched block of the job has
        passed it.
      - message and pipeline models, HARQ bench ``j0_j1_j2_same_slot``,
-       ``younger_abort_behind_reader`` and ``younger_soft_error_behind_reader``, and top-level ``test_harq_newdata_behind_retx``
+       ``younger_abort_behind_reader`` and ``younger_soft_error_behind_reader``, and
+       top-level ``test_harq_newdata_behind_retx``
    * - D2
      - A block whose last wrong hard decision is corrected in its final allowed iteration
        reported fail, because that iteration is not clean.

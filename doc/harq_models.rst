@@ -140,7 +140,8 @@ Soft-bit errors. Making the slot INVALID when the block leaves the read stage is
 because a block leaves the read stage before its sums are complete, and the error is not
 known then. The interface chapter, the unit and the models apply it when the block's last
 beat is combined, under the generation rule. Every older reader has decided by then, and a
-younger job that took a new generation is not touched. HARQ read errors are applied at the same point.
+younger job that took a new generation is not touched. HARQ read errors are applied at
+the same point.
 
 Aborts after the job end. A job's identifier is reused once its header is written, which
 can come before the last write response of its write-backs. The unit therefore applies an

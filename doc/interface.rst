@@ -53,8 +53,9 @@ HARQ port) and never cross a 4 KB boundary. Every read burst is issued only when
 for all of its beats is reserved, so RREADY never stalls a read. RREADY and BREADY are low
 while reset is asserted and in the first cycle after it is released, because they are
 driven from registers, and high from the second cycle on. The system port uses ARID 0 for
-descriptor reads and ARID 1 for soft-bit reads, and AWID 0 for every write. The HARQ port uses ID 0 on both channels. The block accepts
-responses in any legal AXI order but relies on the ordering that AXI gives within one ID.
+descriptor reads and ARID 1 for soft-bit reads, and AWID 0 for every write. The HARQ port
+uses ID 0 on both channels. The block accepts responses in any legal AXI order but relies
+on the ordering that AXI gives within one ID.
 
 Clock and reset
 ---------------
@@ -199,9 +200,9 @@ remaining bytes of the header are written as 0.
 HARQ soft buffer
 ----------------
 
-The block keeps a table of 256 slots (``HARQ_SLOTS``). Each holds a generation number, a record
-of the ``C`` and ``Ncb`` of its soft buffer with a valid bit, a bitmap of the code blocks
-whose soft bits are stored, and a state for software (EMPTY, HELD, DONE, INVALID). Every
+The block keeps a table of 256 slots (``HARQ_SLOTS``). Each holds a generation number, a
+record of the ``C`` and ``Ncb`` of its soft buffer with a valid bit, a bitmap of the code
+blocks whose soft bits are stored, and a state for software (EMPTY, HELD, DONE, INVALID). Every
 combining decision is taken in one in-order stage of the HARQ unit, the read stage, which
 every dispatched block of a HARQ-enabled job passes in dispatch order.
 
@@ -220,7 +221,8 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   write-back instead. Every block of a job with ``C > 1`` is written back.
 * A write-back applies its result when its last write response arrives, and only if its
   generation is still the slot's. When every response is OKAY it sets the block's bitmap
-  bit, and any error response makes the slot INVALID. A cancel clears the bit under the same rule.
+  bit, and any error response makes the slot INVALID. A cancel clears the bit under the
+  same rule.
 * At job end, when the job header is written, a job whose generation is still the slot's
   and whose slot is not INVALID sets the state to DONE if the transport block passed and
   HELD otherwise.
@@ -308,8 +310,8 @@ Offset Name         Access Fields
 ====== ============ ====== ============================================================
 0x000  ID           RO     0x4254_4C44
 0x004  VERSION      RO     0x0001_0000, [31:16] major, [15:0] minor (release 1.0)
-0x008  CTRL         RW     [0] enable: fetch descriptors (reset 0)
-0x00C  STATUS       RO     [0] idle: no job in flight, [7:4] ring halted
+0x008  CTRL         RW     [0] enable, descriptors are fetched while set (reset 0)
+0x00C  STATUS       RO     [0] idle (no job in flight), [7:4] ring halted
 0x010  AGE_LIMIT    RW     [31:0] cycles a lower ring's head may wait (reset 4096)
 0x014  IRQ_STATUS   W1C    [3:0] ring completion, [7:4] ring error, [8] HARQ write error
 0x018  IRQ_ENABLE   RW     same bits as IRQ_STATUS (reset 0)
@@ -324,8 +326,8 @@ Offset Name         Access Fields
 ====== ============ ====== ============================================================
 
 ``o_irq`` is driven from a register. It is high in the cycle after any bit of
-``IRQ_STATUS & IRQ_ENABLE`` is set, and low in the cycle after the last such bit is cleared. Slot states encode
-EMPTY 0, HELD 1, DONE 2, INVALID 3.
+``IRQ_STATUS & IRQ_ENABLE`` is set, and low in the cycle after the last such bit is
+cleared. Slot states are encoded as EMPTY 0, HELD 1, DONE 2 and INVALID 3.
 
 Per-core counters at ``0x080 + 0x10 * core``, wrapping, cleared by ``CNT_CTRL``:
 
