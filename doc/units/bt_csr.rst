@@ -159,4 +159,5 @@ by timer, that each interrupt follows the response of the head write covering it
 completion, a failing head write, ring enable and halt, the abort command, the counters
 with a clear under counting, and an access whose setup phase is the first cycle after
 reset. ``test_register_header`` compiles ``sw/bt_regs.h`` and compares its offsets, shifts
-and masks with the register map. Eleven cocotb tests and the header test pass.
+and masks with the register map. ``make test`` runs the eleven cocotb tests and the header
+test.

@@ -122,5 +122,5 @@ The unit bench ``dv/unit/disp`` (``python3 -m pytest dv/unit/disp``) drives rand
 receiver readiness, core completions, buffer releases, slot returns and aborts against a
 model of the rules above. It checks that every task is taken exactly when the rules allow,
 the valids, the core and buffer choice with the idle-core preference, the status and
-write-back fields, and that all 16 slots fill and drain. Four tests pass. The unit also
-runs in every top-level test.
+write-back fields, and that all 16 slots fill and drain. ``make test`` runs its four tests,
+and the unit also runs in every top-level test.

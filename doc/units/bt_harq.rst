@@ -61,7 +61,7 @@ Ports
 ================================= ====== =====================================================
 Port group                        Dir    Content
 ================================= ====== =====================================================
-``i_blk_*``, ``o_blk_ready``      in     dispatched blocks, ready low during the reset sweep
+``i_blk*``, ``o_blk_ready``       in     dispatched blocks, ready low during the reset sweep
 ``i_sum_*``, ``o_sum_ready``      in     recovered sums from ``bt_rrec``
 ``o_fill_*``, ``i_fill_ready``    out    combined values to the block's core
 ``o_flags_*``                     out    per-block status flags to ``bt_out``

@@ -135,5 +135,5 @@ within a block                  32.000
 12 blocks, beat aligned         32.000
 =============================== =====================
 
-The worst descriptor read latency under full soft-bit load was 322 cycles
-at a memory latency of 300 (``test_descriptor_reads``).
+The worst descriptor read latency under full soft-bit load, measured by
+``test_descriptor_reads`` in ``make test``, was 322 cycles at a memory latency of 300.

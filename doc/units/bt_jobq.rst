@@ -55,8 +55,7 @@ that arrived but still wait for the parser, and the other rings are not affected
 
 The fetch pointer is left where it was, past the failed descriptor and the dropped ones.
 It is not used again, because the ring stays halted until ``i_ring_restart``, which sets it
-to 0.
-The first descriptor not completed is the one at ``RING_HEAD``, because the failed
+to 0. The first descriptor not completed is the one at ``RING_HEAD``, because the failed
 descriptor never completes.
 
 Field checks and segmentation
@@ -107,9 +106,9 @@ its identifier is pushed into the queue of its ring, and the cycle count is kept
 entry time. When the emitter is idle and a queue holds a job, the scheduler takes a
 snapshot of the four heads and decides in four cycles. It serves the highest non-empty
 ring unless the head of a lower ring has waited more than ``i_age_limit`` cycles, in which
-case the head that entered first among those goes first. A
-head enters the snapshot if it was queued at least one cycle before it, and its wait is
-counted up to the cycle after the snapshot. The first task appears five cycles after the
+case the head that entered first among those goes first. A head enters the snapshot if it
+was queued at least one cycle before it, and its wait is counted up to the cycle after the
+snapshot. The first task appears five cycles after the
 snapshot, and six cycles after the job was queued when the queues were empty. Waits are
 measured modulo 2^32 cycles (about 10.7 s at 400 MHz).
 
@@ -130,8 +129,8 @@ Abort lookup
 ``o_abort_rsp_valid``. The job is found when a job of that ring and index was handed to the
 parser before the request cycle and ``bt_out`` has not issued its header by the end of the
 answer cycle (``i_hdr_issue_valid``), so a header issued in the answer cycle means not
-found. A job whose identifier is returned in the answer cycle is not found either. When found,
-``o_abort_valid`` and ``o_abort_job`` are raised in the answer cycle. Should two jobs in
+found. A job whose identifier is returned in the answer cycle is not found either. When
+found, ``o_abort_valid`` and ``o_abort_job`` are raised in the answer cycle. Should two jobs in
 flight share a ring and index, which software prevents, the lower identifier is named.
 
 Ports
@@ -152,7 +151,8 @@ i_age_limit               in     32           ``AGE_LIMIT``
 o_desc_rd_err_valid       out    1            error response on a descriptor read
 o_desc_rd_err_ring        out    2            its ring
 o_fetch_valid             out    1            a descriptor was fetched
-o_fetch_ring, _index      out    2, 16        its ring and index
+o_fetch_ring              out    2            its ring
+o_fetch_index             out    16           its index
 o_fetch_job               out    4            its job identifier
 o_idle                    out    1            every job identifier is free
 o_desc_req_valid          out    1            descriptor read request, 64 bytes

@@ -73,7 +73,7 @@ read-out runs at full rate without a path from ``i_wbrd_ready`` to the RAM. A be
 takes positions from two columns costs two operations. The read-out therefore moves one
 beat per cycle when ``Zc`` is a multiple of 64, needs up to one more cycle per column for
 other ``Zc`` of 64 or more, and reads about one column per cycle below 64.
-``test_full_rate`` measured 396 beats in 401 cycles at ``Zc`` = 384, 275 beats in 305
+``test_full_rate`` (``make test``) measured 396 beats in 401 cycles at ``Zc`` = 384, 275 beats in 305
 cycles at 352 and 297 beats in 335 cycles at 288, while the fill took one cycle per beat at
 each of these sizes.
 
@@ -114,4 +114,4 @@ The testbench in ``dv/unit/load`` checks every written column, read through the 
 port, against the model's ``decoder_input`` and every read-out beat against the filled
 values. It runs every lifting size on alternating graphs, random lifting sizes with ``Ncb``
 below ``N``, random stalls on the fill, the queue handshake and the read-out, buffer reuse
-by a smaller block, and a reset during a fill and a read-out.
+by a smaller block, and a reset during a fill and a read-out. ``make test`` runs it.

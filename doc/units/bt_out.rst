@@ -72,8 +72,8 @@ Beats are collected into INCR bursts of up to 16 beats. A burst ends at 16 beats
 The newest beat is held back one step until it is known whether it ends its burst. Beats
 wait in a 64-entry queue (``bt_fifo_ram``) and bursts in a 32-entry queue, and the drain
 reads a word only when both queues have room for every word in its pipeline. Data bursts
-therefore reach 256 bits per cycle (0.946 beats per cycle measured over a 264-beat job in
-``test_throughput``).
+therefore reach 256 bits per cycle (0.946 beats per cycle over a 264-beat job, measured by
+the unit bench's ``test_throughput`` in ``make test``).
 
 The address channel serves head writes first, then job headers, then data bursts. Write
 data follows the address order through a four-entry order queue. Headers and head writes
@@ -198,4 +198,5 @@ descriptor errors, 4 KB crossings, head writes, the header-after-response rule (
 responses delayed 500 cycles more than headers), aborts before, during and after a job's
 drain, write errors on data, status, header and head writes, throughput and a reset in
 mid-traffic. In every test the bench also checks that ``o_hdr_issue_valid`` names each job
-once, in job order, before the header's address is offered on AW. Six tests pass.
+once, in job order, before the header's address is offered on AW. ``make test`` runs its
+six tests.
