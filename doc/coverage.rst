@@ -71,8 +71,8 @@ example after an exclusion is changed, and always fails because it ran no bench.
 Runs
 ----
 
-Every folder under ``dv/unit`` with a pytest file runs, except ``dv/unit/model`` and
-``dv/unit/bg_pkg``, which simulate no RTL. A new unit bench joins without a change here.
+Every folder under ``dv/unit`` with a pytest file runs, except ``dv/unit/model``,
+``dv/unit/bg_pkg``, ``dv/unit/order`` and ``dv/unit/regs``, which simulate no RTL. A new unit bench joins without a change here.
 ``dv/unit/dec/test_dec.py::test_full_size`` is deselected because the full-width decoder
 is already built by the top level and by ``dv/unit/chk/test_core.py``, and its build would
 add about five minutes. All top-level tests of ``make test`` run. The long top-level runs
