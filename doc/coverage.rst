@@ -152,8 +152,9 @@ although no assertion in the unit states it. The others are reachable, and none 
 ============================ ================ =============================================
 File                         Line (arm)       Case not reached
 ============================ ================ =============================================
-``bt_dpath.sv``              485 (else)       unreachable at the built widths: ``LANES``
-                                              (16 and 384) is a multiple of the group of 8
+``bt_dpath.sv``              485 (else)       unreachable at the built widths, because
+                                              ``LANES`` (16 and 384) is a multiple of the
+                                              group of 8
 ``bt_jobq_segment.sv``       325 (if)         no lifting size found, unreachable while the
                                               block count keeps K' at or below Kcb (8448
                                               and 3840), which Zc = 384 always covers
