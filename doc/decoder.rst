@@ -39,15 +39,15 @@ they work.
    ======= ======================================================================
    Cycle   Work
    ======= ======================================================================
-   t       issue: scoreboard, pool entry, context and factor checks
+   t       issue, with scoreboard, pool entry, context and factor checks
    t+1     APP, row-message and sign RAM reads
    t+2     write-to-read bypass, hard decisions, first shifter stage (shift bits
            8 to 4), old message rebuilt from ``n1``, ``n2``, position and sign
    t+3     second shifter stage (bits 3 to 0) and lane select
    t+4     ``Q = sat(L - R)``, syndrome parity of the layer
    t+5     pool write, running ``min1``, ``min2``, position and sign product
-   t+6     after the last column: normalization into the layer context and the
-           row-message RAM
+   t+6     normalization into the layer context and the row-message RAM, after
+           the last column
    t+5..8  unsatisfied-check count of the layer (three adder stages)
    ======= ======================================================================
 
@@ -56,7 +56,7 @@ they work.
    ======= ======================================================================
    Cycle   Work
    ======= ======================================================================
-   w       issue: next column of the oldest closed layer, pool entry freed
+   w       issue of the next column of the oldest closed layer, pool entry freed
    w+1     pool RAM read
    w+2     selection of ``n1`` or ``n2``, sign, ``sat(Q + R')``, sign change
    w+3     first inverse-shifter stage, message sign RAM write
@@ -200,8 +200,9 @@ The core accepts the next block while one decodes and fills its shift table at o
 next block starts when the current end record has been accepted and its shift table is
 complete. The results of the last pass (the unsatisfied-check count and its ready flags)
 are cleared when the next block is promoted, because a pass of an aborted block can still
-complete while it drains. The APP load reads input-buffer columns 0 to 65 (BG1) or 0 to 49 (BG2) at one per
-cycle and writes zeros to APP columns 0 and 1, and clears the lanes at and above Zc.
+complete while it drains. The APP load reads input-buffer columns 0 to 65 (BG1) or 0 to 49
+(BG2) at one per cycle, writes zeros to APP columns 0 and 1, and clears the lanes at and
+above Zc.
 
 An abort names a job. It stops the decoding block of that job at the next layer boundary,
 marks a waiting next block of the job, which then ends without decoding, and is held for a
@@ -255,7 +256,7 @@ stable while ``i_start_valid`` is high and ``o_start_ready`` low, and the same h
 previous end record has been accepted, and writes no hard decision into a bank whose CRC is
 being checked.
 
-.. table:: bt_bg_rom ports (parameter NUM_CORES)
+.. table:: bt_bg_rom ports (parameters NUM_CORES and SHIFTS_PER_WORD, default 8)
 
    =========== ===== ============================= ==========================================
    Port        Dir   Type                          Description
