@@ -16,18 +16,19 @@ SLOT_TASKS := prove cover
 WR_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/out/bt_out_pkg.sv \
           rtl/out/bt_out_burst.sv rtl/out/bt_out_wr.sv
 WR_TASKS := rate rate_tags rate_cover
-WR_EXTRA := queue queue_bmc
+WR_EXTRA := queue_bmc
+QUEUE_JOBS ?= 2
 
 PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS)) \
-          $(addprefix wr_,$(WR_TASKS))
+          wr_queue $(addprefix wr_,$(WR_TASKS))
 EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix wr_,$(WR_EXTRA))
 
 .PHONY: all extra lint sim sim-second clean $(PROOFS) $(EXTRA)
 
 all: $(PROOFS)
 
-# the bounded room check, left out of CI for its run time, and the write queue lemmas, which
-# the solver has not decided
+# the bounded room check and the bounded run of the write queue lemmas, left out of CI for
+# their run time
 extra: $(EXTRA)
 
 # sources as absolute paths, read by the sby scripts from the build folder
@@ -63,6 +64,12 @@ $(addprefix slot_,$(SLOT_TASKS)): slot_%: $(BUILD)/slot.f
 
 $(addprefix wr_,$(WR_TASKS) $(WR_EXTRA)): wr_%: $(BUILD)/wr.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/wr_$* wr.sby $*
+
+# the base case by sby, then the induction step one assertion at a time on the same model
+wr_queue: $(BUILD)/wr.f
+	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/wr_queue wr.sby queue
+	timeout $(TIME_LIMIT) python3 induct.py --jobs $(QUEUE_JOBS) --ring g_ram_lemma 64 1 \
+	  $(BUILD)/wr_queue/model/design_smt2.smt2
 
 # the concurrent forms, as the simulators read them
 SVA_FLAGS := --lint-only -Wall --assert -DBT_SVA $(ROOT)/rtl/lint_waivers.vlt $(ROOT)/rtl/pkg/bt_pkg.sv

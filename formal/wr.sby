@@ -6,7 +6,7 @@ rate_tags free lemmas
 rate_cover bound
 
 [options]
-queue: mode prove
+queue: mode bmc
 queue: depth 1
 queue_bmc: mode bmc
 queue_bmc: depth 14
