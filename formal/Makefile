@@ -68,7 +68,7 @@ $(addprefix wr_,$(WR_TASKS) $(WR_EXTRA)): wr_%: $(BUILD)/wr.f
 # the base case by sby, then the induction step one assertion at a time on the same model
 wr_queue: $(BUILD)/wr.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/wr_queue wr.sby queue
-	timeout $(TIME_LIMIT) python3 induct.py --jobs $(QUEUE_JOBS) --ring g_ram_lemma 64 1 \
+	timeout $(TIME_LIMIT) python3 induct.py --jobs $(QUEUE_JOBS) \
 	  $(BUILD)/wr_queue/model/design_smt2.smt2
 
 # the concurrent forms, as the simulators read them

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
-import re
 import subprocess
 import sys
 import time
@@ -15,7 +14,7 @@ from smtio import SmtIo, SmtOpts  # noqa: E402
 def load(model, solver):
     options = SmtOpts()
     options.solver = solver
-    options.noprogress = True
+    options.timeinfo = False
     smt = SmtIo(opts=options)
     with open(model) as text:
         for line in text:
@@ -23,23 +22,10 @@ def load(model, solver):
     return smt
 
 
-def ring_entries(asserts, block):
-    entries = {}
-    if block:
-        for expression, name in asserts.items():
-            match = re.match(re.escape(block) + r"\[(\d+)\]\.", name)
-            if match:
-                entries[expression] = int(match.group(1))
-    return entries
-
-
-def check(model, solver, depth, ring, part, parts):
+def check(model, solver, depth, part, parts):
     smt = load(model, solver)
     top = smt.topmod
     asserts = smt.modinfo[top].asserts
-    entries = ring_entries(asserts, ring[0] if ring else None)
-    size = int(ring[1]) if ring else 0
-    reach = int(ring[2]) if ring else 0
 
     for step in range(depth + 1):
         smt.write(f"(declare-fun s{step} () |{top}_s|)")
@@ -49,32 +35,21 @@ def check(model, solver, depth, ring, part, parts):
         smt.write(f"(assert (not (|{top}_is| s{step})))")
         if step < depth:
             smt.write(f"(assert (|{top}_t| s{step} s{step + 1}))")
-            for expression in asserts:
-                if expression not in entries:
-                    smt.write(f"(assert (|{expression}| s{step}))")
+            smt.write(f"(assert (|{top}_a| s{step}))")
 
-    def query(expression, near):
-        smt.write("(push 1)")
-        for other, entry in entries.items():
-            if near is None or min((entry - near) % size, (near - entry) % size) <= reach:
-                for step in range(depth):
-                    smt.write(f"(assert (|{other}| s{step}))")
-        smt.write(f"(assert (not (|{expression}| s{depth})))")
-        result = smt.check_sat()
-        smt.write("(pop 1)")
-        return result
+    # a hypothesis that no state meets would make every step hold
+    if smt.check_sat() != "sat":
+        smt.p_close()
+        return [("hypothesis", "no state", 0.0)]
 
-    # An entry of the ring is tried first with the entries within reach only, a weaker
-    # hypothesis that is much faster to refute, and again with all of them if that fails.
     results = []
     names = sorted(asserts.items(), key=lambda item: item[1])
     for expression, name in names[part::parts]:
         begin = time.time()
-        result = "sat"
-        if expression in entries:
-            result = query(expression, entries[expression])
-        if result != "unsat":
-            result = query(expression, None)
+        smt.write("(push 1)")
+        smt.write(f"(assert (not (|{expression}| s{depth})))")
+        result = smt.check_sat()
+        smt.write("(pop 1)")
         results.append((name, result, time.time() - begin))
     smt.p_close()
     return results
@@ -86,7 +61,6 @@ def main():
     parser.add_argument("--solver", default="bitwuzla")
     parser.add_argument("--depth", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
-    parser.add_argument("--ring", nargs=3, metavar=("BLOCK", "SIZE", "REACH"))
     parser.add_argument("--verbose", action="store_true")
     args = parser.parse_args()
 
@@ -95,8 +69,8 @@ def main():
     # each, and the single queries finish where the solver did not finish their disjunction.
     start = time.time()
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(check, args.model, args.solver, args.depth, args.ring, part,
-                               args.jobs) for part in range(args.jobs)]
+        futures = [pool.submit(check, args.model, args.solver, args.depth, part, args.jobs)
+                   for part in range(args.jobs)]
         results = [row for future in futures for row in future.result()]
 
     failed = [name for name, result, _ in results if result != "unsat"]
