@@ -161,31 +161,59 @@ take these lemmas as assumptions and prove, with the lemmas on the tags in use a
 responses owed, that the W register is loaded in every cycle in which the queues are near
 full, and from that the two rules.
 
-=============== ============ ================================= ============================ ======
-Task            Engine       Result                            Scope                        Time
-=============== ============ ================================= ============================ ======
-wr_rate         smtbmc yices unbounded, k-induction (depth 1), ``rate``, ``B_BOUND`` = 8    31 s
-                             given the queue lemmas
-wr_rate_tags    smtbmc yices unbounded, k-induction (depth 1), ``rate_tags``                28 s
-                             given the queue lemmas
-wr_rate_cover   smtbmc yices cover reached by step 32          the drain lacks room         53 s
-wr_queue        smtbmc yices undecided                         the queue lemmas             1,800 s
-wr_queue_bmc    smtbmc yices no failure to depth 14            every assertion, responses   110 s
-                                                               free
-=============== ============ ================================= ============================ ======
+=============== ================= ================================= ======================= ======
+Task            Engine            Result                            Scope                   Time
+=============== ================= ================================= ======================= ======
+wr_queue        smtbmc yices,     unbounded, k-induction (depth 1)  the 358 queue lemmas    QTIME
+                bitwuzla by
+                ``induct.py``
+wr_rate         smtbmc yices      unbounded, k-induction (depth 1), ``rate``, ``B_BOUND``   31 s
+                                  given the queue lemmas            = 8
+wr_rate_tags    smtbmc yices      unbounded, k-induction (depth 1), ``rate_tags``           28 s
+                                  given the queue lemmas
+wr_rate_cover   smtbmc yices      cover reached by step 32          the drain lacks room    53 s
+wr_queue_bmc    smtbmc yices      no failure to depth 14            every assertion,        110 s
+                                                                    responses free
+=============== ================= ================================= ======================= ======
 
-``wr_queue`` is not proved, so ``rate`` and ``rate_tags`` hold only if the queue lemmas do.
-Its induction step was stopped undecided after 30 minutes, in a run of the same model made
-before two port lemmas were renamed. ``make -C formal wr_queue`` itself has not been run to
-its time limit. One induction over the whole harness, with ``B_BOUND`` set to 8, was stopped
-undecided after 8 minutes with yices and after 7 with bitwuzla, and ``abc pdr`` on the
-property alone, without lemmas, after 5. Both ``wr_queue`` and ``wr_queue_bmc`` run outside
-CI in ``make -C formal extra``, where ``wr_queue`` fails at the time limit. A bounded run of
-``wr_queue_bmc`` to depth 24 passed every step up to 13 and did not finish step 14 in 6
-minutes. The first cycle without room is reached at step 32, so the bounded check does not
-reach it. ``wr_rate_cover`` runs without the queue lemmas. The same cover with the lemmas
-taken as assumptions, which would show that they admit a cycle without room, reached step 29
-and was stopped at the 900 s time limit, so the rate proofs are not shown to be non-vacuous.
+The queue lemmas are inductive as they stand, and no lemma had to be added. Checked one at a
+time, each of the 358 assertions of ``wr_queue`` holds in the induction step at depth 1, with
+bitwuzla in 802 s on one process and every lemma of all 64 words as hypothesis. The solvers
+did not decide the step in the form that sby gives it, one query for the disjunction of all
+failures. That query was stopped undecided after 30 minutes with yices, ``abc pdr`` on each
+assertion alone after 2 minutes, ``abc pdr`` on their conjunction after 16 and the induction
+step of ``abc ind`` on the conjunction after 10. The cost grows far faster than the number of
+assertions in one query. In a trial with a copy of the harness that asserted ``l_ram_next``
+alone, yices took 3 s for one word, 7 s for two, 52 s for four and 221 s for eight.
+
+``wr_queue`` therefore runs in two parts on one model. sby checks the base case (``queue``,
+bounded to depth 1, that is the reset state). ``formal/induct.py`` then loads the model that
+sby wrote into the solver and checks the induction step once for every assertion: all
+assertions hold in the first state, the transition and the assumptions hold, and the one
+assertion fails in the second. The step holds for the conjunction exactly when it holds for
+each assertion, so the split proves the same as the induction of sby. The assertions are
+shared between ``QUEUE_JOBS`` solver processes (2 unless set), each of which keeps the model
+and the hypothesis loaded and checks its assertions in turn. Before the first assertion each
+process checks that some pair of states meets the hypothesis, because a hypothesis that none
+meets would pass every query. Any assertion whose query does not return unsat fails the
+target, and a failed query prints its name. A copy of the harness with ``l_tag_count`` cut to
+63 tags was run through both parts with that lemma and ``l_fresh`` only, and the step of
+``l_tag_count`` failed with a nonzero exit.
+
+The step took 542 s of wall time on two processes at a load of about 23 on 8 cores, half of
+it in the 64 queries of ``l_ram_burst``, so ``wr_queue`` misses the 5-minute target of the CI
+proofs.
+
+With the lemmas proved from reset, the assumptions of ``wr_rate`` and ``wr_rate_tags`` hold in
+every reachable state, so the two rules hold without condition on the queues. The cover of
+``wr_rate_cover`` (``B_BOUND`` = 8, no lemmas) starts from reset and therefore satisfies the
+lemmas, which shows that both rate proofs admit a cycle without room. The rules still rest on
+the harness's port: AWREADY and WREADY high in every cycle, and for ``rate`` every response
+within 8 cycles of the write's last data beat. ``rate_tags`` allows any response time but
+leaves out the cycles that follow a cycle with all 64 write tags in use.
+
+``wr_queue_bmc`` runs outside CI in ``make -C formal extra``. A bounded run of it to depth 24
+passed every step up to 13 and did not finish step 14 in 6 minutes.
 
 HARQ hazard table
 -----------------
@@ -402,9 +430,9 @@ Left out
   flight are not covered. The table's ordering holds at the full size through the pair
   check.
 * Progress of the reorder buffer is proved in cycles with queue room, and the write path's
-  rate in the cycles without, but the rate proofs rest on the queue lemmas of ``wr_queue``,
-  which the solver has not decided. The rate is proved for a port that is always ready and
-  answers every write within 8 cycles (or, with ``rate_tags``, at any time). Real response
+  rate in the cycles without, with the queue lemmas of ``wr_queue`` proved. The rate is
+  proved for a port that is always ready and answers every write within 8 cycles (or, with
+  ``rate_tags``, at any time). Real response
   times, such as the 300-cycle memory latency of the performance tests, are covered by
   ``rate_tags`` only, and how long all 64 write tags stay in use is not bounded here.
 * The beats that the port carries in a cycle without room may be job headers and ring head
@@ -451,8 +479,9 @@ Running
 above and fails on a failed, undecided or timed-out proof. Each task is also a target of its
 own (``make -C formal slot_prove``), and ``make -C formal lint`` checks the concurrent forms
 with Verilator and slang. The work folders go to ``build/formal``. ``TIME_LIMIT`` (900 s)
-stops a task that runs too long, which fails the target. ``make -C formal extra`` runs the
-room check and the write queue lemmas (``wr_queue``, ``wr_queue_bmc``).
+stops a task that runs too long, which fails the target, and bounds each of the two parts of
+``wr_queue`` on its own. ``make -C formal extra`` runs the room check and the bounded run of
+the write queue lemmas (``wr_queue_bmc``).
 
 The times in the tables are the processor time that sby reports for each task, measured
 with ``make -C formal -j2`` and ``make -C formal extra``, and for the write-path tasks with

@@ -147,10 +147,11 @@ Each line names the issue and its reason or best figure.
   stage, read and write units around the table and the retire bound are proved with 4
   slots in use. Progress of the reorder buffer is proved over cycles in which the drain
   has queue room, and the write path is proved to move a W beat in every cycle without
-  room (`make formal`, tasks `wr_rate` and `wr_rate_tags`), but only given queue lemmas
-  whose own proof (`make -C formal wr_queue`) was undecided after 30 minutes. The rate
-  proof takes a port that answers every write within 8 cycles, or covers any answer time
-  only while fewer than 64 writes are outstanding.
+  room (`make formal`, tasks `wr_queue`, `wr_rate` and `wr_rate_tags`), with the queue
+  lemmas proved unbounded. The rate proof still assumes a port that is always ready and
+  answers every write within 8 cycles, or covers any answer time only while fewer than 64
+  writes are outstanding. The induction step of `wr_queue` took 542 s on two solver
+  processes on the loaded machine, over the 5-minute target.
 - Mutants: every row of `dv/mutants/mutants.csv` has a result on the final RTL: 77 killed,
   5 proved equivalent, 2 waived and 14 surviving (`make mutants`). The `bt_disp` and
   `bt_csr` rows were judged on an earlier commit whose RTL is the same for those units,
