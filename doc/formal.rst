@@ -164,7 +164,7 @@ full, and from that the two rules.
 =============== ================= ================================= ======================= ======
 Task            Engine            Result                            Scope                   Time
 =============== ================= ================================= ======================= ======
-wr_queue        smtbmc yices,     unbounded, k-induction (depth 1)  the 358 queue lemmas    QTIME
+wr_queue        smtbmc yices,     unbounded, k-induction (depth 1)  the 358 queue lemmas    476 s
                 bitwuzla by
                 ``induct.py``
 wr_rate         smtbmc yices      unbounded, k-induction (depth 1), ``rate``, ``B_BOUND``   31 s
@@ -200,9 +200,10 @@ target, and a failed query prints its name. A copy of the harness with ``l_tag_c
 63 tags was run through both parts with that lemma and ``l_fresh`` only, and the step of
 ``l_tag_count`` failed with a nonzero exit.
 
-The step took 542 s of wall time on two processes at a load of about 23 on 8 cores, half of
-it in the 64 queries of ``l_ram_burst``, so ``wr_queue`` misses the 5-minute target of the CI
-proofs.
+In ``make formal`` the base case took 29 s and the step 447 s of wall time on two processes,
+at a load of about 17 on 8 cores (542 s in an earlier run at a load of about 23). Half of the
+step goes to the 64 queries of ``l_ram_burst``. ``wr_queue`` therefore misses the 5-minute
+target of the CI proofs.
 
 With the lemmas proved from reset, the assumptions of ``wr_rate`` and ``wr_rate_tags`` hold in
 every reachable state, so the two rules hold without condition on the queues. The cover of
@@ -488,4 +489,6 @@ with ``make -C formal -j2`` and ``make -C formal extra``, and for the write-path
 ``make -C formal wr_rate`` and the like, one at a time. The CI tasks took 501 s in all before
 ``haz_pair`` (47 s) and the write-path tasks (112 s) joined them, and on two cores the longer
 of the two chains takes about 340 s. On the shared machine, at a
-load of about 30 on 8 cores, ``make -C formal -j2`` took 22.6 minutes of wall time.
+load of about 30 on 8 cores, ``make -C formal -j2`` took 22.6 minutes of wall time. The time
+of ``wr_queue`` is wall time, base case and step together, from ``make formal JOBS=1``, which
+ran every CI task in turn, ``wr_queue`` included, in 20.5 minutes at a load of about 17.
