@@ -187,23 +187,25 @@ assertions in one query. In a trial with a copy of the harness that asserted ``l
 alone, yices took 3 s for one word, 7 s for two, 52 s for four and 221 s for eight.
 
 ``wr_queue`` therefore runs in two parts on one model. sby checks the base case (``queue``,
-bounded to depth 1, that is the reset state). ``formal/induct.py`` then loads the model that
-sby wrote into the solver and checks the induction step once for every assertion: all
-assertions hold in the first state, the transition and the assumptions hold, and the one
-assertion fails in the second. The step holds for the conjunction exactly when it holds for
-each assertion, so the split proves the same as the induction of sby. The assertions are
-shared between ``QUEUE_JOBS`` solver processes (2 unless set), each of which keeps the model
-and the hypothesis loaded and checks its assertions in turn. Before the first assertion each
-process checks that some pair of states meets the hypothesis, because a hypothesis that none
-meets would pass every query. Any assertion whose query does not return unsat fails the
-target, and a failed query prints its name. A copy of the harness with ``l_tag_count`` cut to
-63 tags was run through both parts with that lemma and ``l_fresh`` only, and the step of
-``l_tag_count`` failed with a nonzero exit.
+bounded to depth 2, the reset state and the state after it). ``formal/induct.py`` then loads
+the model that sby wrote into the solver and checks the induction step once for every
+assertion: all assertions hold in the first state, the transition and the assumptions hold,
+neither state is an initial state, and the one assertion fails in the second. The step
+leaves out paths through an initial state, and the base case covers every state that such a
+path of one step reaches. The step holds for the conjunction exactly when it holds for each
+assertion, so the split proves the same as the induction of sby. The assertions are shared
+between ``QUEUE_JOBS`` solver processes (one for each processor unless set), each of which
+keeps the model and the hypothesis loaded and checks its assertions in turn. Before the
+first assertion each process checks that some pair of states meets the hypothesis, because a
+hypothesis that none meets would pass every query. Any assertion whose query does not return
+unsat fails the target, and a failed query prints its name. A copy of the harness with
+``l_tag_count`` cut to 63 tags was run through both parts with that lemma and ``l_fresh``
+only, and the step of ``l_tag_count`` failed with a nonzero exit.
 
 In ``make formal`` the base case took 29 s and the step 447 s of wall time on two processes,
 at a load of about 17 on 8 cores (542 s in an earlier run at a load of about 23). Half of the
-step goes to the 64 queries of ``l_ram_burst``. ``wr_queue`` therefore misses the 5-minute
-target of the CI proofs.
+step goes to the 64 queries of ``l_ram_burst``, and ``wr_queue`` is the longest task of
+``make formal``.
 
 With the lemmas proved from reset, the assumptions of ``wr_rate`` and ``wr_rate_tags`` hold in
 every reachable state, so the two rules hold without condition on the queues. The cover of

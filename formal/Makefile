@@ -17,7 +17,7 @@ WR_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/out/bt_
           rtl/out/bt_out_burst.sv rtl/out/bt_out_wr.sv
 WR_TASKS := rate rate_tags rate_cover
 WR_EXTRA := queue_bmc
-QUEUE_JOBS ?= 2
+QUEUE_JOBS ?= $(shell nproc)
 
 PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS)) \
           wr_queue $(addprefix wr_,$(WR_TASKS))
@@ -65,7 +65,8 @@ $(addprefix slot_,$(SLOT_TASKS)): slot_%: $(BUILD)/slot.f
 $(addprefix wr_,$(WR_TASKS) $(WR_EXTRA)): wr_%: $(BUILD)/wr.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/wr_$* wr.sby $*
 
-# the base case by sby, then the induction step one assertion at a time on the same model
+# the base case by sby over the first two steps, because the induction step leaves out paths
+# through the initial state, then the step one assertion at a time on the same model
 wr_queue: $(BUILD)/wr.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/wr_queue wr.sby queue
 	timeout $(TIME_LIMIT) python3 induct.py --jobs $(QUEUE_JOBS) \

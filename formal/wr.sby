@@ -7,7 +7,7 @@ rate_cover bound
 
 [options]
 queue: mode bmc
-queue: depth 1
+queue: depth 2
 queue_bmc: mode bmc
 queue_bmc: depth 14
 rate: mode prove

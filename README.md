@@ -151,7 +151,7 @@ Each line names the issue and its reason or best figure.
   lemmas proved unbounded. The rate proof still assumes a port that is always ready and
   answers every write within 8 cycles, or covers any answer time only while fewer than 64
   writes are outstanding. `wr_queue` took 476 s (29 s base case, 447 s induction
-  step on two solver processes) on the loaded machine, over the 5-minute target.
+  step on two solver processes) on the loaded machine, the longest proof in CI.
 - Mutants: every row of `dv/mutants/mutants.csv` has a result on the final RTL: 77 killed,
   5 proved equivalent, 2 waived and 14 surviving (`make mutants`). The `bt_disp` and
   `bt_csr` rows were judged on an earlier commit whose RTL is the same for those units,
