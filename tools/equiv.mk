@@ -11,6 +11,13 @@ EQUIV_RESET_UNITS ?= harq rrec
 # what registers that the reset leaves unset may power up as, in a job from reset; empty for
 # the checker's own rule
 EQUIV_UNSET ?=
+# Units whose reference holds an x where the RTL reads past the end of an array (an x line in
+# ref/findings.txt), which the netlist may fill with any value. Their job gives golden_x:
+# dont_care, as gatesyn's guide to the reference asks for such findings. Under golden_x: free
+# bt_harq ended undecided on the register behind that read.
+EQUIV_X_UNITS ?= harq rrec
+# memory after which the checker stops with no answer; empty for none
+EQUIV_RSS_GB ?=
 equiv_dir = $(EQUIV_OUT)/$(EQUIV_UNIT)$(if $(filter routed,$(EQUIV_NETLIST)),_routed)
 equiv_routed = $(PNR_OUT)/$(EQUIV_UNIT)/results/asap7/bt_$(EQUIV_UNIT)/base/6_final.v
 equiv_candidate = $(if $(filter routed,$(EQUIV_NETLIST)),net/$(equiv_top)_routed.v,syn/$(equiv_top).v)
@@ -48,6 +55,8 @@ equiv-run:
 	@if grep -q -E '^(stop|undriven|z|full_case|parallel_case|latch|async) ' $(equiv_dir)/ref/findings.txt; then \
 	  grep -E '^(stop|undriven|z|full_case|parallel_case|latch|async) ' $(equiv_dir)/ref/findings.txt | head; \
 	  echo "equiv-run: the reference of $(equiv_top) has findings that the job does not cover"; exit 1; fi
+	@if grep -q '^x ' $(equiv_dir)/ref/findings.txt && [ -z "$(filter $(EQUIV_UNIT),$(EQUIV_X_UNITS))" ]; then \
+	  echo "equiv-run: the findings of $(equiv_top) name x, and the job keeps golden_x: free"; fi
 	@{ echo "input_paths:"; \
 	  echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
 	  echo "  - ['$(equiv_candidate)', 'ref/ref.v.boxes']"; \
@@ -55,7 +64,7 @@ equiv-run:
 	  echo "verilog_design2_top: '$(equiv_top)'"; \
 	  echo "liberty_files: [$(subst $(equiv_space),$(equiv_comma) ,$(foreach lib,$(abspath $(equiv_libs)),'$(lib)'))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(if $(filter $(EQUIV_UNIT),$(EQUIV_X_UNITS)),dont_care,free)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  $(if $(filter $(EQUIV_UNIT),$(EQUIV_RESET_UNITS)),echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2";) \
@@ -63,6 +72,7 @@ equiv-run:
 	  echo "hints: ['syn/stages']"; \
 	  echo "threads: $(EQUIV_THREADS)"; \
 	  echo "budget_wall_s: $(EQUIV_WALL)"; \
+	  $(if $(EQUIV_RSS_GB),echo "budget_rss_gb: $(EQUIV_RSS_GB)";) \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; } > $(equiv_dir)/job.yaml
 	@echo "equiv-run: $(equiv_candidate) of $(equiv_top) in $(equiv_dir)"
