@@ -18,6 +18,8 @@ EQUIV_UNSET ?=
 EQUIV_X_UNITS ?= harq rrec
 # memory after which the checker stops with no answer; empty for none
 EQUIV_RSS_GB ?=
+# 0 takes the guide's synthesis that a run left in the unit's folder, as for a second job
+EQUIV_SYNTH ?= 1
 equiv_dir = $(EQUIV_OUT)/$(EQUIV_UNIT)$(if $(filter routed,$(EQUIV_NETLIST)),_routed)
 equiv_routed = $(PNR_OUT)/$(EQUIV_UNIT)/results/asap7/bt_$(EQUIV_UNIT)/base/6_final.v
 equiv_candidate = $(if $(filter routed,$(EQUIV_NETLIST)),net/$(equiv_top)_routed.v,syn/$(equiv_top).v)
@@ -38,10 +40,15 @@ equiv-run:
 	@test "$(EQUIV_NETLIST)" != routed || test -f $(equiv_routed) || { echo "equiv-run: $(equiv_routed) is missing"; exit 1; }
 	@command -v $(EQUIV_TOOL) >/dev/null || { echo "equiv-run: $(EQUIV_TOOL) is not installed"; exit 1; }
 	@test "$(SYNTH_RAMS)" = macros || { echo "equiv-run: the check needs SYNTH_RAMS=macros"; exit 1; }
-	@rm -rf $(equiv_dir) && mkdir -p $(equiv_dir)/ref $(equiv_dir)/net
-	@$(synth_make) synth-run SYNTH_OUT=$(equiv_dir) SYNTH_NAME=syn SYNTH_TOP=$(equiv_top) \
+	@if [ "$(EQUIV_SYNTH)" = 0 ]; then \
+	  rm -rf $(equiv_dir)/ref $(equiv_dir)/net $(equiv_dir)/eqcheck.work.* $(equiv_dir)/*.log $(equiv_dir)/*.json \
+	    $(equiv_dir)/result.txt; \
+	else rm -rf $(equiv_dir); fi
+	@mkdir -p $(equiv_dir)/ref $(equiv_dir)/net
+	@test "$(EQUIV_SYNTH)" = 0 || $(synth_make) synth-run SYNTH_OUT=$(equiv_dir) SYNTH_NAME=syn SYNTH_TOP=$(equiv_top) \
 	  SYNTH_FILES="$(SYNTH_COMMON) $($(EQUIV_UNIT)_FILES)" SYNTH_STAGES=$(abspath $(equiv_dir))/syn/stages \
 	  SYNTH_PIN_TREES=$(or $($(EQUIV_UNIT)_PIN_TREES),$(SYNTH_PIN_TREES)) || test -f $(equiv_dir)/syn/$(equiv_top).v
+	@test -d $(equiv_dir)/syn/stages || { echo "equiv-run: no guide in $(equiv_dir)/syn/stages"; exit 1; }
 	@test -f $(equiv_dir)/syn/$(equiv_top).v || { echo "equiv-run: no netlist of $(equiv_top)"; exit 1; }
 	@if [ -f $(SYNTH_OUT)/$(EQUIV_UNIT)/$(equiv_top).v ]; then \
 	  if cmp -s $(SYNTH_OUT)/$(EQUIV_UNIT)/$(equiv_top).v $(equiv_dir)/syn/$(equiv_top).v; then \
