@@ -140,15 +140,16 @@ def run_replay(arguments):
     done = re.search(r"^replay done lines (\d+) ports_failed (\d+) unknown_bits (\d+) differing_bits (\d+)", text,
                      re.M)
     expected = sum(1 for _ in open(record))
-    if result.returncode != 0 or not done:
+    if not done:
         print(f"gate replay: the run did not finish (exit {result.returncode}, log {out / 'replay.log'})")
         return 1
     lines, failed, unknown, differing = (int(value) for value in done.groups())
     mismatched = sorted({name for name in re.findall(r"^replay mismatch \d+ (\w+) ", text, re.M)})
+    errors = len(re.findall(r"^ERROR", text, re.M))
     print(f"gate replay: {lines} of {expected} samples compared, {failed} port samples differ "
           f"({unknown} bits unknown, {differing} bits of the other value){': ' if mismatched else ''}"
-          f"{' '.join(mismatched)}")
-    return 0 if lines == expected and failed == 0 else 1
+          f"{' '.join(mismatched)}; simulator exit {result.returncode}, {errors} error lines")
+    return 0 if result.returncode == 0 and errors == 0 and lines == expected and failed == 0 else 1
 
 
 def main():
