@@ -5,9 +5,9 @@ The block is synthesized unit by unit for the ASAP7 PDK of the reference flow, w
 cells at the slow corner and one clock of 2,500 ps (400 MHz). Every RAM array above 4,096
 bits is built from the platform's ``fakeram`` and ``fakeregfile`` macros, which synthesis
 takes from their Liberty files. Each netlist is timed at the slow and the fast corner. The
-netlists of the smaller units are proved equal to their RTL by the equivalence checker and
-placed and routed with their macros. The whole top is synthesized once, with the cores kept as modules, to
-time the paths between units. The tools that run each step are listed in
+netlist of every unit is proved equal to its RTL by the equivalence checker, and those of
+the smaller units are placed and routed with their macros. The whole top is synthesized
+once, with the cores kept as modules, to time the paths between units. The tools that run each step are listed in
 ``tools/README.rst``.
 
 Every figure below comes from the make target named with it, run on the RTL as it stands.
@@ -277,20 +277,26 @@ unit that ``make pnr`` lays out.
 
 The registers are compared as free registers, not one to one. The check is one-way: every
 behaviour of the netlist from power-up must be one that the RTL can show from some power-up
-state, and an unknown value in the RTL may stand for any value. A one-to-one pairing of the
-registers was tried on ``bt_chk`` and gave no answer, because synthesis merges or removes
-some registers. ``bt_harq`` and ``bt_rrec`` gave no answer from power-up, because their netlists may
-start in states that the RTL lacks (a state register coded anew, for example). They are
-checked from reset instead, with ``i_rst_n`` low for two cycles, which would prove
-equality of every behaviour after a reset. Neither has been proved. ``bt_rrec`` ran out
-of its budget twice, at 1,800 s and, on the netlist with buffer trees, at 2,400 s.
-``bt_harq`` gave no answer within 2,400 s, for which the checker named registers that the
-reset leaves unset. A second job lets those take any value chosen after reset
-(``make equiv-run EQUIV_UNIT=harq EQUIV_UNSET=chosen_after_reset``), under which a pass
-would claim less, and it gave no answer within 2,700 s either. There is one clock, so no
-crossing is checked. Only a proof counts as a pass, and a run that ends without a verdict
-within its budget (``EQUIV_WALL``, 3,600 s unless a row says otherwise) is listed as
-undecided.
+state. A one-to-one pairing of the registers was tried on ``bt_chk`` and gave no answer,
+because synthesis merges or removes some registers. There is one clock, so no crossing is
+checked. Only a proof counts as a pass, and a run that ends without a verdict within its
+budget (``EQUIV_WALL``, 3,600 s unless a row says otherwise) is listed as undecided.
+
+An unknown value in the RTL normally has to be matched by the netlist whatever it holds. The
+RTL of ``bt_harq`` and ``bt_rrec`` reads past the end of an array in one place each (the
+slot bitmap in ``rtl/harq/bt_harq_slot.sv``, line 114, and the written flags in
+``rtl/rrec/bt_rrec_bank.sv``, line 148). Simulation gives an unknown there and the netlist
+any value, so for these two units an unknown of the RTL may stand for whatever value the
+netlist gives (``EQUIV_X_UNITS``). Under the normal rule ``bt_harq`` was left with one open
+point, the combine bit of the slot result register, which is loaded from that read.
+
+``bt_harq`` and ``bt_rrec`` gave no answer from power-up, because their netlists may start
+in states that the RTL lacks (a register without a reset that synthesis took for a constant,
+for example). They are checked from reset instead, with ``i_rst_n`` low for two cycles,
+which proves equality of every behaviour after a reset. Both are proved in this way. Before
+the unknowns were given that freedom, a job that let the registers that the reset leaves
+unset take any value chosen after reset (``EQUIV_UNSET=chosen_after_reset``) gave no answer
+for ``bt_harq`` either.
 
 ========= ======= ======================== ======== ===============
 Unit      Cells   Netlist                  Time     Result
@@ -303,11 +309,15 @@ bt_ingest 15,828  synthesized              30 s     equivalent
 bt_harq   55,446  synthesized, no reset    1,813 s  no answer
 bt_harq   55,446  synthesized, from reset  2,400 s  no answer
 bt_harq   53,577  from reset, unset free   2,700 s  no answer
+bt_harq   53,577  from reset, x as any     41 s     equivalent
 bt_out    53,477  synthesized              109 s    equivalent
 bt_load   72,303  synthesized              130 s    equivalent
 bt_rrec   65,526  synthesized, no reset    2,419 s  no answer
 bt_rrec   65,526  synthesized, from reset  1,800 s  no answer
 bt_rrec   66,784  synthesized, from reset  2,400 s  no answer
+bt_rrec   66,784  from reset, x as any     60 s     equivalent
+bt_dec    511,815 synthesized              1,556 s  equivalent
+bt_core   606,767 synthesized              1,450 s  equivalent
 bt_csr    10,023  routed                   31 s     equivalent
 bt_disp   1,289   routed                   9 s      equivalent
 bt_jobq   34,387  routed                   86 s     equivalent
@@ -316,7 +326,18 @@ bt_chk    24,598  routed                   189 s    equivalent
 
 Rows whose cell count is that of the results table were measured by ``make equiv`` (each
 unit also by ``make equiv-run EQUIV_UNIT=<unit>``) on the netlists of ``make synth`` as it
-stands. The other rows are of earlier netlists.
+stands. The other rows are of earlier netlists. The rows marked ``x as any`` and those of
+``bt_dec`` and ``bt_core`` were measured by ``make equiv-run EQUIV_UNIT=<unit>`` alone, and
+their times are the checker's own (with the synthesis of the guide, 80 s for ``bt_harq`` and
+103 s for ``bt_rrec``).
+
+``bt_dec`` and ``bt_core`` are proved from power-up under the normal rule, although their
+findings also name unknowns. The checker took 1,556 s and 3.8 GB for ``bt_dec`` and 1,450 s
+and 3.7 GB for ``bt_core``, with two threads. The guide of ``bt_core`` was synthesized by
+``make synth-run`` with the settings of ``make equiv-run`` and then taken by ``make equiv-run
+EQUIV_UNIT=core EQUIV_SYNTH=0``. Both netlists are byte for byte those of ``make synth-dec``
+and ``make synth-core``, so all eleven unit netlists of ``make synth`` are proved,
+``bt_harq`` and ``bt_rrec`` under the conditions above.
 
 Gate-level runs
 ---------------
@@ -326,13 +347,54 @@ macro models of ``rtl/macros``. Every register and macro word starts unknown.
 
 ``make gate-smoke`` runs ``test_smoke`` on the RTL top with one unit's netlist in place of
 its RTL (``GATE_UNIT``, ``bt_chk`` by default), in every instance of that unit. With
-``GATE_UNIT=top`` it runs on the netlist of ``make synth-top``.
+``GATE_UNIT=top`` it runs on the netlist of ``make synth-top``. With ``GATE_UNIT=core`` the
+netlist takes the place of the first core only and the other three stay RTL, because the
+netlist is built for ``CORE_ID`` 0 and has no parameter. The simulator refused the four
+instances for that reason. The build writes a copy of the top's source with this binding
+into the run's folder, so ``rtl/`` is not changed.
 
-========== ================ ============== ========= ======
-Netlist    Instances        Cells as gates Simulated Result
-========== ================ ============== ========= ======
-``bt_chk`` 4, one per core  70,296         7,411 ns  passed
-========== ================ ============== ========= ======
+The simulator holds far more memory for a netlist when cocotb is attached. The ``bt_core``
+netlist alone took 0.81 GiB without cocotb and 5.6 GiB with it, and ran 2.9 ns of simulated
+time a second. With cocotb neither the core nor the whole top fitted in 7 GiB, the memory
+that these runs were allowed.
+
+``make gate-replay`` therefore runs each test on the RTL top with cocotb and a recorder
+bound into the bench, which writes every port of the bench 100 ps before each rising edge.
+The gate-level design then takes the recorded inputs without cocotb, and every output bit
+that the RTL run knew must have the same value at every sample. An unknown or a different
+bit fails the run, as does a record that is not replayed to its end. The outputs carry all
+that the bench reads (the register reads, the decoded bits and header written to memory, and
+the interrupt), so equal outputs give the bench the same inputs and the test the same
+result. The test's own checks do not run on the gates, but the assertions of the RTL units
+around the core do, and any error fails the run. The one block of ``test_smoke`` is decoded
+by core 0, which holds the gates. Two planted faults were caught, each in a copy: a record
+with one output bit flipped, and a netlist whose AND gate before ``o_done_valid`` was made
+an OR (24 port samples differed and two assertions of the RTL failed).
+
+============ ================== ============== ========== ======= =========================
+Netlist      Instances as gates Cells as gates Time       Memory  Result
+============ ================== ============== ========== ======= =========================
+``bt_chk``   4, one per core    70,296                            passed, ``gate-smoke``
+``bt_core``  core 0             606,767        87 s       1.9 GiB passed, 2,964 samples,
+                                                                  no bit differs,
+                                                                  ``gate-replay``
+``bt_core``  core 0             606,767        62 s       7.7 GiB stopped at time 0,
+                                                                  ``gate-smoke``
+``bt_core``  4, one per core    606,767 each   8 s        0.9 GiB refused (no
+                                                                  ``CORE_ID``),
+                                                                  ``gate-smoke``
+``bt_top``   whole top          2,626,346      60 s       6.7 GiB stopped before time 0,
+                                                                  ``gate-smoke``
+``bt_top``   whole top          2,626,346      80 s       7.9 GiB stopped in the build,
+                                                                  ``gate-replay``
+============ ================== ============== ========== ======= =========================
+
+Each row ran with ``GATE_UNIT`` set to the unit (``make gate-replay GATE_UNIT=core``, for
+example). The time and memory of the ``bt_chk`` run were not kept. A stopped run was ended
+when it passed 7 GiB, so it has no result. The time of the replay covers its
+build and run, and the RTL run with cocotb took a further 36 s. The whole top also stopped
+at 7.4 GiB with one build thread. The four-instance row was run before
+``GATE_FIRST_UNITS`` bound the core netlist to core 0 alone.
 
 ``make gate-reset`` holds each unit's netlist in reset for 16 cycles from unknown state,
 with every input at 0, then releases it for 8 cycles and reads every output in the last

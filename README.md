@@ -65,7 +65,7 @@ lists the tests that run outside CI and the cases that CI runs shorter.
 | `make mutants` | planted one-line faults (`dv/mutants/mutants.csv`, deliberate test bugs applied to a copy of `rtl/`) against their tests |
 | `make synth`, `make synth-top` | every unit, and the whole top, synthesized with its macros and timed at both corners |
 | `make equiv`, `make equiv-routed` | each synthesized or routed unit netlist proved equal to its RTL |
-| `make gate-smoke`, `make gate-reset` | `test_smoke` with a unit's netlist in place of its RTL, and every netlist through reset from unknown state |
+| `make gate-smoke`, `make gate-replay`, `make gate-reset` | `test_smoke` with a unit's netlist in place of its RTL, the same test recorded on the RTL and replayed on the netlist, and every netlist through reset from unknown state |
 | `make pnr` | layout of every unit small enough to lay out whole, with `syn/config.mk` and `syn/bt_top.sdc`; `make pnr-run PNR_UNIT=core` lays out one core, and `make pnr-stage` times a stopped layout at its last finished stage |
 
 Only the first five targets run in CI. The team tools used for synthesis, layout, the
@@ -94,7 +94,8 @@ synthesized and timed but not laid out.
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq; bt_core reached global routing with 2,485 tracks of overflow | `make pnr`, `make pnr-stage` |
-| Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
+| Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s), 4 routed units | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
+| Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run; the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 77 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 14 survive | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 79 minutes on a clean clone at a load average of 11 to 21 (`make test` 31 minutes, `make test-sim2` 41, `make formal` 5); not measured on an idle machine | `.ci/run` |
@@ -136,11 +137,19 @@ Each line names the issue and its reason or best figure.
   and the whole top around four cores was not laid out, because no core layout finished.
   These layouts were made from netlists synthesized before the synthesis buffer trees, the
   registered write response and the decoder's pass-result fix, and have not been repeated.
-- Equivalence: `bt_harq` and `bt_rrec` ended without an answer within 2,400 s, from
-  power-up and from reset, and `bt_dec` and `bt_core` were not checked.
-- Gate-level: `test_smoke` ran with the `bt_chk` netlist in all four cores only. The
-  netlists of the core and the whole top were taken through reset from unknown state, but
-  no test ran on them.
+- Equivalence: `bt_harq` and `bt_rrec` are proved only from reset, and only with an unknown
+  of the RTL allowed to stand for whatever value the netlist gives. Each reads past the end
+  of an array in one place (`rtl/harq/bt_harq_slot.sv` line 114, `rtl/rrec/bt_rrec_bank.sv`
+  line 148), and under the normal rule `bt_harq` stayed undecided on the register loaded
+  from that read. Of the routed netlists only those of `bt_csr`, `bt_disp`, `bt_jobq` and
+  `bt_chk` have been checked, and the whole top's netlist has no proof of its own.
+- Gate-level: `test_smoke` did not run with cocotb on the netlist of the core or of the
+  whole top, because the simulator then needed more than 7 GiB for either. The test was
+  replayed instead on the RTL top with the `bt_core` netlist in core 0, which decodes the
+  test's block, and every output bit matched the RTL run in all 2,964 samples
+  (`make gate-replay GATE_UNIT=core`). The replay compares outputs only, so the test's own
+  checks did not run on the gates. The whole top's netlist passed 7 GiB in the simulator's
+  build even without cocotb, and has only been taken through reset from unknown state.
 - Formal: direct proofs of the HARQ hazard table and its harness with all 16 reorder slots
   did not finish. The table's properties reach 16 entries through a proof that any two
   entries behave as entries 0 and 1 (`make formal`, task `haz_pair`), while the read
