@@ -367,34 +367,36 @@ that the bench reads (the register reads, the decoded bits and header written to
 the interrupt), so equal outputs give the bench the same inputs and the test the same
 result. The test's own checks do not run on the gates, but the assertions of the RTL units
 around the core do, and any error fails the run. The one block of ``test_smoke`` is decoded
-by core 0, which holds the gates. Two planted faults were caught, each in a copy: a record
-with one output bit flipped, and a netlist whose AND gate before ``o_done_valid`` was made
-an OR (24 port samples differed and two assertions of the RTL failed).
+by core 0, which holds the gates, and in the two other tests of the table core 0 decodes one
+block of four. Two planted faults were caught, each in a copy: a record with one output bit
+flipped, and a netlist whose AND gate before ``o_done_valid`` was made an OR (24 port
+samples differed and two assertions of the RTL failed).
 
-============ ================== ============== ========== ======= =========================
-Netlist      Instances as gates Cells as gates Time       Memory  Result
-============ ================== ============== ========== ======= =========================
-``bt_chk``   4, one per core    70,296                            passed, ``gate-smoke``
-``bt_core``  core 0             606,767        87 s       1.9 GiB passed, 2,964 samples,
-                                                                  no bit differs,
-                                                                  ``gate-replay``
-``bt_core``  core 0             606,767        62 s       7.7 GiB stopped at time 0,
-                                                                  ``gate-smoke``
-``bt_core``  4, one per core    606,767 each   8 s        0.9 GiB refused (no
-                                                                  ``CORE_ID``),
-                                                                  ``gate-smoke``
-``bt_top``   whole top          2,626,346      60 s       6.7 GiB stopped before time 0,
-                                                                  ``gate-smoke``
-``bt_top``   whole top          2,626,346      80 s       7.9 GiB stopped in the build,
-                                                                  ``gate-replay``
-============ ================== ============== ========== ======= =========================
+=========== =============== ============ ============================= ===== ======= =========================
+Netlist     Gates in        Cells        Test                          Time  Memory  Result
+=========== =============== ============ ============================= ===== ======= =========================
+``bt_chk``  4, one per core 70,296       ``test_smoke``                205 s 1.3 GiB passed, ``gate-smoke``
+``bt_core`` core 0          606,767      ``test_smoke``                87 s  1.9 GiB passed, 2,964 samples,
+                                                                                     ``gate-replay``
+``bt_core`` core 0          606,767      ``test_bg1_smallest_lifting`` 65 s  2.0 GiB passed, 6,026 samples,
+                                                                                     ``gate-replay``
+``bt_core`` core 0          606,767      ``test_harq_multiblock``      77 s  2.0 GiB passed, 9,660 samples,
+                                                                                     ``gate-replay``
+``bt_core`` core 0          606,767      ``test_smoke``                62 s  7.7 GiB stopped at time 0,
+                                                                                     ``gate-smoke``
+``bt_core`` 4, one per core 606,767 each ``test_smoke``                8 s   0.9 GiB refused (no ``CORE_ID``),
+                                                                                     ``gate-smoke``
+``bt_top``  whole top       2,626,346    ``test_smoke``                60 s  6.7 GiB stopped before time 0,
+                                                                                     ``gate-smoke``
+``bt_top``  whole top       2,626,346    ``test_smoke``                80 s  7.9 GiB stopped in the build,
+                                                                                     ``gate-replay``
+=========== =============== ============ ============================= ===== ======= =========================
 
 Each row ran with ``GATE_UNIT`` set to the unit (``make gate-replay GATE_UNIT=core``, for
-example). The time and memory of the ``bt_chk`` run were not kept. A stopped run was ended
-when it passed 7 GiB, so it has no result. The time of the replay covers its
-build and run, and the RTL run with cocotb took a further 36 s. The whole top also stopped
-at 7.4 GiB with one build thread. The four-instance row was run before
-``GATE_FIRST_UNITS`` bound the core netlist to core 0 alone.
+example). A stopped run was ended when it passed 7 GiB, so it has no result. Times cover the
+build and the run. The RTL run with cocotb that the replay needs took a further 36 s. The
+whole top also stopped at 7.4 GiB with one build thread. The four-instance row was run
+before ``GATE_FIRST_UNITS`` bound the core netlist to core 0 alone.
 
 ``make gate-reset`` holds each unit's netlist in reset for 16 cycles from unknown state,
 with every input at 0, then releases it for 8 cycles and reads every output in the last

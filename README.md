@@ -95,7 +95,7 @@ synthesized and timed but not laid out.
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq; bt_core reached global routing with 2,485 tracks of overflow | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s), 4 routed units | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
-| Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run; the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
+| Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 77 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 14 survive | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 79 minutes on a clean clone at a load average of 11 to 21 (`make test` 31 minutes, `make test-sim2` 41, `make formal` 5); not measured on an idle machine | `.ci/run` |
