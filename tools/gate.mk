@@ -5,8 +5,8 @@ GATE_UNIT ?= chk
 GATE_TESTS ?= test_smoke
 GATE_RESET_UNITS ?= $(SYNTH_UNITS)
 # Units whose netlist stands in the first instance only, the others staying RTL. The bt_core
-# netlist is built for CORE_ID 0 and has no parameter, and four copies of it (or the whole
-# top) did not fit in 7 GiB in the simulator with cocotb.
+# netlist is built for CORE_ID 0 and has no parameter, so poppy refuses it in the other cores,
+# and the whole top's netlist did not fit in 7 GiB.
 GATE_FIRST_UNITS ?= core
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 gate_cells = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
