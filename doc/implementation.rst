@@ -332,8 +332,8 @@ their times are the checker's own (with the synthesis of the guide, 80 s for ``b
 103 s for ``bt_rrec``).
 
 ``bt_dec`` and ``bt_core`` are proved from power-up under the normal rule, although their
-findings also name unknowns. The checker took 1,556 s and 3.8 GB for ``bt_dec`` and 1,450 s
-and 3.7 GB for ``bt_core``, with two threads. The guide of ``bt_core`` was synthesized by
+findings also name unknowns. The checker took 1,556 s and a peak of 3,829 MB for ``bt_dec``,
+and 1,450 s and 3,659 MB for ``bt_core``, with two threads. The guide of ``bt_core`` was synthesized by
 ``make synth-run`` with the settings of ``make equiv-run`` and then taken by ``make equiv-run
 EQUIV_UNIT=core EQUIV_SYNTH=0``. Both netlists are byte for byte those of ``make synth-dec``
 and ``make synth-core``, so all eleven unit netlists of ``make synth`` are proved,
