@@ -283,10 +283,11 @@ checked. Only a proof counts as a pass, and a run that ends without a verdict wi
 budget (``EQUIV_WALL``, 3,600 s unless a row says otherwise) is listed as undecided.
 
 An unknown value in the RTL normally has to be matched by the netlist whatever it holds. The
-RTL of ``bt_harq`` and ``bt_rrec`` reads past the end of an array in one place each (the
-slot bitmap in ``rtl/harq/bt_harq_slot.sv``, line 114, and the written flags in
-``rtl/rrec/bt_rrec_bank.sv``, line 148). Simulation gives an unknown there and the netlist
-any value, so for these two units an unknown of the RTL may stand for whatever value the
+RTL of ``bt_harq`` and ``bt_rrec`` indexes an array with an index wider than the array in
+one place each (the slot bitmap in ``rtl/harq/bt_harq_slot.sv``, line 114, and the written
+flags in ``rtl/rrec/bt_rrec_bank.sv``, line 148). Assertions keep the index in range wherever
+the value read is used, but the checker does not take them. An index past the end gives an
+unknown in simulation and any value in the netlist, so for these two units an unknown of the RTL may stand for whatever value the
 netlist gives (``EQUIV_X_UNITS``). Under the normal rule ``bt_harq`` was left with one open
 point, the combine bit of the slot result register, which is loaded from that read.
 

@@ -138,10 +138,11 @@ Each line names the issue and its reason or best figure.
   These layouts were made from netlists synthesized before the synthesis buffer trees, the
   registered write response and the decoder's pass-result fix, and have not been repeated.
 - Equivalence: `bt_harq` and `bt_rrec` are proved only from reset, and only with an unknown
-  of the RTL allowed to stand for whatever value the netlist gives. Each reads past the end
-  of an array in one place (`rtl/harq/bt_harq_slot.sv` line 114, `rtl/rrec/bt_rrec_bank.sv`
-  line 148), and under the normal rule `bt_harq` stayed undecided on the register loaded
-  from that read. Of the routed netlists only those of `bt_csr`, `bt_disp`, `bt_jobq` and
+  of the RTL allowed to stand for whatever value the netlist gives. Each indexes an array
+  with an index wider than the array in one place (`rtl/harq/bt_harq_slot.sv` line 114,
+  `rtl/rrec/bt_rrec_bank.sv` line 148). The units' assertions keep the index in range
+  wherever the value read is used, but the checker does not take them, and under the normal
+  rule `bt_harq` stayed undecided on the register loaded from that read. Of the routed netlists only those of `bt_csr`, `bt_disp`, `bt_jobq` and
   `bt_chk` have been checked, and the whole top's netlist has no proof of its own.
 - Gate-level: `test_smoke` did not run with cocotb on the netlist of the core or of the
   whole top, because the simulator then needed more than 7 GiB for either. The test was
