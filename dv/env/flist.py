@@ -20,3 +20,22 @@ def read_file_list(path):
     if missing:
         raise FileNotFoundError(f"{path} names missing files: {missing}")
     return sources
+
+
+def shared_build(runner, build_dir, jobs=None, **arguments):
+    """Builds a model that several pytest workers share.
+
+    The first worker to take the folder's lock builds the model and the others wait for it,
+    then find it current.
+    """
+    import fcntl
+
+    import cocotb_tools.runner
+
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if jobs:
+            cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
+        runner.build(build_dir=build_dir, **arguments)
+    return runner

@@ -5,11 +5,9 @@ from pathlib import Path
 import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
+from env.flist import read_file_list
+
 ROOT = Path(__file__).resolve().parents[2]
-
-
-def file_list(name):
-    return [ROOT / line.strip() for line in (ROOT / name).read_text().splitlines() if line.strip()]
 
 
 def run_unit_bench(unit, here, expected):
@@ -20,8 +18,8 @@ def run_unit_bench(unit, here, expected):
             sys.path.insert(0, str(path))
     sources = (
         [ROOT / "rtl" / "pkg" / "bt_pkg.sv"]
-        + file_list("rtl/common/common.f")
-        + file_list(f"rtl/{unit}/{unit}.f")
+        + read_file_list("rtl/common/common.f")
+        + read_file_list(f"rtl/{unit}/{unit}.f")
         + [here / f"tb_bt_{unit}.sv"]
     )
     build_dir = Path(os.environ.get("BT_BUILD_DIR", ROOT / "build")).resolve() / unit

@@ -1,13 +1,11 @@
-import fcntl
 import os
 import sys
 import xml.etree.ElementTree as ElementTree
 
-import cocotb_tools.runner
 import pytest
 from cocotb_tools.runner import Verilator
 
-from env.flist import ROOT, read_file_list
+from env.flist import ROOT, read_file_list, shared_build
 
 BUILD = ROOT / "build" / "top"
 
@@ -84,27 +82,17 @@ class PortsOnly(Verilator):
 def runner():
     # Verilator splits the model into one compile group per job, so the top takes every core
     jobs = os.environ.get("BT_BUILD_JOBS") or str(len(os.sched_getaffinity(0)))
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
-    runner = PortsOnly()
     sources = read_file_list("rtl/bt_top.f") + [ROOT / "dv" / "top" / name for name in ("tb_top.sv", "tb_cover.sv")]
-    BUILD.mkdir(parents=True, exist_ok=True)
 
-    # parallel workers share one build, so the first builds and the others wait for it
-    with open(BUILD / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-
-        # -O1 on the fast path compiles the top about twice as fast as Verilator's -Os
-        flags = os.environ.get("MAKEFLAGS", "")
-        os.environ["MAKEFLAGS"] = f"{flags} OPT_FAST=-O1".strip()
-        runner.build(
-            sources=sources,
-            hdl_toplevel="tb_top",
-            build_dir=BUILD,
-            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-                        "-j", jobs],
-        )
+    # -O1 on the fast path compiles the top about twice as fast as Verilator's -Os
+    flags = os.environ.get("MAKEFLAGS", "")
+    os.environ["MAKEFLAGS"] = f"{flags} OPT_FAST=-O1".strip()
+    try:
+        return shared_build(PortsOnly(), BUILD, int(jobs), sources=sources, hdl_toplevel="tb_top",
+                            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+                                        "-j", jobs])
+    finally:
         os.environ["MAKEFLAGS"] = flags
-    return runner
 
 
 @pytest.mark.parametrize("name", cases())

@@ -1,4 +1,3 @@
-import fcntl
 import random
 import sys
 from pathlib import Path
@@ -384,10 +383,9 @@ CORE_BUILD = ROOT / "build" / "core" / "core"
 
 
 def build_core():
-    from cocotb_tools import runner as cocotb_runner
     from cocotb_tools.runner import get_runner
 
-    from env.flist import read_file_list
+    from env.flist import read_file_list, shared_build
 
     sources = [ROOT / "rtl/pkg/bt_pkg.sv"]
     sources += [ROOT / "rtl/common" / f"{name}.sv" for name in ("bt_fifo", "bt_reg_slice", "bt_ram_1rw",
@@ -396,15 +394,9 @@ def build_core():
         if path not in sources:
             sources.append(path)
     sources.append(ROOT / "dv/unit/chk/tb_core.sv")
-    runner = get_runner("verilator")
-    CORE_BUILD.mkdir(parents=True, exist_ok=True)
     # the four tests wait on this build, so it takes four jobs
-    with open(CORE_BUILD / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 4
-        runner.build(sources=sources, hdl_toplevel="tb_core", build_dir=CORE_BUILD,
-                     build_args=["--assert", "-Wno-fatal", "-j", "4", "-O1"], timescale=("1ns", "1ps"))
-    return runner
+    return shared_build(get_runner("verilator"), CORE_BUILD, 4, sources=sources, hdl_toplevel="tb_core",
+                        build_args=["--assert", "-Wno-fatal", "-j", "4", "-O1"], timescale=("1ns", "1ps"))
 
 
 @pytest.mark.parametrize("name", CORE_TESTS)

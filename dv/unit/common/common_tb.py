@@ -1,6 +1,5 @@
 """Build and run helpers shared by the common-module benches."""
 
-import fcntl
 import json
 from pathlib import Path
 
@@ -31,23 +30,16 @@ def ram_sources():
 
 def run(name, toplevel, sources, test_module, parameters=None, settings=None, expect_tests=1, seed=1, case=None):
     """Build one configuration, run its cocotb tests and fail unless all of them ran and passed."""
+    from env.flist import shared_build
+
     build_dir = BUILD / name
     # cases of one build run side by side, so each keeps its results in a folder of its own
     test_dir = build_dir / case if case else build_dir
     test_dir.mkdir(parents=True, exist_ok=True)
-    build_dir.mkdir(parents=True, exist_ok=True)
-    sim = cocotb_runner.get_runner("verilator")
-    # runs that share a build take turns building it
-    with open(build_dir / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        sim.build(
-            sources=sources,
-            hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            parameters=parameters or {},
-            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
-            timescale=("1ns", "1ps"),
-        )
+    sim = shared_build(cocotb_runner.get_runner("verilator"), build_dir, sources=sources, hdl_toplevel=toplevel,
+                       parameters=parameters or {},
+                       build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+                       timescale=("1ns", "1ps"))
     results = sim.test(
         test_module=test_module,
         hdl_toplevel=toplevel,

@@ -1,6 +1,5 @@
 """Bench of the decoder core: bt_dec with the shared base-graph rom, against the reference model."""
 
-import fcntl
 import json
 import os
 from pathlib import Path
@@ -8,6 +7,8 @@ from pathlib import Path
 import pytest
 from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.check_results import get_results
+
+from env.flist import shared_build
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
@@ -24,20 +25,10 @@ def sources():
 
 def run(name, lanes, testcase=None, expect_tests=None, seed=1, settings=None):
     build_dir = BUILD / f"lanes{lanes}"
-    build_dir.mkdir(parents=True, exist_ok=True)
-    sim = cocotb_runner.get_runner("verilator")
-    # tests of one lane count share a build; parallel workers take turns building it
-    with open(build_dir / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-        sim.build(
-            sources=sources(),
-            hdl_toplevel="tb_dec",
-            build_dir=build_dir,
-            parameters={"LANES": lanes},
-            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3"],
-            timescale=("1ns", "1ps"),
-        )
+    sim = shared_build(cocotb_runner.get_runner("verilator"), build_dir, BUILD_JOBS, sources=sources(),
+                       hdl_toplevel="tb_dec", parameters={"LANES": lanes},
+                       build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O3"],
+                       timescale=("1ns", "1ps"))
     results = sim.test(
         test_module="dec_tests",
         hdl_toplevel="tb_dec",

@@ -1,10 +1,11 @@
-import fcntl
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
 from cocotb_tools.runner import get_runner
+
+from env.flist import read_file_list, shared_build
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -31,27 +32,14 @@ TESTS = [
 ]
 
 
-def file_list(path):
-    return [ROOT / line.strip() for line in (ROOT / path).read_text().splitlines() if line.strip()]
-
-
 @pytest.fixture(scope="module")
 def runner():
     runner = get_runner("verilator")
-    sources = [ROOT / "rtl" / "pkg" / "bt_pkg.sv"] + file_list("rtl/common/common.f")
-    sources += file_list("rtl/jobq/jobq.f") + file_list("rtl/ingest/ingest.f")
+    sources = [ROOT / "rtl" / "pkg" / "bt_pkg.sv"] + read_file_list("rtl/common/common.f")
+    sources += read_file_list("rtl/jobq/jobq.f") + read_file_list("rtl/ingest/ingest.f")
     sources += [HERE / "tb_jobq.sv"]
-    # parallel workers share one build folder, so they build one after another
-    BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=sources,
-            hdl_toplevel="tb_jobq",
-            build_dir=BUILD,
-            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-j", "2"],
-        )
-    return runner
+    return shared_build(runner, BUILD, sources=sources, hdl_toplevel="tb_jobq",
+                        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-j", "2"])
 
 
 @pytest.mark.parametrize("name", TESTS)
