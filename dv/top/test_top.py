@@ -43,6 +43,7 @@ TESTS = [
     "test_bg1_smallest_lifting",
     "test_harq_read_error",
     "test_head_write_error",
+    "test_reset_quiet_ports",
 ]
 
 # long runs, kept out of `make test` and run by `make perf`

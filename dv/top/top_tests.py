@@ -4,14 +4,14 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import btmodel
 from env import regs, stimulus
 from env.axi_mem import high
 from env.desc import Descriptor
 from env.scoreboard import ABORT_FROM_DUT, Scoreboard
-from env.tb import Testbench
+from env.tb import RESET_QUIET, Testbench
 
 AMPLITUDE = 12
 QM_VALUES = (1, 2, 4, 6, 8)
@@ -2009,3 +2009,86 @@ async def test_head_write_error(dut):
     await tb.wait_jobs([after])
     await sb.check([after])
     assert tb.ring_head_in_memory(1) == 1
+
+
+def active_ports(dut):
+    return [(name, str(getattr(dut, name).value)) for name in RESET_QUIET if str(getattr(dut, name).value) != "0"]
+
+
+async def reset_during_offer(bench, memory, channel, offer, apb_write=None, cycles=6):
+    """Asserts reset while the block offers on a held AXI channel and an APB transfer is in its access phase."""
+    tb = bench.tb
+    dut = tb.dut
+    memory.hold(channel, True)
+    await wait_until(tb, lambda: high(getattr(dut, offer)), f"an offer on {offer}")
+    await tb.apb.wait()
+
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = int(apb_write is not None)
+    dut.apb_paddr.value = apb_write[0] if apb_write else regs.ID
+    dut.apb_pwdata.value = apb_write[1] if apb_write else 0
+    dut.apb_pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    await FallingEdge(dut.clk)
+    assert high(getattr(dut, offer)) and high(dut.apb_pready), "the offer or the APB access phase is not open"
+
+    # Reset is asserted half a cycle after the edge, so the check does not depend on the order in
+    # which a simulator applies a write made at a clock edge.
+    dut.rst_n.value = 0
+    memory.flush()
+    await ReadOnly()
+    faults = []
+    for _ in range(cycles):
+        active = active_ports(dut)
+        if active:
+            faults.append((tb.cycles, active))
+        await FallingEdge(dut.clk)
+    assert not faults, f"ports active while reset is held: {faults}"
+
+    # the master gives up the interrupted transfer and starts a new one as reset is released
+    ok, value = await apb_access_after_reset(tb, regs.ID)
+    assert ok and value == regs.ID_VALUE, f"first access after reset: ready/error {ok}, data {value:#x}"
+    assert not tb.reset_faults, f"outputs active during reset: {tb.reset_faults}"
+    memory.hold(channel, False)
+
+    # jobs in flight at reset are abandoned
+    for job in list(tb.jobs):
+        tb.jobs.remove(job)
+        if job.desc.harq_en:
+            seg = segment_of(job.desc)
+            bench.sb.forget_harq(job.desc.harq_addr, seg.c * seg.harq_bytes)
+    bench.sb.reset()
+    tb.ring_tail = [0] * 4
+    tb.ring_sequence = [0] * 4
+
+
+@cocotb.test()
+async def test_reset_quiet_ports(dut):
+    """Reset during a held HARQ write address and a held output write beat, each with an APB transfer open."""
+    bench = await bring_up(dut, seed=251, watchdog=400_000, latency=40)
+    tb, sb = bench.tb, bench.sb
+
+    # HARQ write-back address offered
+    await tb.start_ring(0)
+    for slot in (20, 21):
+        desc, transport = failing_harq_job(bench, slot, a=256)
+        await bench.submit(0, desc, transport)
+    await reset_during_offer(bench, tb.harq, "aw", "harq_awvalid", apb_write=(regs.IRQ_ENABLE, 0x1FF))
+
+    # output write beat offered
+    await tb.start_ring(0)
+    for _ in range(2):
+        await bench.run(0, 256, 1, snr_db=6.0)
+    await reset_during_offer(bench, tb.sys, "w", "sys_wvalid")
+    for slot in (20, 21):
+        info = await tb.slot_info(slot)
+        assert info["state"] == regs.SLOT_INVALID and info["generation"] == 0, f"slot {slot}: {info}"
+
+    # the block works again
+    await tb.start_ring(0)
+    jobs = [await bench.run(0, 256, 1, snr_db=2.0, harq_en=1, harq_slot=20), await bench.run(0, 320, 1, snr_db=6.0)]
+    await tb.wait_jobs(jobs)
+    await sb.check(jobs)
