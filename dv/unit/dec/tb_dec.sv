@@ -152,6 +152,14 @@ module tb_dec #(
       .o_data (rom_data)
   );
 
+  // a port just served waits while another port asks
+  for (genvar p = 0; p < ROM_PORTS; p++) begin : g_rom_turn
+    rom_turn_passes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $past(rom_gnt[p]) && (rom_req & ~(ROM_PORTS'(1) << p)) != '0 |-> !rom_gnt[p])
+    else $error("rom port %0d served twice in a row while another port asked", p);
+  end
+
   assign o_end_bank = end_record.bank;
   assign o_end_iterations = end_record.iterations;
   assign o_end_pass = end_record.pass;
