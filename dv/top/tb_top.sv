@@ -148,4 +148,11 @@ module tb_top
       .o_irq(irq)
   );
 
+  // done handshakes of the cores, for tests that make two of them meet
+  logic [NUM_CORES-1:0] core_done_valid;
+  logic [NUM_CORES-1:0] core_done_ready;
+
+  assign core_done_valid = u_top.done_valid;
+  assign core_done_ready = u_top.done_ready;
+
 endmodule

@@ -44,6 +44,7 @@ TESTS = [
     "test_harq_read_error",
     "test_head_write_error",
     "test_reset_quiet_ports",
+    "test_cores_finish_together",
 ]
 
 # long runs, kept out of `make test` and run by `make perf`

@@ -2092,3 +2092,73 @@ async def test_reset_quiet_ports(dut):
     jobs = [await bench.run(0, 256, 1, snr_db=2.0, harq_en=1, harq_slot=20), await bench.run(0, 320, 1, snr_db=6.0)]
     await tb.wait_jobs(jobs)
     await sb.check(jobs)
+
+
+ABORT_AT = 1200
+
+
+async def watch_done_offers(tb, offers, waits):
+    """Logs each new done offer of a core as (cycle, core), and each cycle in which an offer waits."""
+    dut = tb.dut
+    open_offers = 0
+    while True:
+        await FallingEdge(dut.clk)
+        valid = int(dut.core_done_valid.value)
+        ready = int(dut.core_done_ready.value)
+        for core in range(4):
+            if valid >> core & 1 and not open_offers >> core & 1:
+                offers.append((tb.cycles, core))
+        if valid & ~ready:
+            waits.append(tb.cycles)
+        open_offers = valid & ~ready
+
+
+@cocotb.test()
+async def test_cores_finish_together(dut):
+    """An aborted block and a decoded one offer their done in one cycle, and BLOCKS counts one block on each core."""
+    bench = await bring_up(dut, seed=261, watchdog=300_000, latency=40, stall=0.0)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+    offers, waits = [], []
+    cocotb.start_soon(watch_done_offers(tb, offers, waits))
+    bits = bench.rng.integers(0, 2, 256)
+    jobs = []
+
+    async def pair(delay):
+        """Gap from the aborted block's done offer to the decoded one's, with the second doorbell delay cycles later."""
+        before = await counters(tb)
+        first_offer = len(offers)
+        first_wait = len(waits)
+        long = await bench.run(0, 256, 1, iter_limit=12, et_en=0, bits=bits)
+        start = tb.cycles
+        await ClockCycles(dut.clk, delay)
+        short = await bench.run(0, 256, 1, iter_limit=1, et_en=0, bits=bits)
+        assert tb.cycles - start < ABORT_AT, f"the second doorbell ends {tb.cycles - start} cycles after the first"
+        await ClockCycles(dut.clk, ABORT_AT - (tb.cycles - start))
+        assert await abort_job(tb, long), "the abort found no job"
+        await tb.wait_jobs([long, short])
+        jobs.extend([long, short])
+        after = await counters(tb)
+        seen = offers[first_offer:]
+        cores = [core for _, core in seen]
+        assert len(seen) == 2 and cores[0] != cores[1], f"the two blocks did not end on two cores: {seen}"
+        moved = [after["blocks"][core] - before["blocks"][core] for core in range(4)]
+        assert moved == [cores.count(core) for core in range(4)], f"BLOCKS moved by {moved}, done offers {seen}"
+
+        # the decoded block ran one iteration, and the aborted one more
+        short_core, long_core = sorted(cores, key=lambda core: after["iterations"][core] - before["iterations"][core])
+        offer_of = {core: cycle for cycle, core in seen}
+        return offer_of[short_core] - offer_of[long_core], len(waits) > first_wait
+
+    # An aborted block skips the packing, whose shared port keeps two decoded blocks' dones apart.
+    delay = 0
+    history = []
+    for _ in range(5):
+        gap, met = await pair(delay)
+        history.append((delay, gap, met))
+        if gap == 0:
+            break
+        delay -= gap
+    assert history[-1][1] == 0 and history[-1][2], f"the two done offers did not meet (delay, gap, offer waited): {history}"
+    LOG.info("done offers met (delay, gap, offer waited): %s", history)
+    await sb.check(jobs)
