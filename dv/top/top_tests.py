@@ -2046,9 +2046,17 @@ async def reset_during_offer(bench, memory, channel, offer, apb_write=None, cycl
         if active:
             faults.append((tb.cycles, active))
         await FallingEdge(dut.clk)
-    assert not faults, f"ports active while reset is held: {faults}"
 
-    # the master gives up the interrupted transfer and starts a new one as reset is released
+    # the master leaves the interrupted transfer before reset is released, and starts a new one with it
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    await FallingEdge(dut.clk)
+    active = active_ports(dut)
+    if active:
+        faults.append((tb.cycles, active))
+    assert not faults, f"ports active while reset is held: {faults}"
     ok, value = await apb_access_after_reset(tb, regs.ID)
     assert ok and value == regs.ID_VALUE, f"first access after reset: ready/error {ok}, data {value:#x}"
     assert not tb.reset_faults, f"outputs active during reset: {tb.reset_faults}"
