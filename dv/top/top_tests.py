@@ -2035,8 +2035,8 @@ async def reset_during_offer(bench, memory, channel, offer, apb_write=None, cycl
     await FallingEdge(dut.clk)
     assert high(getattr(dut, offer)) and high(dut.apb_pready), "the offer or the APB access phase is not open"
 
-    # Reset is asserted half a cycle after the edge, so the check does not depend on the order in
-    # which a simulator applies a write made at a clock edge.
+    # reset is asserted half a cycle after the edge, so the check does not depend on the order in
+    # which a simulator applies a write made at a clock edge
     dut.rst_n.value = 0
     memory.flush()
     await ReadOnly()
@@ -2102,6 +2102,7 @@ async def test_reset_quiet_ports(dut):
     await sb.check(jobs)
 
 
+# cycles from the long job's doorbell to its abort, well inside its decode
 ABORT_AT = 1200
 
 
@@ -2158,7 +2159,7 @@ async def test_cores_finish_together(dut):
         offer_of = {core: cycle for cycle, core in seen}
         return offer_of[short_core] - offer_of[long_core], len(waits) > first_wait
 
-    # An aborted block skips the packing, whose shared port keeps two decoded blocks' dones apart.
+    # an aborted block skips the packing, whose shared port keeps two decoded blocks' dones apart
     delay = 0
     history = []
     for _ in range(5):
