@@ -10,7 +10,9 @@ row's test there. A failing test (the cycle watchdog included) kills the mutant.
 does not build, or a test that runs past the wall-clock limit, is no kill.
 
 prove: checks with eqy that a row changes nothing, from the row's proof script in eqy/, which
-reads the original module as gold and the mutated copy as gate.
+reads the original module as gold and the mutated copy as gate. A row whose change only shows in
+states the design never reaches has an sby script in sby/ instead, which proves on the original
+RTL the invariant that hides the change.
 """
 
 import argparse
@@ -30,6 +32,7 @@ REPO = HERE.parents[1]
 TABLE = HERE / "mutants.csv"
 RANDOM_SOURCE = HERE / "random_source.txt"
 PROOFS = HERE / "eqy"
+INVARIANTS = HERE / "sby"
 NOTE = (
     "# deliberate test bugs: each row is a one-line fault that the named test must catch; "
     "rows are only ever applied to a copy of rtl/"
@@ -430,8 +433,9 @@ def prove(args):
     for key in args.id:
         row = rows[key]
         script = PROOFS / f"{key}.eqy"
-        if not script.is_file():
-            print(f"{key}: {script.relative_to(REPO)} is missing")
+        invariant = INVARIANTS / f"{key}.sby"
+        if not script.is_file() and not invariant.is_file():
+            print(f"{key}: neither {script.relative_to(REPO)} nor {invariant.relative_to(REPO)} exists")
             failed.append(key)
             continue
         folder = work / f"eqy_{key}"
@@ -456,14 +460,15 @@ def prove(args):
         gate = [gate_file if path == REPO / row["file"] else path for path in gold]
         (folder / "gold.f").write_text("".join(f"{path}\n" for path in gold))
         (folder / "gate.f").write_text("".join(f"{path}\n" for path in gate))
-        config = folder / f"{key}.eqy"
-        config.write_text(script.read_text().replace("{gold}", str(folder / "gold.f"))
-                          .replace("{gate}", str(folder / "gate.f")).replace("{proofs}", str(PROOFS))
+        tool, source = ("eqy", script) if script.is_file() else ("sby", invariant)
+        config = folder / source.name
+        config.write_text(source.read_text().replace("{gold}", str(folder / "gold.f"))
+                          .replace("{gate}", str(folder / "gate.f")).replace("{proofs}", str(source.parent))
                           .replace("{repo}", str(REPO)))
-        result = subprocess.run(["eqy", "-f", "-d", str(folder / "run"), str(config)],
+        result = subprocess.run([tool, "-f", "-j", str(args.jobs), "-d", str(folder / "run"), str(config)],
                                 cwd=folder, capture_output=True, text=True)
         (work / f"eqy_{key}.log").write_text(result.stdout + result.stderr)
-        verdict = "equivalent" if result.returncode == 0 else f"not proved (eqy exit {result.returncode})"
+        verdict = "equivalent" if result.returncode == 0 else f"not proved ({tool} exit {result.returncode})"
         print(f"{key} {row['unit']} {row['file']}:{row['line']} {verdict}")
         if result.returncode != 0:
             failed.append(key)
@@ -492,6 +497,7 @@ def main():
     prove_parser = commands.add_parser("prove")
     prove_parser.add_argument("--id", action="append", required=True)
     prove_parser.add_argument("--work", type=Path, default=REPO / "build" / "mutants")
+    prove_parser.add_argument("--jobs", type=int, default=2, help="eqy partitions proved at once")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 

@@ -6,6 +6,7 @@ prep -top bt_harq_haz
 read_slang -DSYNTHESIS -f {gate} --top bt_harq_haz
 prep -top bt_harq_haz
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 10
+engine smtbmc yices

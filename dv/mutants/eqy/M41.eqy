@@ -10,6 +10,7 @@ prep -flatten -top bt_jobq_sched_room
 gold-nomatch u_sched.i_enq_valid
 gold-nomatch u_sched.u_jobs.i_we
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 10
+engine smtbmc yices

@@ -6,6 +6,7 @@ prep -top bt_jobq_fetch
 read_slang -DSYNTHESIS -f {gate} --top bt_jobq_fetch
 prep -top bt_jobq_fetch
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 10
+engine smtbmc yices

@@ -12,6 +12,7 @@ gold-nomatch push
 [partition *]
 amend o_ready
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 10
+engine smtbmc yices
