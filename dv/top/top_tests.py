@@ -4,14 +4,14 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import btmodel
 from env import regs, stimulus
 from env.axi_mem import high
 from env.desc import Descriptor
 from env.scoreboard import ABORT_FROM_DUT, Scoreboard
-from env.tb import Testbench
+from env.tb import RESET_QUIET, Testbench
 
 AMPLITUDE = 12
 QM_VALUES = (1, 2, 4, 6, 8)
@@ -2009,3 +2009,165 @@ async def test_head_write_error(dut):
     await tb.wait_jobs([after])
     await sb.check([after])
     assert tb.ring_head_in_memory(1) == 1
+
+
+def active_ports(dut):
+    return [(name, str(getattr(dut, name).value)) for name in RESET_QUIET if str(getattr(dut, name).value) != "0"]
+
+
+async def reset_during_offer(bench, memory, channel, offer, apb_write=None, cycles=6):
+    """Asserts reset while the block offers on a held AXI channel and an APB transfer is in its access phase."""
+    tb = bench.tb
+    dut = tb.dut
+    memory.hold(channel, True)
+    await wait_until(tb, lambda: high(getattr(dut, offer)), f"an offer on {offer}")
+    await tb.apb.wait()
+
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = int(apb_write is not None)
+    dut.apb_paddr.value = apb_write[0] if apb_write else regs.ID
+    dut.apb_pwdata.value = apb_write[1] if apb_write else 0
+    dut.apb_pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    await FallingEdge(dut.clk)
+    assert high(getattr(dut, offer)) and high(dut.apb_pready), "the offer or the APB access phase is not open"
+
+    # reset is asserted half a cycle after the edge, so the check does not depend on the order in
+    # which a simulator applies a write made at a clock edge
+    dut.rst_n.value = 0
+    memory.flush()
+    await ReadOnly()
+    faults = []
+    for _ in range(cycles):
+        active = active_ports(dut)
+        if active:
+            faults.append((tb.cycles, active))
+        await FallingEdge(dut.clk)
+
+    # the master leaves the interrupted transfer before reset is released, and starts a new one with it
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    await FallingEdge(dut.clk)
+    active = active_ports(dut)
+    if active:
+        faults.append((tb.cycles, active))
+    assert not faults, f"ports active while reset is held: {faults}"
+    ok, value = await apb_access_after_reset(tb, regs.ID)
+    assert ok and value == regs.ID_VALUE, f"first access after reset: ready/error {ok}, data {value:#x}"
+    assert not tb.reset_faults, f"outputs active during reset: {tb.reset_faults}"
+    memory.hold(channel, False)
+
+    # jobs in flight at reset are abandoned
+    for job in list(tb.jobs):
+        tb.jobs.remove(job)
+        if job.desc.harq_en:
+            seg = segment_of(job.desc)
+            bench.sb.forget_harq(job.desc.harq_addr, seg.c * seg.harq_bytes)
+    bench.sb.reset()
+    tb.ring_tail = [0] * 4
+    tb.ring_sequence = [0] * 4
+
+
+@cocotb.test()
+async def test_reset_quiet_ports(dut):
+    """Reset during a held HARQ write address and a held output write beat, each with an APB transfer open."""
+    bench = await bring_up(dut, seed=251, watchdog=400_000, latency=40)
+    tb, sb = bench.tb, bench.sb
+
+    # HARQ write-back address offered
+    await tb.start_ring(0)
+    for slot in (20, 21):
+        desc, transport = failing_harq_job(bench, slot, a=256)
+        await bench.submit(0, desc, transport)
+    await reset_during_offer(bench, tb.harq, "aw", "harq_awvalid", apb_write=(regs.IRQ_ENABLE, 0x1FF))
+
+    # output write beat offered
+    await tb.start_ring(0)
+    for _ in range(2):
+        await bench.run(0, 256, 1, snr_db=6.0)
+    await reset_during_offer(bench, tb.sys, "w", "sys_wvalid")
+    for slot in (20, 21):
+        info = await tb.slot_info(slot)
+        assert info["state"] == regs.SLOT_INVALID and info["generation"] == 0, f"slot {slot}: {info}"
+
+    # the block works again
+    await tb.start_ring(0)
+    jobs = [await bench.run(0, 256, 1, snr_db=2.0, harq_en=1, harq_slot=20), await bench.run(0, 320, 1, snr_db=6.0)]
+    await tb.wait_jobs(jobs)
+    await sb.check(jobs)
+
+
+# cycles from the long job's doorbell to its abort, well inside its decode
+ABORT_AT = 1200
+
+
+async def watch_done_offers(tb, offers, waits):
+    """Logs each new done offer of a core as (cycle, core), and each cycle in which an offer waits."""
+    dut = tb.dut
+    open_offers = 0
+    while True:
+        await FallingEdge(dut.clk)
+        valid = int(dut.core_done_valid.value)
+        ready = int(dut.core_done_ready.value)
+        for core in range(4):
+            if valid >> core & 1 and not open_offers >> core & 1:
+                offers.append((tb.cycles, core))
+        if valid & ~ready:
+            waits.append(tb.cycles)
+        open_offers = valid & ~ready
+
+
+@cocotb.test()
+async def test_cores_finish_together(dut):
+    """An aborted block and a decoded one offer their done in one cycle, and BLOCKS counts one block on each core."""
+    bench = await bring_up(dut, seed=261, watchdog=300_000, latency=40, stall=0.0)
+    tb, sb = bench.tb, bench.sb
+    await tb.start_ring(0)
+    offers, waits = [], []
+    cocotb.start_soon(watch_done_offers(tb, offers, waits))
+    bits = bench.rng.integers(0, 2, 256)
+    jobs = []
+
+    async def pair(delay):
+        """Gap from the aborted block's done offer to the decoded one's, with the second doorbell delay cycles later."""
+        before = await counters(tb)
+        first_offer = len(offers)
+        first_wait = len(waits)
+        long = await bench.run(0, 256, 1, iter_limit=12, et_en=0, bits=bits)
+        start = tb.cycles
+        await ClockCycles(dut.clk, delay)
+        short = await bench.run(0, 256, 1, iter_limit=1, et_en=0, bits=bits)
+        assert tb.cycles - start < ABORT_AT, f"the second doorbell ends {tb.cycles - start} cycles after the first"
+        await ClockCycles(dut.clk, ABORT_AT - (tb.cycles - start))
+        assert await abort_job(tb, long), "the abort found no job"
+        await tb.wait_jobs([long, short])
+        jobs.extend([long, short])
+        after = await counters(tb)
+        seen = offers[first_offer:]
+        cores = [core for _, core in seen]
+        assert len(seen) == 2 and cores[0] != cores[1], f"the two blocks did not end on two cores: {seen}"
+        moved = [after["blocks"][core] - before["blocks"][core] for core in range(4)]
+        assert moved == [cores.count(core) for core in range(4)], f"BLOCKS moved by {moved}, done offers {seen}"
+
+        # the decoded block ran one iteration, and the aborted one more
+        short_core, long_core = sorted(cores, key=lambda core: after["iterations"][core] - before["iterations"][core])
+        offer_of = {core: cycle for cycle, core in seen}
+        return offer_of[short_core] - offer_of[long_core], len(waits) > first_wait
+
+    # an aborted block skips the packing, whose shared port keeps two decoded blocks' dones apart
+    delay = 0
+    history = []
+    for _ in range(5):
+        gap, met = await pair(delay)
+        history.append((delay, gap, met))
+        if gap == 0:
+            break
+        delay -= gap
+    assert history[-1][1] == 0 and history[-1][2], f"the two done offers did not meet (delay, gap, offer waited): {history}"
+    LOG.info("done offers met (delay, gap, offer waited): %s", history)
+    await sb.check(jobs)
