@@ -337,9 +337,30 @@ because the full-size decoder and core tests take 30 to 40 minutes, and each com
 names the one case of its module. A row that survives its short test is run again with
 the unit's longer test, and its status says where that was not done.
 
-A row that no test can observe is proved equivalent with eqy.
-``python3 dv/mutants/mutants.py prove --id M..`` reads the original module as gold and the
-mutated copy as gate, with the row's script in ``dv/mutants/eqy``.
+Three rows gained a check after surviving. M93 names ``test_small[rom_contention]``, where
+the decoder bench asserts that the base-graph ROM never serves a port twice in a row while
+another port asks. M103 to M106 name ``test_reset_quiet_ports``, which asserts reset while
+the block offers a HARQ write address or an output write beat on a held channel, with an
+APB transfer in its access phase, and checks every port from that cycle to the release.
+M107 names ``test_cores_finish_together``, which makes an aborted block's done meet a
+decoded block's on another core and checks each core's ``BLOCKS``. Two decoded blocks'
+dones never meet, because each follows its block's last word into the reorder buffer, whose
+port takes one word per cycle.
+
+A row that no test can observe is proved equivalent with
+``python3 dv/mutants/mutants.py prove --id M..``. A script in ``dv/mutants/eqy`` has eqy
+read the original module as gold and the mutated copy as gate, and prove every partition
+with its sby strategy, k-induction to depth 10. The proofs first used eqy's sat strategy,
+which passed a one-register design that loads ``x`` against the same design loading
+``!x``. The sby strategy fails that pair, and every proof was run again with it.
+
+Some rows change behaviour only in states that the design never reaches. For these a
+script in ``dv/mutants/sby`` has sby prove the invariant that hides the change on the
+original RTL, from a reset in the first cycle. A copy with each invariant negated fails,
+which shows that the check sees the states it is about. For M91 and M95 the copy bounds the
+looked-up circulant below 2 instead, because a run to the last circulant takes too long.
+Its counterexample is found at the 41st cycle, and sby then stops with an error while
+converting the trace.
 
 ===== ========================================================== ===========================
 Row   Fault                                                      Why it changes nothing
@@ -352,14 +373,27 @@ M43   the ring loop runs once more, past the rings               writes out of r
 M99   the register slice pushes without its ready term           both uses of the push need
                                                                  an empty skid register, so
                                                                  the ready is high
-M41   the scheduler writes a job's entry time without its        holds only while an offer
-      ready term                                                 always finds room
+M65   the data path's busy output drops ``count_a_valid_r``      sby: it is only set with
+                                                                 ``rf_valid_r``, which stays
+                                                                 in the output
+M70   the check unit takes a CRC request without the unpacker's  sby: the unpacker is ready
+      ready                                                      whenever the unit is idle
+M57   the load unit sets its first-column flag in the flush      sby: the assembly register
+      state                                                      is zero for every flush
+                                                                 column the flag blanks
+M91   a BG1 lane one past the last circulant reads the table     sby: the scheduler's front
+                                                                 never selects a lane at or
+                                                                 past the last circulant
+M95   ROM entries past the last circulant read as all ones       as M91
 ===== ========================================================== ===========================
 
-M41 is proved on a wrapper that gates the offer with the scheduler's ready on both sides.
-The wrapper matches the design as long as the scheduler's ``enqueue_has_room`` assertion
-holds, which every simulation checks but no proof covers. M13 and M28 are waived with the
-reasons given in their rows.
+M41, the scheduler writing a job's entry time without its ready term, was proved with the
+sat strategy on a wrapper that gates the offer with the scheduler's ready on both sides. The
+sby strategy proved 1,941 of that wrapper's 8,085 partitions, none failing, and was stopped
+after an hour, so M41 now counts as surviving. The wrapper would in any case match the
+design only while the scheduler's ``enqueue_has_room`` assertion holds, which every
+simulation checks but no proof covers. M13 and M28 are waived with the reasons given in
+their rows.
 
 The HARQ bench stops a run after 20,000 cycles without a handshake at its ports, far above
 its longest decode of 1,500 cycles. A mutant that hangs the unit then ends at that
@@ -368,40 +402,43 @@ watchdog instead of the wall-clock limit.
 Verilator 5.052 writes an index past the top of a packed vector into its lowest element,
 where the language drops the write. M16 runs a loop one element past such a vector and was
 killed only through that fault. It counts as killed below, although by the language rules
-it is equivalent, which was not proved.
+it is equivalent.
 
-============= ==== ====== ========== ====== ======== =======
+============= ==== ====== ========== ====== ======== ================
 Unit          Rows Killed Equivalent Waived Survived Ran on
-============= ==== ====== ========== ====== ======== =======
+============= ==== ====== ========== ====== ======== ================
 ``common``    6    5      1          0      0        cda2e72
 ``bt_dsched`` 7    6      0          1      0        cda2e72
-``bt_dpath``  7    5      0          0      2        cda2e72
-``bt_bg_rom`` 6    2      0          0      4        both
-``bt_chk``    6    5      0          0      1        d8bb059
+``bt_dpath``  7    5      1          0      1        cda2e72
+``bt_bg_rom`` 6    3      2          0      1        cda2e72, 043a2fb
+``bt_chk``    6    5      1          0      0        d8bb059
 ``bt_core``   6    6      0          0      0        d8bb059
 ``bt_rrec``   7    7      0          0      0        d8bb059
-``bt_load``   6    5      0          0      1        d8bb059
+``bt_load``   6    5      1          0      0        d8bb059
 ``bt_ingest`` 6    5      0          0      1        d8bb059
-``bt_harq``   8    6      1          1      0        both
-``bt_top``    6    1      0          0      5        d8bb059
+``bt_harq``   8    6      1          1      0        cda2e72, d8bb059
+``bt_top``    6    6      0          0      0        d8bb059, 40b9628
 ``bt_disp``   7    7      0          0      0        0e6cb89
 ``bt_csr``    6    6      0          0      0        0e6cb89
 ``bt_out``    7    7      0          0      0        d8bb059
-``bt_jobq``   7    4      3          0      0        both
-all           98   77     5          2      14
-============= ==== ====== ========== ====== ======== =======
+``bt_jobq``   7    4      2          0      1        cda2e72, d8bb059
+all           98   83     9          2      4
+============= ==== ====== ========== ====== ======== ================
 
 Every row has a result on the final RTL. The rows ran on commits cda2e72 and d8bb059, whose
 ``rtl/`` is that of the release, except the ``bt_disp`` and ``bt_csr`` rows, which ran on
 0e6cb89. ``rtl/disp``, ``rtl/csr``, ``rtl/pkg`` and the common modules those units use are
-the same on all three commits. The eqy proofs hold on the final RTL.
+the same on all three commits. M93 ran again on 043a2fb and M103 to M107 on 40b9628, with
+the checks named above, and the proofs ran on e9168b5. The ``rtl/`` of these three commits
+is also that of the release.
 
-The fourteen survivors are listed among the README's known issues with the test that should
-have caught each. M65, M67 and M91 are equivalent by reasoning, which was not proved. The
-five ``bt_top`` survivors change the reset gating of a port or a counter's block pulse,
-which ``test_smoke`` does not observe, and M107 survives ``test_core_counters`` as well. M93 to M95 change ``bt_bg_rom`` entries and survive
-the 16-lane decoder cases, and were not run with ``test_full_size``. M45, M57 and M70 have
-not been analysed, nor has M107.
+The four survivors are listed among the README's known issues with the test that should
+have caught each. M45, M67 and M94 are equivalent by reasoning, which was not proved. M45
+only lets ``previous_r``, which has no reset, load in reset or in the cycle after it, and
+every block loads that register again before a beat that uses it leaves. M67 and M94 run a
+loop one element past a vector, whose writes the language drops. eqy did not finish M94's
+ROM tables in 98 minutes, nor M67's data path in 30 minutes at 384 lanes or 14 minutes at
+16 lanes. M41 survives because its proof was not finished with the sby strategy.
 
 Where tests run
 ---------------

@@ -96,7 +96,7 @@ synthesized and timed but not laid out.
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq; bt_core reached global routing with 2,485 tracks of overflow | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
-| Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 77 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 14 survive | `make mutants` |
+| Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 83 killed (1 of them only through a simulator fault), 9 proved equivalent, 2 waived, 4 survive | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 79 minutes on a clean clone at a load average of 11 to 21 (`make test` 31 minutes, `make test-sim2` 41, `make formal` 5); not measured on an idle machine | `.ci/run` |
 
 ## Known issues
@@ -151,35 +151,33 @@ Each line names the issue and its reason or best figure.
   whose own proof (`make -C formal wr_queue`) was undecided after 30 minutes. The rate
   proof takes a port that answers every write within 8 cycles, or covers any answer time
   only while fewer than 64 writes are outstanding.
-- Mutants: every row of `dv/mutants/mutants.csv` has a result on the final RTL: 77 killed,
-  5 proved equivalent, 2 waived and 14 surviving (`make mutants`). The `bt_disp` and
+- Mutants: every row of `dv/mutants/mutants.csv` has a result on the final RTL: 83 killed,
+  9 proved equivalent, 2 waived and 4 surviving (`make mutants`). The `bt_disp` and
   `bt_csr` rows were judged on an earlier commit whose RTL is the same for those units,
   with a lint of their own module only, where later rows lint the whole top.
-- Mutants surviving, each with the test that should have caught it: M45
-  (`bt_ingest_stream` reset of `s1_valid_r`, `dv/unit/ingest`), M57 (`bt_load` fill flag
-  in its flush state, `dv/unit/load`), M70 (`bt_chk` CRC take without the unpacker's ready,
-  `dv/unit/chk/test_chk.py` and `test_core.py`), M93, M94 and M95 (`bt_bg_rom` entries,
-  `dv/unit/dec/test_dec.py::test_small`), and M103 to M107 (`bt_top` reset gating of four
-  ports and the core block pulse of the counters, `test_smoke`, and M107 also
-  `test_core_counters`). M45, M57, M70 and M107 have not been analysed, and M103 to M106
-  were not run with a test that observes those ports in reset.
-- Mutants: M41 is proved equivalent only while the scheduler's `enqueue_has_room` assertion
-  holds, which simulation checks and no proof covers.
+- Mutants surviving, each with the test that should have caught it: M41 (`bt_jobq_sched`
+  entry time written without the ready term, `dv/unit/jobq`), M45 (`bt_ingest_stream`
+  reset of `s1_valid_r`, `dv/unit/ingest`), M67 (`bt_dpath` line 300, a loop one lane past
+  a vector, `dv/unit/dec/test_dec.py::test_small`) and M94 (`bt_bg_rom` line 35, a loop one
+  entry past a word, `test_small`). M67 and M94 were not run with `test_full_size`. M45,
+  M67 and M94 are equivalent by reasoning, which was not proved. M45 only lets a register
+  without reset load in reset or in the cycle after it, and every block loads it again
+  before a beat uses it. M67 and M94 only write past a vector, which the language drops,
+  and eqy did not finish their partitions in 30 and 98 minutes.
+- Mutants: eqy's sat strategy passed a one-register design that loads `x` against the same
+  design loading `!x`, so every eqy proof was run again with its sby strategy. M29, M32,
+  M43 and M99 hold under it. M41's run was stopped after 1,941 of its 8,085 partitions,
+  none failing, so M41 counts as surviving. Its proof would in any case hold only while the
+  scheduler's `enqueue_has_room` assertion holds, which simulation checks and no proof
+  covers.
+- Mutants: M57, M65, M70, M91 and M95 change behaviour only in states the design never
+  reaches. sby proves on the original RTL the invariant that hides each change
+  (`dv/mutants/sby`), and a negated copy of each fails. For M91 and M95 the proof covers
+  the scheduler's reads of the shift table, and that the rows change only entries past the
+  last circulant is read from the ROM's code, not proved.
 - Mutants: Verilator 5.052 writes an index past the top of a packed vector into its lowest
   element, where the language drops the write. M16, a loop run one lane too far, was killed
   only through that fault. By the language rules it is equivalent, which was not proved.
-- Mutants: M65 (rtl/dec/bt_dpath.sv, line 516) survives
-  `dv/unit/dec/test_dec.py::test_small`, the test that should catch it, and was not run with
-  the unit's longer test. It is equivalent by reasoning, because the dropped busy term is
-  only set with `rf_valid_r`, which was not proved.
-- Mutants: M67 (rtl/dec/bt_dpath.sv, line 300) survives
-  `dv/unit/dec/test_dec.py::test_small`, the test that should catch it, and was not run with
-  the unit's longer test. By the language rules it is equivalent, because the write past the
-  vector is dropped, which was not proved.
-- Mutants: M91 (rtl/dec/bt_bg_rom.sv, line 39) survives
-  `dv/unit/dec/test_dec.py::test_small`, the test that should catch it, and was not run with
-  the unit's longer test. It is equivalent by reasoning, because the ROM entry it changes is
-  padding past the last BG1 circulant that no read addresses, which was not proved.
 - Two rows of the interface chapter's table of requests that meet (a doorbell and a fetch
   of the same ring in one cycle, two cores finishing in one cycle) cannot be made to meet
   from the ports and rest on the unit benches.
