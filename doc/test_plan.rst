@@ -211,8 +211,10 @@ HARQ regions of two jobs that overlap        ``test_harq_retx_behind_writeback``
                                              ``test_harq_clear_before_read_stage``
 output or status regions of two jobs that    ``test_requests_meet_registers``      two jobs share both areas, every byte and
 overlap                                                                            word is one of the two jobs' own
-two cores finishing in one cycle             ``test_random_jobs``                  stressed with four busy cores, output
-                                             ``test_random_mixed``                 order by dispatch
+two cores finishing in one cycle             ``test_cores_finish_together``        an aborted block's done meets a decoded
+                                             ``test_random_jobs``                  block's, and each core's ``BLOCKS`` counts
+                                             ``test_random_mixed``                 one; four busy cores, output order by
+                                                                                   dispatch
 CNT_CTRL write and a count in one cycle      ``test_core_counters``                the clear is written while every core
                                                                                    decodes, so every counter counts in its
                                                                                    cycle
@@ -221,10 +223,12 @@ the same bit                                                                    
                                                                                    outcome changes
 ============================================ ===================================== ===========================================
 
-Two rows cannot be made to meet from the ports: a doorbell against a fetch of the same
-ring, because the fetch decision is internal, and two cores finishing in one cycle,
-because decode start times depend on the front end. Their exact cycles are left to the
-benches of the job queue and the dispatch unit.
+A doorbell against a fetch of the same ring cannot be made to meet from the ports, because
+the fetch decision is internal, and its exact cycles are left to the job queue's bench. Two
+decoded blocks never offer their done in one cycle, because each done follows its block's
+last word into the reorder buffer, which takes one word per cycle. An aborted block skips
+that step, so ``test_cores_finish_together`` moves a second doorbell until a decoded block's
+done meets an aborted one's.
 
 The throughput test reads the four ``BUSY_CYCLES`` counters over APB every 64 cycles. The
 sustained window runs from the first decode start to the last decode end, both taken from
@@ -471,9 +475,9 @@ proofs on every core.
 =================== ================================================== ===================
 Target              Tests                                              Where
 =================== ================================================== ===================
-``make test``       every unit bench and the 27 top-level tests, with  CI
+``make test``       every unit bench and the 29 top-level tests, with  CI
                     the shortened cases below
-``make test-sim2``  the same 27 top-level tests on the second          CI
+``make test-sim2``  the same 29 top-level tests on the second          CI
                     simulator
 ``make formal``     the proofs of ``formal/``                          CI
 ``make perf``       the tests marked ``perf``: ``test_large_blocks``,  on demand

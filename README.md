@@ -189,9 +189,11 @@ Each line names the issue and its reason or best figure.
 - Mutants: Verilator 5.052 writes an index past the top of a packed vector into its lowest
   element, where the language drops the write. M16, a loop run one lane too far, was killed
   only through that fault. By the language rules it is equivalent, which was not proved.
-- Two rows of the interface chapter's table of requests that meet (a doorbell and a fetch
-  of the same ring in one cycle, two cores finishing in one cycle) cannot be made to meet
-  from the ports and rest on the unit benches.
+- A doorbell and a fetch of the same ring in one cycle, a row of the interface chapter's
+  table of requests that meet, cannot be made to meet from the ports and rests on the job
+  queue's bench. Two cores finishing in one cycle is reached from the ports only with an
+  aborted block (`test_cores_finish_together`), because two decoded blocks' dones are kept
+  apart by the reorder buffer.
 - An abort that reaches a core whose result is already offered to dispatch leaves that
   offer unchanged, because a handshake payload must hold, and relies on the dispatch and
   output units to report the block as aborted. An abort while the decoder's end record
