@@ -120,6 +120,12 @@ Test                                       Content                              
                                            interrupt, a job fetched before the error that still
                                            completes, no fetch while halted, and a job after the
                                            ring is enabled again
+``test_reset_quiet_ports``                 reset asserted half a cycle after an edge while a HARQ
+                                           write address or an output write beat is held and an
+                                           APB access phase is open, every output quiet from then
+                                           on, slots INVALID, then jobs against the model
+``test_cores_finish_together``             an aborted block's done and a decoded block's offered in
+                                           one cycle, one ``BLOCKS`` count on each core
 ========================================== ========================================================== ========
 
 The two cases planned from the HARQ ordering models run in
