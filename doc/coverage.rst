@@ -86,12 +86,11 @@ because its unit figures leave out the other benches.
 Results
 -------
 
-The figures below come from ``make coverage`` (``python3 dv/coverage/run.py --jobs 4``),
-run once in full on the final RTL with every unit bench and all 27 top-level tests of
-``make test``. All 105 bench tests passed and every simulation wrote its data. The run
-passed. It took 45 minutes on four workers of a shared machine, and its tests used 4,684
-CPU seconds. Every unit is
-above 90% of its lines and of its branches.
+The figures below come from ``make coverage`` (``python3 dv/coverage/run.py --jobs 3``),
+run once in full on the release RTL with every unit bench and all 29 top-level tests of
+``make test``. All 107 bench tests passed and every simulation wrote its data. The run
+passed. It took 27 minutes on three workers of a shared machine, and its tests used 3,496
+CPU seconds. Every unit is above 90% of its lines and of its branches.
 
 ========== ============== ======== ============== ========
 Unit       Lines          %        Branches       %
