@@ -33,7 +33,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-export MACRO_PLACE_HALO = 2 2
+# Units with fakeregfile_128x64 columns keep more room to the left and right of each macro, where
+# its pins are, because global routing overflowed next to those pins with 2 um.
+macro_halo_ingest = 4 2
+macro_halo_out = 8 2
+macro_halo_rrec = 4 2
+export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
 # one unit cannot hold the run for an hour.
