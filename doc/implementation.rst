@@ -372,10 +372,13 @@ stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
 ``make pnr-run PNR_UNIT=<unit>`` lays out one, and ``PNR_UNIT=core`` lays out one
 ``bt_core`` with its macros. Every unit takes ``syn/config.mk`` and ``syn/bt_top.sdc``
 (``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for ``bt_disp``, whose die is sized
-by its 1,303 ports, and 40 % for ``bt_core``). The macros are placed by the flow's macro
-placer with a halo of 2 µm. Detailed routing stops after 20 passes, and a unit that has not
-converged by then is reported with its violations. ``PNR_BUDGET`` (seconds) ends the long
-steps of a run early, and the run then fails.
+by its 1,303 ports, and 35 % for ``bt_core``). The macros are placed by the flow's macro
+placer with a halo of 2 µm. ``bt_ingest`` and ``bt_rrec`` keep 4 µm to the left and right
+of each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``).
+``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below.
+Detailed routing stops after 20 passes, and a unit that has not converged by then is
+reported with its violations. ``PNR_BUDGET`` (seconds) ends the long steps of a run early,
+and the run then fails.
 
 The routed design is then timed at both corners with the extracted parasitics
 (``syn/layout_check.tcl``), and ``syn/layout_report.py`` reads the flow's reports. A
@@ -387,148 +390,171 @@ A run that stopped before its end is timed by ``make pnr-stage PNR_UNIT=<unit>``
 last finished stage (global routing, clock tree, placement or floorplan), at both corners,
 with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
-never counted as clean. The layouts of ``bt_rrec``, ``bt_harq``, ``bt_core`` and ``bt_dec`` and
-the second attempt on ``bt_load`` were made from netlists of the RTL at commit ``d425fc9``.
+never counted as clean.
 
-========= ======= ====== ========= ======== ========== ======== ======== ======== ======== ================ ======== ===========
-Unit      Cells   Macros Core area Overflow Router DRC WC setup BC setup WC hold  BC hold  Stage reached    Attempts Measured by
-                         (µm²)              (passes)
-========= ======= ====== ========= ======== ========== ======== ======== ======== ======== ================ ======== ===========
-bt_csr    10,023  0      2,447     0        0          126      278      48       19       finished, clean  1        pnr-run
-bt_disp   1,289   0      1,262     0        0          31       231      12       6        finished, clean  1        pnr-run
-bt_jobq   34,387  8      12,040    0        0          63       256      64       11       finished, clean  1        pnr-run
-bt_chk    24,598  6      8,839     11       0          168      303      45       12       finished         2        pnr-run
-bt_load   128,589 24     172,800   267      0          268      388      44       12       finished         2        pnr-run
-bt_rrec   105,409 96     81,694    35       7,349 (3)  455      871      30       0        detailed routing 1        pnr-stage
-bt_harq   103,326 44     44,512    598      3,486 (9)  26       231      -27      -54      extraction       1        pnr-stage
-bt_ingest -       -      -         -        615 (11)   -        -        -        -        detailed routing 2        pnr-run
-bt_out    -       -      -         -        2,876 (9)  -        -        -        -        extraction       1        pnr-run
-bt_core   870,687 242    522,582   2,485    -          64       650      38       0        global routing   1        pnr-stage
-bt_dec    649,906 212    281,627   -        -          221      1,114    40       -3       placement        1        pnr-stage
-========= ======= ====== ========= ======== ========== ======== ======== ======== ======== ================ ======== ===========
+Every row but that of ``bt_dec`` was laid out from the netlists of ``make synth`` on the
+final RTL, at commit ``3aa4c85``. The row of ``bt_dec`` comes from a netlist of commit
+``d425fc9`` and was not repeated.
+
+========= ======= ====== ========= ============= ========== ======== ======== ======= ======= =============== ======== ===========
+Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Stage reached   Attempts Measured by
+                         (µm²)     (edges)
+========= ======= ====== ========= ============= ========== ======== ======== ======= ======= =============== ======== ===========
+bt_csr    10,443  0      2,560     0 (0)         0          314      373      54      24      finished, clean 2        pnr-run
+bt_disp   1,081   0      1,060     0 (0)         0          40       234      12      6       finished, clean 2        pnr-run
+bt_jobq   34,532  8      12,165    0 (0)         0          31       238      46      15      finished, clean 2        pnr-run
+bt_ingest 26,986  16     15,332    0 (0)         0          786      1,100    47      6       finished, clean 4        pnr-run
+bt_out    75,589  25     32,744    0 (0)         0          40       249      42      3       finished, clean 5        pnr-run
+bt_chk    24,857  6      8,849     1 (3)         0          130      285      42      12      finished        3        pnr-run
+bt_rrec   114,742 96     81,694    21 (11)       0          482      936      33      0       finished        4        pnr-run
+bt_harq   103,326 44     44,512    644 (229)     0          -15      233      20      -17     finished        3        pnr-run
+bt_load   125,204 24     172,800   6,740 (5,000) 0          131      370      46      14      finished        3        pnr-run
+bt_core   891,060 242    597,294   -             -          2        623      33      -1      global routing  2        pnr-stage
+bt_dec    649,906 212    281,627   -             -          221      1,114    40      -3      placement       1        pnr-stage
+========= ======= ====== ========= ============= ========== ======== ======== ======= ======= =============== ======== ===========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
-picoseconds. Where the run stopped in detailed routing, the violations are those of the last
-pass that ended, and the number of passes is in parentheses. Rows measured by ``pnr-stage``
-give the timing after the repair of the last finished stage.
+picoseconds. Overflow is in tracks at the end of global routing, and the edges still over
+capacity after repair are in parentheses. Those edges are counted in the router's
+congestion report, which lists fewer than its log states (for ``bt_load`` 5,000 against
+5,897, for ``bt_harq`` 229 against 270). Rows measured by ``pnr-stage`` give the timing
+after the repair of the last finished stage. Attempts count every layout of the unit, those
+from older netlists included, and each row gives the attempt whose settings
+``syn/config.mk`` holds.
 
-``bt_csr``, ``bt_disp`` and ``bt_jobq`` were laid out before detailed routing was limited
-to 20 passes, and converged in 6 to 8.
+Every finished layout converged in detailed routing, in 6 or 7 passes (``bt_disp`` in 3 and
+``bt_load`` in 11). The flow took from 15 s (``bt_disp``) to 1,211 s (``bt_load``) after
+synthesis, on two cores.
 
-``bt_chk`` ends global routing with 11 tracks of overflow on 11 edges, and 3 edges are still
-over capacity after repair, all in one spot of the die. Detailed routing then finishes with
-no violation, but the layout is not clean by the rule above. A second attempt at 35 %
-utilization (``make pnr-run PNR_UNIT=chk`` with ``utilization_chk = 35``) left 12 tracks
-and 6 edges, with setup slacks of 245 and 336 ps and hold slacks of 42 and 12 ps. The table
-gives the first attempt, whose settings ``syn/config.mk`` holds.
+``bt_chk`` ends global routing with 1 track of overflow on M4, and 3 edges are still over
+capacity after repair. Its two earlier attempts, from an older netlist, left 11 and 12
+tracks. It has had three attempts and was not laid out again.
 
 ``bt_load`` routes without a violation and meets timing at both corners, but global routing
-ends with 267 tracks of overflow, and 219 edges are still over capacity after repair. Its
-24 ``fakeram7_256x256`` macros each have 525 pins in one column on one edge. A second
-attempt with a macro halo of 8 µm left more overflow (760 tracks, 703 edges after repair)
-and was stopped at the start of detailed routing. Its timing after global routing was 267
-and 383 ps of setup slack and 39 and 12 ps of hold slack (``make pnr-stage``). Of the edges
-over capacity, 441 lie within 12 µm of a macro's pin column. The table gives the first
-attempt, whose settings ``syn/config.mk`` holds.
+ends with 6,740 tracks of overflow, most of it on M6 and M7. Of the 5,000 edges in the
+congestion report after repair, 4,246 lie within 3 µm of a macro. Its 24
+``fakeram7_256x256`` macros each have 525 pins in one column on one edge. The first
+attempt, on a netlist from before the synthesis buffer trees, left 267 tracks, and the
+second, with a halo of 8 µm, 760. The first is the best of the three, but its netlist no
+longer matches the RTL. It has had three attempts and was not laid out again.
+
+``bt_harq`` misses hold at BC and setup at WC. Its clock tree has a latency of about 235 ps
+at BC, and ``syn/bt_top.sdc`` gives the inputs a minimum delay of 35 ps from the ideal
+clock edge, so repair has to pad every input path by the tree's latency. Repair stops at
+the flow's limit on hold buffers, after 17,226 of them. The worst hold ends left are the
+write-data pins of the macros (-17 ps at BC), and the padding on the input path from
+``i_blk`` takes its setup slack (-15 ps at WC). With the halo of 4 µm (third attempt) the
+clock tree is later, 426 ps at WC, and the inputs miss hold by up to 221 ps at WC and
+137 ps at BC, so the table gives the second attempt. The SDC was not changed.
 
 Macros with pins beside their supply rails
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit with ``fakeregfile_128x64`` macros that reached detailed routing (``bt_ingest``,
-``bt_rrec``, ``bt_harq`` and ``bt_out``) ends it with hundreds to thousands of violations at
-those macros' pin columns, and ``bt_core`` holds 68 of them. The cause is in the macro's
-LEF. Its M4 supply rails start 0.048 µm from the pin edge, so a signal pin ends 0.024 µm from a rail. M4 needs 0.072 µm beside metal
-wider than 0.025 µm, and the rails are 0.096 µm wide. Of the 210 signal pins, 78 lie beside a
-rail. A wire or via that lands on one of them in M4 breaks that spacing against the macro's
-own rail unless its metal stays within the pin's outline, which leaves the router few legal
-ways in. ``fakeregfile_64x64`` and ``fakeregfile_32x46`` start their rails 0.096 µm from the
-pin edge, 0.072 µm from the pin, and route clean in ``bt_jobq`` and ``bt_chk``.
-``fakeram7_256x256`` has the same rails as ``fakeregfile_128x64`` but an M4 obstruction over
-its whole outline, and routes clean in ``bt_load``.
+The platform's abstract of ``fakeregfile_128x64`` starts its M4 supply rails 0.048 µm from
+the pin edge, so a signal pin ends 0.024 µm from a rail. M4 needs 0.072 µm beside metal
+wider than 0.025 µm, and the rails are 0.096 µm wide. Of the 210 signal pins, 78 lie beside
+a rail, and a wire or via that lands on one of them in M4 breaks that spacing against the
+macro's own rail. ``fakeregfile_64x64`` and ``fakeregfile_32x46`` start their rails
+0.072 µm from the pins.
 
-In ``bt_harq``, 3,201 of the 3,648 violations after 6 passes were of this kind (M4, against
-a fixed shape, within 0.15 µm of a ``fakeregfile_128x64`` pin column), and in ``bt_rrec``
-5,728 of 7,349 after 3 passes, with nearly all the rest on M5 and M6 at the same columns.
-A larger halo (``bt_ingest``, second attempt) does not act on this spacing, and neither do
-vias kept inside the pins, because the M4 enclosure of the platform's M4 to M5 via reaches
-0.011 µm past the pin towards the rail. No setting of ``syn/config.mk`` changes the
-geometry. The macro's abstract would have to keep its rails 0.072 µm from the pins, as the
-other ``fakeregfile`` shapes do, and until then no layout that holds ``fakeregfile_128x64``
-has routed clean here, which includes every core and the whole top.
+``pnr-run`` therefore writes a copy of the abstract into the layout's folder
+(``syn/macro_lef.py``), and ``syn/config.mk`` reads it in place of the platform's
+(``BT_FIXED_MACROS``). The copy starts every M4 supply rail that comes closer to a signal
+pin than 0.072 µm at exactly that distance, which shortens 80 of the 88 M4 supply rects by
+0.048 µm at the pin edge. The script fails if a rail still breaks the rule. Nothing else in
+the abstract changes, and the platform's file is left as it is. The macro is a stand-in
+with no layout of its own, so the copy describes no real cell, and the abstract of a real
+register file would have to be checked the same way.
 
-======= =============== ================================ ===================================
-Attempt Macro halo (µm) Detailed routing                 Stopped
-======= =============== ================================ ===================================
-1       2 x 2           615 violations after 11 passes   ``bt_ingest``, by hand, not converging
-2       10 x 10         1,406 violations after 11 passes ``bt_ingest``, by hand, not converging
-======= =============== ================================ ===================================
+With the platform's abstract, every unit with this macro that reached detailed routing
+ended it with hundreds to thousands of violations at the macros' pin columns. With the
+copy, each of them routes without a violation in 6 passes. The earlier runs were made from
+older netlists.
 
-``bt_ingest`` was stopped in detailed routing twice, so it has no timing. ``bt_out`` was laid
-out once. Detailed routing ended after 9 passes with 2,876 violations, and extraction then
-refused the layout (362 faults), so it has no timing. Its 20 ``fakeregfile_128x64`` macros
-hold the reorder buffer. It was not laid out a second time, because neither setting that
-was open to it (a larger halo, or vias kept inside the pins) acts on the cause above.
+========= ===================================== ================
+Unit      Platform abstract                     Corrected copy
+========= ===================================== ================
+bt_ingest 615 after 11 passes, stopped by hand  0 after 6 passes
+bt_out    2,876 after 9 passes                  0 after 6 passes
+bt_rrec   7,349 after 3 passes, stopped by hand 0 after 6 passes
+bt_harq   3,486 after 9 passes                  0 after 6 passes
+========= ===================================== ================
 
-``bt_rrec`` was stopped by hand after 3 passes, and ``bt_harq`` after 7 passes of its
-first run, both to free memory for the core. The flow of ``bt_harq`` was then resumed from
-its global routing. Detailed routing ended by itself after 9 passes with 3,486 violations,
-525 shorts and 28 opens among them, nearly all at the ``fakeregfile_128x64`` pin columns,
-and extraction refused the layout (534 faults). Neither unit has timing after detailed
-routing, and both rows give the timing after global routing.
+What remains at these macros is overflow in global routing, nearly all of it one track on
+M6 on an edge next to a ``fakeregfile_128x64``. With the halo of 2 µm, every edge over
+capacity after repair in ``bt_ingest``, ``bt_out`` and ``bt_rrec``, and 208 of 229 in
+``bt_harq``, lies within 3 µm of one of these macros. A wider halo to the left and right of
+the macros, where their pins are, cut the overflow of every unit and cleared ``bt_ingest``
+and ``bt_out``.
 
-Both meet setup after global routing. ``bt_harq`` misses hold on its inputs by up to 54 ps
-at BC. Its clock tree has a latency of about 235 ps at BC, and ``syn/bt_top.sdc`` gives the
-inputs a minimum delay of 35 ps from the ideal clock edge, so repair has to pad every input
-path by the tree's latency. Repair added 17,226 hold buffers and left 730 ends failing.
+========= ========== ========= ========= =========
+Unit      2 µm       4 µm      6 µm      8 µm
+========= ========== ========= ========= =========
+bt_ingest 3 (3)      0 (0)     -         -
+bt_out    31 (29)    7 (7)     1 (1)     0 (0)
+bt_rrec   86 (62)    21 (11)   49 (41)   -
+bt_harq   644 (229)  59 (51)   -         -
+========= ========== ========= ========= =========
+
+The figures are tracks of overflow, with the edges still over capacity after repair in
+parentheses, for a halo of 2 µm above and below each macro and the width given beside it,
+all from ``make pnr-run``. The runs with other halos than 2 µm were made with
+``MACRO_PLACE_HALO`` set on the command line and the unit's netlist kept
+(``PNR_SYNTH=0``). Every one of them routed without a DRC violation and met setup at both
+corners. ``bt_rrec`` at 6 µm missed hold at BC by 3 ps, and ``bt_harq`` at 4 µm missed hold
+at both corners, by up to 221 ps. ``syn/config.mk`` holds the halo of the best run of each unit.
 
 Core
 ~~~~
 
-One ``bt_core`` was laid out once, with its 242 macros (24 ``fakeram7_256x256``, 68
-``fakeregfile_128x64`` and 150 ``fakeregfile_64x64``, 121,245 µm² with the flow's count) and
-606,282 cells from synthesis. At a core utilization of 40 % the die is 727 µm square
-(528,615 µm²), and the standard cells fill 25 % of the core after placement. The run was
-given a budget of 10,348 s (``PNR_BUDGET``), after which its long steps end.
+One ``bt_core`` was laid out twice, with its 242 macros (24 ``fakeram7_256x256``, 68
+``fakeregfile_128x64`` and 150 ``fakeregfile_64x64``, 121,245 µm² with the flow's count).
+The second attempt, on the current netlist of 606,767 cells, was made at a core utilization
+of 35 % (die 777 µm square, core 597,294 µm²) on four cores, with a budget of 14,000 s
+(``PNR_BUDGET``).
 
-============================== ========== ======= ======= ======== ========
-Stage                          Wall time  Peak    Cells   Setup    Hold
-                               (min)      (GB)            (ps)     (ps)
-============================== ========== ======= ======= ======== ========
-floorplan and its repair       8.3        3.8     620,739 13       -5
-macro placement                7.0        2.4     -       -        -
-taps and power grid            0.7        1.3     -       -        -
-global placement and pins      27.7       5.5     817,495 103      -2
-placement repair               3.7        3.7     819,242 244      -2
-detailed placement             7.8        4.1     819,242 256      -3
-clock tree and its repair      34.0       7.2     846,787 67       0
-global routing and its repair  13.9       7.3     870,687 71       0
-detailed routing, first pass   4, stopped 8.2     -       -        -
-============================== ========== ======= ======= ======== ========
+============================= ========== ======= ======= ======== ========
+Stage                         Wall time  Peak    Cells   Setup    Hold
+                              (min)      (GB)            (ps)     (ps)
+============================= ========== ======= ======= ======== ========
+floorplan and its repair      0.4        3.1     620,557 442      -5
+macro placement               1.2        2.5     -       -        -
+taps and power grid           0.2        1.5     -       -        -
+global placement and pins     11.5       6.0     824,877 -103     -6
+placement repair              2.4        3.9     829,759 148      -6
+detailed placement            3.0        4.3     829,759 145      -6
+clock tree and its repair     41.8       8.6     891,060 2        0
+global routing and its repair 57.0, fail 9.0     -       -        -
+============================= ========== ======= ======= ======== ========
 
 The times and memory are those of the flow's logs, on a machine shared with other jobs.
 The slacks are the flow's own figures at the end of each stage, with ideal clocks before the
 clock tree.
 
-The core reached global routing. After the repair of that stage it meets setup and hold at
-both corners by the parasitics of global routing (``make pnr-stage PNR_UNIT=core``). Global
-routing ends with 2,485 tracks of overflow, and 2,280 edges are still over capacity after
-repair. Of these, 879 lie within 12 µm of a ``fakeram7_256x256`` pin column and 457 within
-12 µm of the other macros' pin columns. After clock tree synthesis, 7,535 ends missed hold
-by up to 665 ps, and repair met hold with 31,259 buffers.
+Global routing first ended with 3,523 tracks of overflow, and 3,109 edges were still over
+capacity after the repair of the design. Timing repair then took 28 minutes and added
+about 10,800 hold buffers. The incremental routing of the repaired design left the die too
+crowded, the router routed every net anew and ended with 52,090 tracks of overflow, and the
+flow stopped on its congestion limit. The tightest spot, up to 166 % of what detailed
+routing can fill, lies near (60, 495) µm. After clock tree synthesis, 10,416 ends had
+missed hold by up to 822 ps, and repair met hold with 59,260 buffers.
 
-Detailed routing was stopped by hand four minutes into its first pass, with 8.2 GB in use
-and growing by about 0.75 GB a minute, to keep the two layout runs under the 14 GB that the
-machine allowed them. The run took 103 minutes from the floorplan to the end of global
-routing, after 17 minutes of synthesis. A second attempt was not made, because the first
-did not end early for a cause that a setting could change. Its 68 ``fakeregfile_128x64``
-are expected to stop it in detailed routing, as above, and its overflow is of the same kind as that
-of ``bt_load``.
+The row in the layout table gives the timing after the clock tree, the last finished stage,
+with the parasitics of the placement (``make pnr-stage PNR_UNIT=core``). It meets setup at
+both corners and misses hold at BC by 1 ps, at the write-data pins of the decoder's
+``fakeregfile_128x64`` macros.
+
+The first attempt, at 40 % on a netlist of commit ``d425fc9``, reached global routing with
+2,485 tracks of overflow and met setup and hold at both corners after its repair. It was
+stopped by hand early in detailed routing, with 8.2 GB in use and growing by about
+0.75 GB a minute. It went further than the second, but its netlist no longer matches the
+RTL.
 
 ``bt_dec`` (511,567 cells from synthesis and 212 macros, 68 of them ``fakeregfile_128x64``)
-was laid out once at 45 % utilization after the core run had ended. It was stopped by hand
-19 minutes into the hold repair of its clock tree stage, in which 10,178 ends had missed
-hold before repair, to leave time for this chapter. Its row gives the timing after placement with ideal clocks,
-so its hold slacks say little.
+was laid out once at 45 % utilization, from a netlist of commit ``d425fc9``. It was stopped
+by hand 19 minutes into the hold repair of its clock tree stage, in which 10,178 ends had
+missed hold before repair. Its row gives the timing after placement with ideal clocks, so
+its hold slacks say little.
 
 The top around four cores needs the abstract of a finished core layout (LEF and Liberty),
 and no core layout finished. The top was therefore not laid out.
@@ -536,11 +562,12 @@ and no core layout finished. The top was therefore not laid out.
 Not run
 -------
 
-- The gate-level runs, the layouts and the equivalence runs of routed netlists above were
-  made from the netlists of ``make synth`` before synthesis built the buffer trees and
-  before ``bt_out`` registered its write response. They have not been repeated.
-- ``bt_dec`` was laid out only as far as placement. The whole top was not laid out, because
-  no core layout finished.
+- The gate-level runs and the equivalence runs of routed netlists above were made from the
+  netlists of ``make synth`` before synthesis built the buffer trees and before ``bt_out``
+  registered its write response. They have not been repeated. The layouts were repeated on
+  the current netlists, except that of ``bt_dec``.
+- ``bt_dec`` was laid out only as far as placement, from an older netlist. The whole top was
+  not laid out, because no core layout finished.
 - ``bt_dec`` and ``bt_core`` have no equivalence run, for lack of time. A decoder has
   512,631 cells, and the units of 50,000 to 70,000 cells took 2 to 30 minutes each, so the
   decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.
@@ -548,8 +575,8 @@ Not run
   ran as gates inside the RTL top.
 - ``make pnr`` has not run through all its units in one go. The figures in the layout
   table come from ``make pnr-run`` and ``make pnr-stage`` of each unit.
-- ``make equiv-routed`` has run only on the units whose layout finished (``bt_csr``,
-  ``bt_disp``, ``bt_jobq`` and ``bt_chk``).
+- ``make equiv-routed`` has run only on the earlier layouts of ``bt_csr``, ``bt_disp``,
+  ``bt_jobq`` and ``bt_chk``, and not on the layouts in the table.
 - The RTL top does not build in the team's Verilator test flow on this branch, because
   ``rtl/bt_top.f`` does not list the macro wrappers (``bt_ram_macro_1rw``,
   ``bt_ram_macro_1r1w``) and the macro models of ``rtl/macros``. The gate-level targets add

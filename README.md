@@ -93,7 +93,7 @@ synthesized and timed but not laid out.
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq; bt_core reached global routing with 2,485 tracks of overflow | `make pnr`, `make pnr-stage` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest, bt_out; bt_chk, bt_rrec and bt_load route with no DRC and meet timing but overflow by 1, 21 and 6,740 tracks; bt_harq misses setup by 15 ps and hold by 17 ps; bt_core failed in global routing (after the clock tree: setup met, hold -1 ps at BC) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 77 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 14 survive | `make mutants` |
@@ -123,19 +123,19 @@ Each line names the issue and its reason or best figure.
   and `bt_harq` with 7 ps, which is why `bt_harq` is synthesized without the buffer trees
   that cost it 12 ps there (`make synth`). The worst paths listed in the implementation
   chapter are partly those of the run before the decoder's last change.
-- Layout (`make pnr`) is clean for `bt_csr`, `bt_disp` and `bt_jobq` only. `bt_chk` ends
-  global routing with 11 tracks of overflow and `bt_load` with 267, after two attempts
-  each. Every unit with `fakeregfile_128x64` macros that reached detailed routing (`bt_ingest`,
-  `bt_rrec`, `bt_harq` and `bt_out`) ends it with hundreds to thousands of violations at
-  their pins, because the macro's LEF draws its M4 supply rails 0.024 µm from the pins, under the
-  0.072 µm that M4 needs beside wide metal. No layout setting changes that. `bt_core` was
-  taken through global routing (2,485 tracks of overflow, setup and hold met at both
-  corners) and stopped early in detailed routing. `bt_harq` misses hold at its inputs by up
-  to 54 ps after global routing, because the SDC's minimum input delay of 35 ps does not
-  cover its clock tree's latency (about 235 ps at BC). `bt_dec` was stopped after placement,
-  and the whole top around four cores was not laid out, because no core layout finished.
-  These layouts were made from netlists synthesized before the synthesis buffer trees, the
-  registered write response and the decoder's pass-result fix, and have not been repeated.
+- Layout (`make pnr`) is clean for `bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and
+  `bt_out`. Every unit laid out whole now routes without a DRC violation, since
+  `fakeregfile_128x64` is read
+  from a copy of its abstract whose M4 rails keep the spacing from its pins. Global routing
+  still overflows in `bt_chk` (1 track), `bt_rrec` (21), `bt_harq` (644) and `bt_load`
+  (6,740, against 267 on the netlist before the synthesis buffer trees), after three or more
+  attempts each. `bt_harq` misses hold at BC by 17 ps and setup at WC by 15 ps, because the
+  SDC's minimum input delay of 35 ps does not cover its clock tree's latency (about 235 ps
+  at BC), and hold repair stops at the flow's buffer limit. `bt_core` at 35 % utilization
+  failed in global routing after timing repair (52,090 tracks of overflow), and was timed
+  after its clock tree. The first core attempt, on an older netlist, reached global routing
+  with 2,485 tracks. `bt_dec` was laid out only to placement, from an older netlist, and the
+  whole top around four cores was not laid out, because no core layout finished.
 - Equivalence: `bt_harq` and `bt_rrec` ended without an answer within 2,400 s, from
   power-up and from reset, and `bt_dec` and `bt_core` were not checked.
 - Gate-level: `test_smoke` ran with the `bt_chk` netlist in all four cores only. The
