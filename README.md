@@ -125,17 +125,17 @@ Each line names the issue and its reason or best figure.
   chapter are partly those of the run before the decoder's last change.
 - Layout (`make pnr`) is clean for `bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and
   `bt_out`. Every unit laid out whole now routes without a DRC violation, since
-  `fakeregfile_128x64` is read
-  from a copy of its abstract whose M4 rails keep the spacing from its pins. Global routing
-  still overflows in `bt_chk` (1 track), `bt_rrec` (21), `bt_harq` (644) and `bt_load`
-  (6,740, against 267 on the netlist before the synthesis buffer trees), after three or more
-  attempts each. `bt_harq` misses hold at BC by 17 ps and setup at WC by 15 ps, because the
-  SDC's minimum input delay of 35 ps does not cover its clock tree's latency (about 235 ps
-  at BC), and hold repair stops at the flow's buffer limit. `bt_core` at 35 % utilization
-  failed in global routing after timing repair (52,090 tracks of overflow), and was timed
-  after its clock tree. The first core attempt, on an older netlist, reached global routing
-  with 2,485 tracks. `bt_dec` was laid out only to placement, from an older netlist, and the
-  whole top around four cores was not laid out, because no core layout finished.
+  `fakeregfile_128x64` is read from a copy of its abstract whose M4 rails keep the spacing
+  from its pins. Global routing still overflows in `bt_chk` (1 track), `bt_rrec` (21),
+  `bt_harq` (644) and `bt_load` (6,740, against 267 on the netlist before the synthesis
+  buffer trees), after three or more attempts each. `bt_harq` misses hold at BC by 17 ps
+  and setup at WC by 15 ps, because the SDC's minimum input delay of 35 ps does not cover
+  its clock tree's latency (about 235 ps at BC), and hold repair stops at the flow's
+  buffer limit. `bt_core` at 35 % utilization failed in global routing after timing repair
+  (52,090 tracks of overflow), and was timed after its clock tree. The first core attempt,
+  on an older netlist, reached global routing with 2,485 tracks. `bt_dec` was laid out
+  only to placement, from an older netlist, and the whole top around four cores was not
+  laid out, because no core layout finished.
 - Equivalence: `bt_harq` and `bt_rrec` ended without an answer within 2,400 s, from
   power-up and from reset, and `bt_dec` and `bt_core` were not checked.
 - Gate-level: `test_smoke` ran with the `bt_chk` netlist in all four cores only. The
