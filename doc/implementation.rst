@@ -392,26 +392,25 @@ with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
 never counted as clean.
 
-Every row but that of ``bt_dec`` was laid out from the netlists of ``make synth`` on the
-final RTL, at commit ``3aa4c85``. The row of ``bt_dec`` comes from a netlist of commit
-``d425fc9`` and was not repeated.
+Every row was laid out from the netlists of ``make synth`` on the final RTL, at commit
+``3aa4c85``.
 
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= =============== ======== ===========
-Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Stage reached   Attempts Measured by
+========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
+Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
                          (µm²)     (edges)
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= =============== ======== ===========
-bt_csr    10,443  0      2,560     0 (0)         0          314      373      54      24      finished, clean 2        pnr-run
-bt_disp   1,081   0      1,060     0 (0)         0          40       234      12      6       finished, clean 2        pnr-run
-bt_jobq   34,532  8      12,165    0 (0)         0          31       238      46      15      finished, clean 2        pnr-run
-bt_ingest 26,986  16     15,332    0 (0)         0          786      1,100    47      6       finished, clean 4        pnr-run
-bt_out    75,589  25     32,744    0 (0)         0          40       249      42      3       finished, clean 5        pnr-run
-bt_chk    24,857  6      8,849     1 (3)         0          130      285      42      12      finished        3        pnr-run
-bt_rrec   114,742 96     81,694    21 (11)       0          482      936      33      0       finished        4        pnr-run
-bt_harq   103,326 44     44,512    644 (229)     0          -15      233      20      -17     finished        3        pnr-run
-bt_load   125,204 24     172,800   6,740 (5,000) 0          131      370      46      14      finished        3        pnr-run
-bt_core   891,060 242    597,294   -             -          2        623      33      -1      global routing  2        pnr-stage
-bt_dec    649,906 212    281,627   -             -          221      1,114    40      -3      placement       1        pnr-stage
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= =============== ======== ===========
+========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
+bt_csr    10,443  0      2,560     0 (0)         0          314      373      54      24      finished, clean  2        pnr-run
+bt_disp   1,081   0      1,060     0 (0)         0          40       234      12      6       finished, clean  2        pnr-run
+bt_jobq   34,532  8      12,165    0 (0)         0          31       238      46      15      finished, clean  2        pnr-run
+bt_ingest 26,986  16     15,332    0 (0)         0          786      1,100    47      6       finished, clean  4        pnr-run
+bt_out    75,589  25     32,744    0 (0)         0          40       249      42      3       finished, clean  5        pnr-run
+bt_chk    24,857  6      8,849     1 (3)         0          130      285      42      12      finished         3        pnr-run
+bt_rrec   114,742 96     81,694    21 (11)       0          482      936      33      0       finished         4        pnr-run
+bt_harq   103,326 44     44,512    644 (229)     0          -15      233      20      -17     finished         3        pnr-run
+bt_load   125,204 24     172,800   6,740 (5,000) 0          131      370      46      14      finished         3        pnr-run
+bt_core   891,060 242    597,294   -             -          2        623      33      -1      global routing   2        pnr-stage
+bt_dec    737,328 212    281,655   1,003 (802)   -          137      825      18      -2      detailed routing 2        pnr-stage
+========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
 picoseconds. Overflow is in tracks at the end of global routing, and the edges still over
@@ -498,9 +497,10 @@ bt_harq   644 (229)  59 (51)   -         -
 
 The figures are tracks of overflow, with the edges still over capacity after repair in
 parentheses, for a halo of 2 µm above and below each macro and the width given beside it,
-all from ``make pnr-run``. The runs with other halos than 2 µm were made with
+all from ``make pnr-run``. The runs with halos other than 2 µm were made with
 ``MACRO_PLACE_HALO`` set on the command line and the unit's netlist kept
-(``PNR_SYNTH=0``). Every one of them routed without a DRC violation and met setup at both
+(``PNR_SYNTH=0``), and the best of them were repeated from ``syn/config.mk`` with the same
+figures. Every one of them routed without a DRC violation and met setup at both
 corners. ``bt_rrec`` at 6 µm missed hold at BC by 3 ps, and ``bt_harq`` at 4 µm missed hold
 at both corners, by up to 221 ps. ``syn/config.mk`` holds the halo of the best run of each unit.
 
@@ -550,11 +550,18 @@ stopped by hand early in detailed routing, with 8.2 GB in use and growing by abo
 0.75 GB a minute. It went further than the second, but its netlist no longer matches the
 RTL.
 
-``bt_dec`` (511,567 cells from synthesis and 212 macros, 68 of them ``fakeregfile_128x64``)
-was laid out once at 45 % utilization, from a netlist of commit ``d425fc9``. It was stopped
-by hand 19 minutes into the hold repair of its clock tree stage, in which 10,178 ends had
-missed hold before repair. Its row gives the timing after placement with ideal clocks, so
-its hold slacks say little.
+``bt_dec`` (511,815 cells from synthesis and 212 macros, 68 of them ``fakeregfile_128x64``)
+was laid out a second time at 45 % utilization, on four cores after the core run had
+ended. The flow took 18 minutes to the end of placement, 18 for the clock tree and 7 for
+global routing, with at most 6.8 GB in use. It was stopped by hand early in detailed
+routing, for lack of time, so its row gives the timing after global routing
+(``make pnr-stage PNR_UNIT=dec``). Global routing ends with 1,003 tracks of overflow, and
+922 edges are still over capacity after repair by the router's log. After placement the
+decoder missed setup at WC by 311 ps, on the ``o_sel_app`` registers of the lanes' check
+node units, on a path from the write-back context register through chains of buffers for
+long wires. The clock tree stage met setup again (229 ps) with 74,213 hold buffers. At BC
+it misses hold by 2 ps after global routing. The first attempt, on a netlist of commit
+``d425fc9``, was stopped in the hold repair of its clock tree stage.
 
 The top around four cores needs the abstract of a finished core layout (LEF and Liberty),
 and no core layout finished. The top was therefore not laid out.
@@ -565,9 +572,9 @@ Not run
 - The gate-level runs and the equivalence runs of routed netlists above were made from the
   netlists of ``make synth`` before synthesis built the buffer trees and before ``bt_out``
   registered its write response. They have not been repeated. The layouts were repeated on
-  the current netlists, except that of ``bt_dec``.
-- ``bt_dec`` was laid out only as far as placement, from an older netlist. The whole top was
-  not laid out, because no core layout finished.
+  the current netlists.
+- ``bt_dec`` was laid out only as far as the start of detailed routing and is timed after
+  global routing. The whole top was not laid out, because no core layout finished.
 - ``bt_dec`` and ``bt_core`` have no equivalence run, for lack of time. A decoder has
   512,631 cells, and the units of 50,000 to 70,000 cells took 2 to 30 minutes each, so the
   decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.
