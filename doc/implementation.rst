@@ -409,7 +409,7 @@ bt_rrec   114,742 96     81,694    21 (11)       0          482      936      33
 bt_harq   103,326 44     44,512    644 (229)     0          -15      233      20      -17     finished         3        pnr-run
 bt_load   125,204 24     172,800   6,740 (5,000) 0          131      370      46      14      finished         3        pnr-run
 bt_core   891,060 242    597,294   -             -          2        623      33      -1      global routing   2        pnr-stage
-bt_dec    737,328 212    281,655   1,003 (802)   -          137      825      18      -2      detailed routing 2        pnr-stage
+bt_dec    737,328 212    281,655   1,003 (802)   0          138      837      22      -5      finished         2        pnr-run
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
@@ -423,7 +423,7 @@ from older netlists included, and each row gives the attempt whose settings
 
 Every finished layout converged in detailed routing, in 6 or 7 passes (``bt_disp`` in 3 and
 ``bt_load`` in 11). The flow took from 15 s (``bt_disp``) to 1,211 s (``bt_load``) after
-synthesis, on two cores.
+synthesis, on two cores, and 3,160 s for ``bt_dec`` on four.
 
 ``bt_chk`` ends global routing with 1 track of overflow on M4, and 3 edges are still over
 capacity after repair. Its two earlier attempts, from an older netlist, left 11 and 12
@@ -552,16 +552,15 @@ RTL.
 
 ``bt_dec`` (511,815 cells from synthesis and 212 macros, 68 of them ``fakeregfile_128x64``)
 was laid out a second time at 45 % utilization, on four cores after the core run had
-ended. The flow took 18 minutes to the end of placement, 18 for the clock tree and 7 for
-global routing, with at most 6.8 GB in use. It was stopped by hand early in detailed
-routing, for lack of time, so its row gives the timing after global routing
-(``make pnr-stage PNR_UNIT=dec``). Global routing ends with 1,003 tracks of overflow, and
-922 edges are still over capacity after repair by the router's log. After placement the
-decoder missed setup at WC by 311 ps, on the ``o_sel_app`` registers of the lanes' check
-node units, on a path from the write-back context register through chains of buffers for
-long wires. The clock tree stage met setup again (229 ps) with 74,213 hold buffers. At BC
-it misses hold by 2 ps after global routing. The first attempt, on a netlist of commit
-``d425fc9``, was stopped in the hold repair of its clock tree stage.
+ended, and finished in 53 minutes after synthesis with at most 10 GB in use. Placement
+took 18 minutes, the clock tree 18, global routing 7 and detailed routing 5. Detailed
+routing converged in 7 passes with no violation, but global routing ends with 1,003 tracks
+of overflow, and 922 edges are still over capacity after repair by the router's log. It
+misses hold at BC by 5 ps, on registers of the write data of the decoder's app memory.
+After placement it had missed setup at WC by 311 ps, on the ``o_sel_app`` registers of
+the lanes' check node units, and the clock tree stage met setup again (229 ps) with 74,213
+hold buffers. The first attempt, on a netlist of commit ``d425fc9``, was stopped in the hold
+repair of its clock tree stage.
 
 The top around four cores needs the abstract of a finished core layout (LEF and Liberty),
 and no core layout finished. The top was therefore not laid out.
@@ -573,8 +572,7 @@ Not run
   netlists of ``make synth`` before synthesis built the buffer trees and before ``bt_out``
   registered its write response. They have not been repeated. The layouts were repeated on
   the current netlists.
-- ``bt_dec`` was laid out only as far as the start of detailed routing and is timed after
-  global routing. The whole top was not laid out, because no core layout finished.
+- The whole top was not laid out, because no core layout finished.
 - ``bt_dec`` and ``bt_core`` have no equivalence run, for lack of time. A decoder has
   512,631 cells, and the units of 50,000 to 70,000 cells took 2 to 30 minutes each, so the
   decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.

@@ -93,7 +93,7 @@ synthesized and timed but not laid out.
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest, bt_out; bt_chk, bt_rrec and bt_load route with no DRC and meet timing but overflow by 1, 21 and 6,740 tracks; bt_harq overflows by 644 tracks and misses setup by 15 ps (WC) and hold by 17 ps (BC); bt_core failed in global routing (after the clock tree: setup met, hold -1 ps at BC); bt_dec stopped early in detailed routing (after global routing: 1,003 tracks of overflow, setup met, hold -2 ps at BC) | `make pnr`, `make pnr-stage` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest, bt_out; bt_chk, bt_rrec and bt_load route with no DRC and meet timing but overflow by 1, 21 and 6,740 tracks; bt_harq overflows by 644 tracks and misses setup by 15 ps (WC) and hold by 17 ps (BC); bt_core failed in global routing (after the clock tree: setup met, hold -1 ps at BC); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 7 of 11 synthesized units, 4 routed units | `make equiv`, `make equiv-routed` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 77 killed (1 of them only through a simulator fault), 5 proved equivalent, 2 waived, 14 survive | `make mutants` |
@@ -133,10 +133,9 @@ Each line names the issue and its reason or best figure.
   its clock tree's latency (about 235 ps at BC), and hold repair stops at the flow's
   buffer limit. `bt_core` at 35 % utilization failed in global routing after timing repair
   (52,090 tracks of overflow), and was timed after its clock tree. The first core attempt,
-  on an older netlist, reached global routing with 2,485 tracks. `bt_dec` was stopped
-  early in detailed routing for lack of time, and after global routing it overflows by
-  1,003 tracks and misses hold at BC by 2 ps. The whole top around four cores was not laid
-  out, because no core layout finished.
+  on an older netlist, reached global routing with 2,485 tracks. `bt_dec` routes with no
+  DRC violation, but overflows by 1,003 tracks and misses hold at BC by 5 ps. The whole
+  top around four cores was not laid out, because no core layout finished.
 - Equivalence: `bt_harq` and `bt_rrec` ended without an answer within 2,400 s, from
   power-up and from reset, and `bt_dec` and `bt_core` were not checked.
 - Gate-level: `test_smoke` ran with the `bt_chk` netlist in all four cores only. The
