@@ -32,13 +32,14 @@ transport-block order.
 - Every RAM above 4,096 bits is built from the ASAP7 platform's memory macros inside one of
   two wrappers, with the team's own simulation models of the macros.
 
-The specification is in `doc/`: `interface.rst` (ports, descriptor, status, registers,
-ordering and error rules), `arithmetic.rst` (every rounding and saturation rule),
-`microarchitecture.rst`, `decoder.rst`, `rams.rst` and one chapter per unit in
-`doc/units/`. Verification is described in `test_plan.rst`, `coverage.rst` and
-`formal.rst`, synthesis, equivalence and layout in `implementation.rst`, and the review of
-the plan in `design_review.rst`. The register header for software is `sw/bt_regs.h`, which
-a test checks against the interface chapter's register tables.
+The specification is in `doc/`. Its chapters are Interface (ports, descriptor, status,
+registers, ordering and error rules), Decoder arithmetic (every rounding and saturation
+rule), Microarchitecture, Decoder core, RAM wrappers and one chapter per unit in
+`doc/units/`. Verification is described in the Test plan, Coverage, Formal verification
+and HARQ ordering models chapters, synthesis, equivalence and layout in Implementation,
+decoding performance in Decoder accuracy, and the review of the plan in Design review. The
+register header for software is `sw/bt_regs.h`, which a test checks against the interface
+chapter's register tables.
 
 ## Building and testing
 
@@ -72,9 +73,10 @@ Only the first five targets run in CI. The team tools used for synthesis, layout
 second simulator and equivalence are named only in `tools/`, whose README gives their
 versions and which step each runs.
 
-The block is laid out unit by unit, from one config and one SDC, and one core has been
-taken as far as global routing. The whole top (about 2.7 million cells and 1,157 macros) is
-synthesized and timed but not laid out.
+The block is laid out unit by unit, from one config and one SDC. Every unit and the
+decoder route without a DRC violation, and one core has been taken as far as global
+routing. The whole top (about 2.7 million cells and 1,157 macros) is synthesized and timed
+but not laid out.
 
 ## Measured results
 
