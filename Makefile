@@ -57,11 +57,13 @@ regress_seed = BT_SEED=$(1) python3 -m pytest -q -rA -n 2 -p no:cacheprovider dv
   -k "test_random_jobs or test_random_mixed" > build/regress/seed_$(1).log 2>&1
 regress:
 	@mkdir -p build/regress
-	@seq 1 $(SEEDS) | xargs -P $$(( ($(JOBS) + 1) / 2 )) -I SEED sh -c '$(call regress_seed,SEED) || true'
+	@seq 1 $(SEEDS) | xargs -P $$(( ($(JOBS) + 1) / 2 )) -n 1 sh -c '$(call regress_seed,$$0) || true'
 	@failed=0; for seed in $$(seq 1 $(SEEDS)); do \
 	  result=$$(grep -E '^(PASSED|FAILED|XFAIL|XPASS|ERROR) ' build/regress/seed_$$seed.log | tr '\n' ' '); \
-	  echo "seed $$seed: $${result:-no result}"; \
-	  echo "$$result" | grep -q 'PASSED.*PASSED' && ! echo "$$result" | grep -qE 'FAILED|ERROR' || failed=1; \
+	  used=$$(grep -cE "random seed $$seed\$$" build/regress/seed_$$seed.log); \
+	  echo "seed $$seed: $${result:-no result} ($$used of 2 tests ran with it)"; \
+	  echo "$$result" | grep -q 'PASSED.*PASSED' && ! echo "$$result" | grep -qE 'FAILED|ERROR' \
+	    && [ "$$used" = 2 ] || failed=1; \
 	done; exit $$failed
 
 elab:

@@ -20,7 +20,9 @@ LOG = logging.getLogger("cocotb.top")
 
 def run_seed(default):
     """The seed of a random test, from BT_SEED when a regression sets it."""
-    return int(os.environ.get("BT_SEED", default))
+    seed = int(os.environ.get("BT_SEED", default))
+    LOG.info("random seed %d", seed)
+    return seed
 
 
 def rate_matched_bits(a, bg2, qm, layers, rate):
