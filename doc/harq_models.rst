@@ -94,14 +94,18 @@ write-back order          pipeline  a write-back requested while an older one of
 Results
 -------
 
-Measured by ``make model`` with two threads:
+Measured by ``make model`` with two threads on an otherwise idle machine:
 
 ============= ============ ============== ======== ==========
 Model         States       Rules fired    Time     Result
 ============= ============ ============== ======== ==========
-harq_msg      4,786,152    16,385,356     112 s    no error
-harq_pipe     363,781      955,543        34 s     no error
+harq_msg      4,786,152    16,385,356     118 s    no error
+harq_pipe     363,781      955,543        37 s     no error
 ============= ============ ============== ======== ==========
+
+The limit of five minutes is wall time. On a machine loaded with other runs (a load
+average near 20 on eight cores) ``harq_msg`` reached about 2.9 million states in that
+time and failed the target.
 
 ``make -C model mutants`` breaks one rule in a copy of a model. Every mutant below is
 caught:
