@@ -160,12 +160,15 @@ third is checked by the scoreboard and the invariants.
 ``make regress SEEDS=N`` runs ``test_random_jobs`` and ``test_random_mixed`` for each seed
 from 1 to N, which reaches the tests in the environment variable ``BT_SEED``. The seeds run
 side by side on two workers each, half as many seeds at once as ``JOBS``, with one log per
-seed in ``build/regress``, and pass only when both tests of every seed pass. Without ``BT_SEED`` the tests keep seeds
-21 and 241, which ``make test`` runs.
+seed in ``build/regress``. Each test logs the seed it runs with, and a seed passes only
+when both of its tests pass and both logged that seed. Without ``BT_SEED`` the tests keep
+seeds 21 and 241, which ``make test`` runs.
 
-``make regress SEEDS=20`` was run on the final RTL over seeds 1 to 20, three seeds at a
-time (``JOBS=6``), in 21 minutes at a load average of about 15 on eight cores. Both tests
-passed at every seed.
+``make regress SEEDS=20`` was run on the release RTL over seeds 1 to 20, three seeds at a
+time (``JOBS=6``), in 11 minutes. Both tests passed at every seed, each with its own seed.
+Earlier runs of the target, before each test logged its seed, handed every test the
+default seed, because the placeholder that passed the seed also matched part of the
+variable's name. Their results counted one seed only and are withdrawn.
 
 ==== ======================== ========================================================
 Seed ``test_random_jobs``     ``test_random_mixed``

@@ -91,14 +91,14 @@ but not laid out.
 | Cores busy, same run, first doorbell to last completion | no target | 90.8% | `make perf` (`test_throughput`) |
 | Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
 | Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
-| Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.6% over all units; every unit 98.0% or more; all 127 cover bins hit | `make coverage` |
+| Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.6% over all units; every unit 98.0% or more; all 127 cover bins hit; 107 bench tests passed | `make coverage` |
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest, bt_out; bt_chk, bt_rrec and bt_load route with no DRC and meet timing but overflow by 1, 21 and 6,740 tracks; bt_harq overflows by 644 tracks and misses setup by 15 ps (WC) and hold by 17 ps (BC); bt_core failed in global routing (after the clock tree: setup met, hold -1 ps at BC); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists not checked on the current layouts | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
-| Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass | `make regress SEEDS=20` |
+| Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 83 killed (1 of them only through a simulator fault), 9 proved equivalent, 2 waived, 4 survive | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 79 minutes on a clean clone at a load average of 11 to 21 (`make test` 31 minutes, `make test-sim2` 41, `make formal` 5); not measured on an idle machine | `.ci/run` |
 
