@@ -168,8 +168,8 @@ Memories
 
 Every RAM instance holds more than 4,096 bits, so each is built from macros. A one-port
 wrapper takes ``fakeram`` macros and a 1R1W wrapper ``fakeregfile`` macros, of the shape
-that needs the fewest macros (``rams.rst``). Fill is the share of the macro bits that the
-array uses. ``make synth`` lists each instance in ``build/syn/<unit>/rams.txt`` and fails
+that needs the fewest macros (RAM wrappers chapter, section Tiling). Fill is the share of
+the macro bits that the array uses. ``make synth`` lists each instance in ``build/syn/<unit>/rams.txt`` and fails
 if the macros in the netlist differ from this rule.
 
 ========= ============================================ ===== ===== ===== ======= ================================ ====
