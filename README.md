@@ -80,6 +80,23 @@ but not laid out.
 
 ## Measured results
 
+Release 1.0 is commit `39273d9`. The release checks below ran on it, or where the table
+says so on a commit whose RTL, tests and settings for that check are the same. Commit
+`9a8f6a0` differs from the release only in the regression target, one log line of the
+random tests, the mutant table, the layout's macro halos and the documents.
+
+| Check | Commit | Result |
+|---|---|---|
+| `.ci/run` on a clean clone, empty HOME | `39273d9` | passed in 35 minutes on an idle eight-core machine |
+| `make perf` | `9a8f6a0` | 23 tests passed in 17 minutes |
+| `make accuracy` | `704c9d3` (same model and script) | all four gaps within 0.25 dB, 29 minutes |
+| `make coverage` | `9a8f6a0` | passed, 107 bench tests, 27 minutes on three workers |
+| `make regress SEEDS=20` | `39273d9` | every seed passed, 11 minutes |
+| `make mutants` | rows on the commits the table records, all with the release RTL | 83 killed, 9 proved equivalent, 2 waived, 4 survive |
+| `make synth` | `3aa4c85` for the nine units laid out, earlier for `bt_dec` and `bt_core` (same RTL, SDC and synthesis script) | every unit meets 2,500 ps |
+| `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists, settings of `39273d9` | clean for 5 of 9 units, misses below |
+| `make model` | `39273d9` | no error in either model |
+
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Cycles per layered iteration, BG1, Zc = 384 | 379 or fewer | 348 | `make test` (`dv/unit/dec/test_dec.py::test_full_size`) |
@@ -100,22 +117,20 @@ but not laid out.
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 83 killed (1 of them only through a simulator fault), 9 proved equivalent, 2 waived, 4 survive | `make mutants` |
-| CI run (`.ci/run`) on eight cores | 20 minutes or less | 79 minutes on a clean clone at a load average of 11 to 21 (`make test` 31 minutes, `make test-sim2` 41, `make formal` 5); not measured on an idle machine | `.ci/run` |
+| CI run (`.ci/run`) on eight cores | 20 minutes or less | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 73 minutes on `9a8f6a0` at a load average of 14 to 22 | `.ci/run` |
 
 ## Known issues
 
 Each line names the issue and its reason or best figure.
 
-- The CI run misses its 20-minute aim after two attempts. The second, which builds each
-  model once, hands the longest tests out first, splits the core bench, runs the second
-  simulator's tests side by side and moves the long RAM and full-size cases to `make perf`,
-  took 79 minutes for `.ci/run` on a clean clone with an empty HOME, while other runs kept
-  the machine at a load average of 11 to 21. All 220 tests of `make test` passed in 31
-  minutes (5,001 CPU seconds), all 27 top-level tests passed on the second simulator in
-  41 minutes, and every proof of `make formal` passed. The models with the full-width
-  decoder (the top level, the core bench and the 384-lane decoder bench) are built three
-  times, once for each bench, and with the second simulator's run of every top-level test
-  they set the time. A two-core machine has not been tried.
+- The CI run misses its 20-minute aim after two attempts. `.ci/run` took 35 minutes on a
+  clean clone of the release with an empty HOME on an otherwise idle eight-core machine:
+  all 222 tests of `make test` passed in 11 minutes (4,826 CPU seconds), all 29 top-level
+  tests passed on the second simulator in about 19 minutes, and every proof of
+  `make formal` passed in about 7 (`wr_queue`'s induction step 201 s on eight solver
+  processes). The second simulator's run of every top-level test, and the models with the
+  full-width decoder (the top level, the core bench and the 384-lane decoder bench), each
+  built once for its bench, set the time. A two-core machine has not been tried.
 - Coverage leaves 23 lines and 19 branches unreached, each listed with the case that would
   reach it in the coverage chapter. Two cannot be reached by construction at the built
   sizes (`bt_dpath` line 485, `bt_jobq_segment` line 325), and no assertion states that yet.
@@ -164,8 +179,8 @@ Each line names the issue and its reason or best figure.
   room (`make formal`, tasks `wr_queue`, `wr_rate` and `wr_rate_tags`), with the queue
   lemmas proved unbounded. The rate proof still assumes a port that is always ready and
   answers every write within 8 cycles, or covers any answer time only while fewer than 64
-  writes are outstanding. `wr_queue` took 476 s (29 s base case, 447 s induction
-  step on two solver processes) on the loaded machine, the longest proof in CI.
+  writes are outstanding. `wr_queue` is the longest proof in CI, with its induction step
+  checked one assertion at a time by the team's own script on the model that sby writes.
 - Mutants: every row of `dv/mutants/mutants.csv` has a result on the final RTL: 83 killed,
   9 proved equivalent, 2 waived and 4 surviving (`make mutants`). The `bt_disp` and
   `bt_csr` rows were judged on an earlier commit whose RTL is the same for those units,
