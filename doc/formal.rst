@@ -205,7 +205,8 @@ only, and the step of ``l_tag_count`` failed with a nonzero exit.
 In ``make formal`` the base case took 29 s and the step 447 s of wall time on two processes,
 at a load of about 17 on 8 cores (542 s in an earlier run at a load of about 23). Half of the
 step goes to the 64 queries of ``l_ram_burst``, and ``wr_queue`` is the longest task of
-``make formal``.
+``make formal``. In ``.ci/run`` on an otherwise idle eight-core machine, with one solver
+process for each processor, the step took 201 s.
 
 With the lemmas proved from reset, the assumptions of ``wr_rate`` and ``wr_rate_tags`` hold in
 every reachable state, so the two rules hold without condition on the queues. The cover of
