@@ -170,6 +170,9 @@ Each line names the issue and its reason or best figure.
   (`make gate-replay GATE_UNIT=core`). The replay compares outputs only, so the test's own
   checks did not run on the gates. The whole top's netlist passed 7 GiB in the simulator's
   build even without cocotb, and has only been taken through reset from unknown state.
+  The top-level testbench now reads the cores' done handshakes inside `bt_top`, which a
+  netlist of the whole top may name otherwise, and `make gate-smoke GATE_UNIT=top` has not
+  been run since.
 - Formal: direct proofs of the HARQ hazard table and its harness with all 16 reorder slots
   did not finish. The table's properties reach 16 entries through a proof that any two
   entries behave as entries 0 and 1 (`make formal`, task `haz_pair`), while the read
