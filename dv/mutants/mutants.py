@@ -12,7 +12,7 @@ does not build, or a test that runs past the wall-clock limit, is no kill.
 prove: checks with eqy that a row changes nothing, from the row's proof script in eqy/, which
 reads the original module as gold and the mutated copy as gate. A row whose change only shows in
 states the design never reaches has an sby script in sby/ instead, which proves on the original
-RTL the invariant that hides the change.
+RTL the invariant that hides the change. A script names the macro models as {macros}.
 """
 
 import argparse
@@ -33,6 +33,7 @@ TABLE = HERE / "mutants.csv"
 RANDOM_SOURCE = HERE / "random_source.txt"
 PROOFS = HERE / "eqy"
 INVARIANTS = HERE / "sby"
+MACRO_MODELS = sorted((REPO / "rtl" / "macros").glob("*.sv"))
 NOTE = (
     "# deliberate test bugs: each row is a one-line fault that the named test must catch; "
     "rows are only ever applied to a copy of rtl/"
@@ -464,6 +465,7 @@ def prove(args):
         config = folder / source.name
         config.write_text(source.read_text().replace("{gold}", str(folder / "gold.f"))
                           .replace("{gate}", str(folder / "gate.f")).replace("{proofs}", str(source.parent))
+                          .replace("{macros}", " ".join(str(path) for path in MACRO_MODELS))
                           .replace("{repo}", str(REPO)))
         result = subprocess.run([tool, "-f", "-j", str(args.jobs), "-d", str(folder / "run"), str(config)],
                                 cwd=folder, capture_output=True, text=True)
