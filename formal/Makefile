@@ -18,9 +18,11 @@ WR_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/out/bt_
 WR_TASKS := rate rate_tags rate_cover
 WR_EXTRA := queue_bmc
 QUEUE_JOBS ?= $(shell nproc)
+ENC_HAND_RTL := rtl/enc/bt_enc_hand.sv
+ENC_HAND_TASKS := prove cover
 
 PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS)) \
-          wr_queue $(addprefix wr_,$(WR_TASKS))
+          wr_queue $(addprefix wr_,$(WR_TASKS)) $(addprefix enc_hand_,$(ENC_HAND_TASKS))
 EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix wr_,$(WR_EXTRA))
 
 .PHONY: all extra lint sim sim-second clean $(PROOFS) $(EXTRA)
@@ -51,6 +53,11 @@ $(BUILD)/wr.f: Makefile $(ROOT)/rtl/common/common.f
 	@mkdir -p $(BUILD)
 	@printf '%s\n' $(addprefix $(ROOT)/,$(WR_RTL)) $(CURDIR)/bt_wr_env_fv.sv > $@
 
+$(BUILD)/enc_hand.f: Makefile
+	@mkdir -p $(BUILD)
+	@printf '%s\n' $(addprefix $(ROOT)/,$(ENC_HAND_RTL)) $(CURDIR)/bt_enc_hand_fv.sv \
+	  $(CURDIR)/bt_enc_hand_env_fv.sv > $@
+
 $(EXTRA): TIME_LIMIT := $(EXTRA_TIME_LIMIT)
 
 $(addprefix rob_,$(ROB_TASKS) $(ROB_EXTRA)): rob_%: $(BUILD)/rob.f
@@ -64,6 +71,9 @@ $(addprefix slot_,$(SLOT_TASKS)): slot_%: $(BUILD)/slot.f
 
 $(addprefix wr_,$(WR_TASKS) $(WR_EXTRA)): wr_%: $(BUILD)/wr.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/wr_$* wr.sby $*
+
+$(addprefix enc_hand_,$(ENC_HAND_TASKS)): enc_hand_%: $(BUILD)/enc_hand.f
+	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/enc_hand_$* enc_hand.sby $*
 
 # the base case by sby over the first two steps, because the induction step leaves out paths
 # through the initial state, then the step one assertion at a time on the same model
@@ -80,7 +90,9 @@ lint:
 	verilator $(SVA_FLAGS) bt_rob_fv.sv --top-module bt_rob_fv
 	verilator $(SVA_FLAGS) $(HARQ_PKG) bt_haz_fv.sv --top-module bt_haz_fv
 	verilator $(SVA_FLAGS) $(HARQ_PKG) bt_slot_fv.sv --top-module bt_slot_fv
+	verilator $(SVA_FLAGS) bt_enc_hand_fv.sv --top-module bt_enc_hand_fv
 	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv bt_rob_fv.sv --top bt_rob_fv
+	slang --quiet -Wextra -DBT_SVA bt_enc_hand_fv.sv --top bt_enc_hand_fv
 	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv $(HARQ_PKG) bt_haz_fv.sv --top bt_haz_fv
 	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv $(HARQ_PKG) bt_slot_fv.sv --top bt_slot_fv
 

@@ -67,6 +67,7 @@ module bt_enc_hand #(
     if (i_push) rec_r[wptr_r] <= i_rec;
   end
 
+`ifndef SYNTHESIS
   // hand-over rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_free)
   else $error("block pushed into a full buffer");
@@ -81,5 +82,6 @@ module bt_enc_hand #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (full_r == '1) |-> (wptr_r == rptr_r))
   else $error("full buffers with the pointers apart");
+`endif
 
 endmodule
