@@ -17,20 +17,23 @@ WR_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/out/bt_
           rtl/out/bt_out_burst.sv rtl/out/bt_out_wr.sv
 WR_TASKS := rate rate_tags rate_cover
 WR_EXTRA := queue_bmc
+ENC_PACK_TASKS := prove cover
+ENC_PACK_EXTRA := prove_full
 QUEUE_JOBS ?= $(shell nproc)
 ENC_HAND_RTL := rtl/enc/bt_enc_hand.sv
 ENC_HAND_TASKS := prove cover
 
 PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS)) \
-          wr_queue $(addprefix wr_,$(WR_TASKS)) $(addprefix enc_hand_,$(ENC_HAND_TASKS))
-EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix wr_,$(WR_EXTRA))
+          wr_queue $(addprefix wr_,$(WR_TASKS)) $(addprefix enc_hand_,$(ENC_HAND_TASKS)) \
+          $(addprefix enc_pack_,$(ENC_PACK_TASKS))
+EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix wr_,$(WR_EXTRA)) $(addprefix enc_pack_,$(ENC_PACK_EXTRA))
 
 .PHONY: all extra lint sim sim-second clean $(PROOFS) $(EXTRA)
 
 all: $(PROOFS)
 
-# the bounded room check and the bounded run of the write queue lemmas, left out of CI for
-# their run time
+# the bounded room check, the bounded run of the write queue lemmas and the full-width packer
+# proof, left out of CI for their run time
 extra: $(EXTRA)
 
 # sources as absolute paths, read by the sby scripts from the build folder
@@ -58,6 +61,11 @@ $(BUILD)/enc_hand.f: Makefile
 	@printf '%s\n' $(addprefix $(ROOT)/,$(ENC_HAND_RTL)) $(CURDIR)/bt_enc_hand_fv.sv \
 	  $(CURDIR)/bt_enc_hand_env_fv.sv > $@
 
+$(BUILD)/enc_pack.f: Makefile
+	@mkdir -p $(BUILD)
+	@printf '%s\n' $(ROOT)/rtl/enc/bt_enc_out_pack.sv $(CURDIR)/bt_enc_pack_fv.sv \
+	  $(CURDIR)/bt_enc_pack_env_fv.sv > $@
+
 $(EXTRA): TIME_LIMIT := $(EXTRA_TIME_LIMIT)
 
 $(addprefix rob_,$(ROB_TASKS) $(ROB_EXTRA)): rob_%: $(BUILD)/rob.f
@@ -75,6 +83,9 @@ $(addprefix wr_,$(WR_TASKS) $(WR_EXTRA)): wr_%: $(BUILD)/wr.f
 $(addprefix enc_hand_,$(ENC_HAND_TASKS)): enc_hand_%: $(BUILD)/enc_hand.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/enc_hand_$* enc_hand.sby $*
 
+$(addprefix enc_pack_,$(ENC_PACK_TASKS) $(ENC_PACK_EXTRA)): enc_pack_%: $(BUILD)/enc_pack.f
+	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/enc_pack_$* enc_pack.sby $*
+
 # the base case by sby over the first two steps, because the induction step leaves out paths
 # through the initial state, then the step one assertion at a time on the same model
 wr_queue: $(BUILD)/wr.f
@@ -90,11 +101,13 @@ lint:
 	verilator $(SVA_FLAGS) bt_rob_fv.sv --top-module bt_rob_fv
 	verilator $(SVA_FLAGS) $(HARQ_PKG) bt_haz_fv.sv --top-module bt_haz_fv
 	verilator $(SVA_FLAGS) $(HARQ_PKG) bt_slot_fv.sv --top-module bt_slot_fv
+	verilator $(SVA_FLAGS) bt_enc_pack_fv.sv --top-module bt_enc_pack_fv
 	verilator $(SVA_FLAGS) bt_enc_hand_fv.sv --top-module bt_enc_hand_fv
 	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv bt_rob_fv.sv --top bt_rob_fv
 	slang --quiet -Wextra -DBT_SVA bt_enc_hand_fv.sv --top bt_enc_hand_fv
 	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv $(HARQ_PKG) bt_haz_fv.sv --top bt_haz_fv
 	slang --quiet -Wextra -DBT_SVA $(ROOT)/rtl/pkg/bt_pkg.sv $(HARQ_PKG) bt_slot_fv.sv --top bt_slot_fv
+	slang --quiet -Wextra -DBT_SVA bt_enc_pack_fv.sv --top bt_enc_pack_fv
 
 # the concurrent forms bound into the HARQ unit bench and the top-level tests
 sim:
