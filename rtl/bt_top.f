@@ -41,6 +41,7 @@ rtl/common/bt_crc.sv
 rtl/csr/bt_csr_count.sv
 rtl/csr/bt_csr_ring.sv
 rtl/csr/bt_csr_hwb.sv
+rtl/csr/bt_csr_regs.sv
 rtl/csr/bt_csr.sv
 rtl/jobq/bt_jobq_fetch.sv
 rtl/jobq/bt_jobq_ids.sv
@@ -77,7 +78,7 @@ rtl/dec/bt_dsched_front.sv
 rtl/dec/bt_dsched_issue.sv
 rtl/dec/bt_dsched_ctrl.sv
 rtl/dec/bt_dsched.sv
-rtl/dec/bt_dpath_shift.sv
+rtl/common/bt_dpath_shift.sv
 rtl/dec/bt_dpath_cnu.sv
 rtl/dec/bt_dpath.sv
 rtl/dec/bt_dec.sv
