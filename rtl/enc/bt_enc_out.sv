@@ -384,7 +384,8 @@ module bt_enc_out
 
   a_out_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      blk_take && i_blk.first |-> i_blk.job.out_addr[4:0] == '0 && i_blk.job.status_addr[4:0] == '0)
+      blk_take && i_blk.first && !i_blk.job.desc_err
+      |-> i_blk.job.out_addr[4:0] == '0 && i_blk.job.status_addr[4:0] == '0)
   else $error("output or status address not 32-byte aligned");
 
   a_beat_room :

@@ -118,7 +118,8 @@ module bt_enc_out_hdr
 
   // the last data burst of a job is answered after every earlier one, because all use one ID
   assign o_hdr_valid = rec_valid && (written_r[rec.job] || !rec.has_data) && wait_ready;
-  assign o_hdr_addr = rec.status_addr;
+  // a descriptor error may come from a misaligned status address, so the header goes to its beat
+  assign o_hdr_addr = {rec.status_addr[ADDR_W-1:HDR_ALIGN_W], HDR_ALIGN_W'(0)};
   assign o_hdr_data = SYS_DATA_W'(header);
   assign o_hdr_job = rec.job;
   assign o_hdr_ring = rec.ring;

@@ -5,6 +5,7 @@ package bt_enc_out_pkg;
   // packer sizes
   localparam int unsigned PACK_IN_W = 64;
   localparam int unsigned PACK_OUT_W = SYS_DATA_W;
+  localparam int unsigned HDR_ALIGN_W = $clog2(SYS_STRB_W);
 
   // the word being packed and where it goes
   typedef struct packed {
