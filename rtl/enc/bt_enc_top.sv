@@ -118,6 +118,13 @@ module bt_enc_top
   enc_blk_t                                    info_rec;
   logic                                        info_pop;
 
+  // the encoder takes one info buffer at a time, so it does not look ahead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                        info_next_full;
+  logic    [   EBUF_W-1:0]                     info_next_buf;
+  enc_blk_t                                    info_next_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // circular-buffer buffers
   logic                                        cb_free;
   logic    [   EBUF_W-1:0]                     cb_wbuf;
@@ -324,9 +331,9 @@ module bt_enc_top
       .o_full     (info_full),
       .o_rbuf     (info_rbuf),
       .o_rec      (info_rec),
-      .o_next_full(),
-      .o_next_buf (),
-      .o_next_rec (),
+      .o_next_full(info_next_full),
+      .o_next_buf (info_next_buf),
+      .o_next_rec (info_next_rec),
       .i_pop      (info_pop)
   );
 
