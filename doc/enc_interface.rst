@@ -110,9 +110,10 @@ Offset Bits   Field             Meaning
 
 Address bits 63:40 are ignored. A descriptor is rejected with ``desc_err`` under the rules
 of the Decoder arithmetic chapter (section Job parameters), except the rule on the
-iteration limit, which the encoder does not have. ``G`` at or above 2^26, an ``out_addr``
-or ``status_addr`` that is not 32-byte aligned, and every other rule of that list apply
-unchanged. A rejected job reads nothing and writes only its header.
+iteration limit, which the encoder does not have. ``G`` at or above 2^26 and an
+``out_addr`` or ``status_addr`` that is not 32-byte aligned are rejected as well. A
+rejected job reads nothing and writes only its header, at ``status_addr`` with its low five
+bits taken as 0.
 
 Encoding
 --------
@@ -142,7 +143,8 @@ Data in memory
 --------------
 
 The transport block is ``A / 8`` bytes from ``in_addr``. Bit ``a_k`` is bit
-``7 - (k mod 8)`` of byte ``floor(k / 8)``, the decoder's order for decoded bits.
+``7 - (k mod 8)`` of byte ``floor(k / 8)``, the decoder's order for decoded bits. The data of
+a read beat that ends with an error response are encoded as they arrive.
 
 The output is ``g_0 .. g_(G-1)`` in the same bit order from ``out_addr``. Exactly
 ``ceil(G / 8)`` bytes are written, and the bits past ``g_(G-1)`` in the last byte are 0.
@@ -210,8 +212,10 @@ Registers
 
 The register rules of the decoder apply (Interface chapter, section Registers): 32-bit
 registers at word offsets, PSTRB for partial writes, no wait states, reads of write-only
-fields return 0, and a write takes effect at the end of its access phase. Every offset not
-listed below is unmapped and answers with PSLVERR.
+fields return 0, and a write takes effect at the end of its access phase. Reserved bits read
+0 and ignore writes. Every register resets to 0 unless its table gives another value, so a
+doorbell in the first cycle after reset finds ``RING_SIZE`` at 0 and sets ``tail_err``.
+Every offset not listed below is unmapped and answers with PSLVERR.
 
 Global registers:
 
