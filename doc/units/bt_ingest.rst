@@ -8,6 +8,16 @@ ARID 0. RREADY is driven from a register, low in the first cycle after reset is 
 and high from the second. It never drops, so every read burst is issued only when the space
 for all of its beats is reserved.
 
+The encoder uses the same module for its transport-block reads, with the soft-bit mapping
+turned off and a smaller receive buffer.
+
+========== ======= ========= ==================================================================
+Parameter  Decoder Encoder   Meaning
+========== ======= ========= ==================================================================
+MAP_LLR    1       0         1 reads a byte of -128 as -127, 0 passes every byte unchanged
+BUF_BEATS  512     128       receive buffer in beats of 256 bits, a power of two
+========== ======= ========= ==================================================================
+
 Submodules
 ----------
 
@@ -21,18 +31,21 @@ Module                Function
 Soft-bit reads
 --------------
 
-``bt_disp`` pushes a ``blk_t`` into a 16-entry command queue, of which only ``soft_addr``
-and ``e`` are kept. The issuer takes one block at a time and reads the 32-byte beats that
-hold bytes ``soft_addr`` to ``soft_addr + E - 1``. A burst ends at the block's last beat or
+Each read request (``i_req_addr``, ``i_req_bytes``) enters a 16-entry command queue. In
+the decoder they are ``task_info.soft_addr`` and ``task_info.e`` of the block that
+``bt_disp`` dispatches, and in the encoder the transport block's address and ``A / 8``. The
+issuer takes one request at a time and reads the 32-byte beats that hold bytes
+``i_req_addr`` to ``i_req_addr + i_req_bytes - 1``. A burst ends at the block's last beat or
 at the next 1 KB boundary, so it has at most 32 beats and never crosses 4 KB. A burst is
 issued when the receive buffer has credits for all its beats and fewer than 16 soft-bit
 bursts are outstanding. Credits return as the stream reads beats out of the buffer. The
 issuer moves on to the next block as soon as the last burst of the current one is issued,
 so reads of the next block overlap the current block's stream.
 
-The receive buffer is a ``bt_ram_1r1w`` of 512 beats of 256 bits (16 KB), written in
-arrival order. A second queue of block lengths follows the arriving beats, so the error
-flag of every block is complete when its last beat arrives.
+The receive buffer is a ``bt_ram_1r1w`` of ``BUF_BEATS`` beats of 256 bits (16 KB in the
+decoder, 4 KB in the encoder), written in arrival order. A second queue of block lengths
+follows the arriving beats, so the error flag of every block is complete when its last beat
+arrives.
 
 Realignment and output
 ----------------------
@@ -42,9 +55,9 @@ starting at byte offset ``o`` of its first buffer beat, output beat ``j`` takes 
 to 31 of buffer beat ``j`` and bytes 0 to ``o - 1`` of beat ``j + 1``, joined by a byte
 shifter. The stream reads one buffer beat per cycle and sends beat ``j`` when beat
 ``j + 1`` has been read. Its pipeline is a read cycle, a shift cycle and a cleaning cycle,
-which turns every byte of -128 into -127 and sets the LLRs past ``o_llr_count`` of the last
-beat to 0. A four-entry output queue absorbs back-pressure. Every beat but the last has a
-count of 32, and ``o_llr_err`` is valid with ``o_llr_last``.
+which turns every byte of -128 into -127 when ``MAP_LLR`` is 1 and sets the bytes past
+``o_llr_count`` of the last beat to 0. A four-entry output queue absorbs back-pressure.
+Every beat but the last has a count of 32, and ``o_llr_err`` is valid with ``o_llr_last``.
 
 The first read of a block sends nothing. When a block's bytes end inside its last buffer
 beat, its last output beat leaves in a slot without a read, and the next block's first read
@@ -91,9 +104,10 @@ o_desc_rsp_valid          out    1            descriptor beat, no back-pressure
 o_desc_rsp_data           out    256
 o_desc_rsp_last           out    1
 o_desc_rsp_err            out    1
-i_blk_valid               in     1            block command from bt_disp
-o_blk_ready               out    1
-i_blk                     in     blk_t        uses ``task_info.soft_addr`` and ``.e``
+i_req_valid               in     1            read request
+o_req_ready               out    1
+i_req_addr                in     40           first byte, any alignment
+i_req_bytes               in     19           bytes to read, at least 1
 o_llr_valid               out    1
 i_llr_ready               in     1
 o_llr                     out    llr_beat_t   LLR ``j`` is soft bit ``32 beat + j``
@@ -125,6 +139,18 @@ test_throughput             12 blocks of 16,896 bytes at byte offset 7, no stall
 test_throughput_aligned     the same blocks on beat boundaries
 =========================== ===================================================================
 
+The same bench is built a second time with the encoder's parameters (``MAP_LLR`` 0,
+``BUF_BEATS`` 128) and runs ``test_short_blocks``, ``test_reset_mid_traffic`` and two tests
+of its own. In this build every byte, -128 included, must arrive unchanged.
+
+=========================== ===================================================================
+Test                        Content
+=========================== ===================================================================
+test_encoder_bytes          62 reads of 1 to 17,000 bytes at random addresses, one error region
+test_encoder_rate           eight transport blocks of 6,318 bytes at 300-cycle latency, with
+                            ARREADY and RVALID stalled in 10% of cycles
+=========================== ===================================================================
+
 Measured with ``make test`` at 300-cycle latency, no stalls and the output always ready:
 
 =============================== =====================
@@ -134,6 +160,11 @@ within a block                  32.000
 12 blocks, byte offset 7        31.945
 12 blocks, beat aligned         32.000
 =============================== =====================
+
+In the encoder's build, ``test_encoder_rate`` in ``make test`` measured 11.66 bytes (93.3
+bits) per cycle from the first to the last output beat, with at most 5 bursts outstanding.
+The 128-beat buffer limits the rate to about 128 beats per memory latency. The encoder
+needs at least 8 bytes (64 bits) a cycle.
 
 The worst descriptor read latency under full soft-bit load, measured by
 ``test_descriptor_reads`` in ``make test``, was 322 cycles at a memory latency of 300.

@@ -1,7 +1,10 @@
 module bt_ingest
   import bt_pkg::*;
   import bt_ingest_pkg::*;
-(
+#(
+    parameter bit          MAP_LLR   = 1'b1,
+    parameter int unsigned BUF_BEATS = DEFAULT_BUF_BEATS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -32,13 +35,10 @@ module bt_ingest
     output logic                   o_desc_rsp_last,
     output logic                   o_desc_rsp_err,
 
-    // soft-bit blocks from bt_disp
-    input  logic i_blk_valid,
-    output logic o_blk_ready,
-    // only the soft-bit address and length of a block are needed here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  blk_t i_blk,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            i_req_valid,
+    output logic            o_req_ready,
+    input  addr_t           i_req_addr,
+    input  logic  [E_W-1:0] i_req_bytes,
 
     output logic                    o_llr_valid,
     input  logic                    i_llr_ready,
@@ -152,13 +152,15 @@ module bt_ingest
   assign o_desc_rsp_err = r_err_r;
   assign soft_beat = r_valid_r && (r_id_r == ARID_SOFT);
 
-  bt_ingest_issue u_issue (
+  bt_ingest_issue #(
+      .BUF_BEATS(BUF_BEATS)
+  ) u_issue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_blk_valid  (i_blk_valid),
-      .o_blk_ready  (o_blk_ready),
-      .i_blk_addr   (i_blk.task_info.soft_addr),
-      .i_blk_e      (i_blk.task_info.e),
+      .i_req_valid  (i_req_valid),
+      .o_req_ready  (o_req_ready),
+      .i_req_addr   (i_req_addr),
+      .i_req_bytes  (i_req_bytes),
       .o_info_valid (info_valid),
       .i_info_ready (info_ready),
       .o_info       (info),
@@ -170,7 +172,10 @@ module bt_ingest
       .i_burst_done (soft_beat && r_last_r)
   );
 
-  bt_ingest_stream u_stream (
+  bt_ingest_stream #(
+      .MAP_LLR  (MAP_LLR),
+      .BUF_BEATS(BUF_BEATS)
+  ) u_stream (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_info_valid(info_valid),

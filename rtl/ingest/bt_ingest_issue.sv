@@ -1,15 +1,17 @@
 module bt_ingest_issue
   import bt_pkg::*;
   import bt_ingest_pkg::*;
-(
+#(
+    parameter int unsigned BUF_BEATS = DEFAULT_BUF_BEATS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // block commands
-    input  logic            i_blk_valid,
-    output logic            o_blk_ready,
-    input  addr_t           i_blk_addr,
-    input  logic  [E_W-1:0] i_blk_e,
+    // read requests
+    input  logic            i_req_valid,
+    output logic            o_req_ready,
+    input  addr_t           i_req_addr,
+    input  logic  [E_W-1:0] i_req_bytes,
 
     // block to the output stream
     output logic        o_info_valid,
@@ -28,6 +30,7 @@ module bt_ingest_issue
 );
 
   localparam int unsigned CMD_W = ADDR_W + E_W;
+  localparam int unsigned CREDIT_W = $clog2(BUF_BEATS + 1);
   localparam logic [CREDIT_W-1:0] ALL_CREDITS = CREDIT_W'(BUF_BEATS);
   localparam logic [BURSTS_W-1:0] ALL_BURSTS = BURSTS_W'(MAX_BURSTS);
 
@@ -57,9 +60,9 @@ module bt_ingest_issue
   ) u_commands (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_blk_valid),
-      .o_ready(o_blk_ready),
-      .i_data ({i_blk_addr, i_blk_e}),
+      .i_valid(i_req_valid),
+      .o_ready(o_req_ready),
+      .i_data ({i_req_addr, i_req_bytes}),
       .o_valid(cmd_valid),
       .i_ready(cmd_pop),
       .o_data (cmd_data),
@@ -133,7 +136,7 @@ module bt_ingest_issue
 `ifndef SYNTHESIS
   block_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_pop |-> cmd_e != '0)
-  else $error("soft-bit block of length 0");
+  else $error("read of length 0");
 
   credits_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= ALL_CREDITS)

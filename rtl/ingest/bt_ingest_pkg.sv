@@ -2,10 +2,8 @@ package bt_ingest_pkg;
 
   import bt_pkg::*;
 
-  // receive buffer of 512 system beats
-  localparam int unsigned BUF_BEATS = 512;
-  localparam int unsigned BUF_W = $clog2(BUF_BEATS);
-  localparam int unsigned CREDIT_W = $clog2(BUF_BEATS + 1);
+  // the decoder's receive buffer, in system beats
+  localparam int unsigned DEFAULT_BUF_BEATS = 512;
   localparam int unsigned MAX_BURSTS = 16;
   localparam int unsigned BURSTS_W = $clog2(MAX_BURSTS + 1);
 

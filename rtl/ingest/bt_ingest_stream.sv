@@ -1,7 +1,10 @@
 module bt_ingest_stream
   import bt_pkg::*;
   import bt_ingest_pkg::*;
-(
+#(
+    parameter bit          MAP_LLR   = 1'b1,
+    parameter int unsigned BUF_BEATS = DEFAULT_BUF_BEATS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -25,11 +28,10 @@ module bt_ingest_stream
     output logic                    o_llr_err
 );
 
+  localparam int unsigned BUF_W = $clog2(BUF_BEATS);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned OUT_W = SYS_DATA_W + COUNT_W + 2;
-
-  typedef logic [BUF_W-1:0] buf_addr_t;
 
   // block queues: one for the output side, one for arrival tracking
   logic                          stream_info_ready;
@@ -45,18 +47,16 @@ module bt_ingest_stream
   logic                          error_pop;
   logic                          error_flag;
   logic                          error_room;
-
   // arrival
-  buf_addr_t                     write_ptr_r;
+  logic        [      BUF_W-1:0] write_ptr_r;
   logic        [   NBEATS_W-1:0] arrived_r;
   logic                          arrived_err_r;
-  logic        [   CREDIT_W-1:0] avail_r;
-
+  logic        [        BUF_W:0] avail_r;
   // read-out
   logic                          active_r;
   block_info_t                   block_r;
   logic        [   NBEATS_W-1:0] index_r;
-  buf_addr_t                     read_ptr_r;
+  logic        [      BUF_W-1:0] read_ptr_r;
   logic                          read_slot;
   logic                          chain_read;
   logic                          buffer_read;
@@ -200,7 +200,7 @@ module bt_ingest_stream
           arrived_err_r <= arrived_err_r || i_beat_err;
         end
       end
-      avail_r <= avail_r + CREDIT_W'(i_beat_valid) - CREDIT_W'(buffer_read);
+      avail_r <= avail_r + (BUF_W + 1)'(i_beat_valid) - (BUF_W + 1)'(buffer_read);
 
       if (load_block) begin
         active_r <= 1'b1;
@@ -248,11 +248,11 @@ module bt_ingest_stream
     s2_count_r <= s1_last_r ? s1_count_r : COUNT_W'(LLR_PER_BEAT);
   end
 
-  // -128 reads as -127, and LLRs past the count of the last beat are 0
+  // -128 reads as -127 when mapping, and bytes past the count of the last beat are 0
   always_comb begin
     for (int lane = 0; lane < LLR_PER_BEAT; lane++) begin
       cleaned[lane] = llr_t'(s2_data_r[LLR_W*lane+:LLR_W]);
-      if (s2_data_r[LLR_W*lane+:LLR_W] == 8'h80) begin
+      if (MAP_LLR && s2_data_r[LLR_W*lane+:LLR_W] == 8'h80) begin
         cleaned[lane] = -LLR_MAX;
       end
       if (COUNT_W'(lane) >= s2_count_r) begin
@@ -295,7 +295,7 @@ module bt_ingest_stream
 
   buffer_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      avail_r <= CREDIT_W'(BUF_BEATS) && (!buffer_read || avail_r != '0))
+      avail_r <= (BUF_W + 1)'(BUF_BEATS) && (!buffer_read || avail_r != '0))
   else $error("receive buffer count out of range");
 
   error_queue_room :
@@ -308,5 +308,11 @@ module bt_ingest_stream
       && (o_llr_last || o_llr_count == COUNT_W'(LLR_PER_BEAT)))
   else $error("llr count out of range");
 `endif
+
+
+  // the buffer pointers wrap at a power of two
+  if (BUF_BEATS != (1 << BUF_W)) begin : g_bad_depth
+    $error("bt_ingest_stream BUF_BEATS %0d is not a power of two", BUF_BEATS);
+  end
 
 endmodule

@@ -13,11 +13,11 @@ BEAT = 32
 WATCHDOG_CYCLES = 400_000
 
 
-def expected_beats(memory, address, length, errors):
+def expected_beats(memory, address, length, errors, map_llr=True):
     """Output beats of one block: LLR bytes, count, last and error flag."""
     data = bytearray(memory.read(address, length))
     for index, value in enumerate(data):
-        if value == 0x80:
+        if map_llr and value == 0x80:
             data[index] = 0x81
     first = address - address % BEAT
     end = -(-(address + length) // BEAT) * BEAT
@@ -31,8 +31,13 @@ def expected_beats(memory, address, length, errors):
 
 
 class Bench:
-    def __init__(self, dut, seed, latency=300, ar_stall=0.1, r_stall=0.1, ready_rate=0.9):
+    def __init__(self, dut, seed, latency=300, ar_stall=0.1, r_stall=0.1, ready_rate=0.9,
+                 map_llr=None):
         self.dut = dut
+        # the encoder's build passes +map_llr=0
+        if map_llr is None:
+            map_llr = cocotb.plusargs.get("map_llr", "1") != "0"
+        self.map_llr = map_llr
         self.rng = random.Random(seed)
         self.ready_rate = ready_rate
         self.cycle = 0
@@ -83,7 +88,8 @@ class Bench:
 
     def add_block(self, address, length):
         self.blocks.append((address, length))
-        self.expected.append(expected_beats(self.memory, address, length, self.memory.error_beat))
+        self.expected.append(expected_beats(self.memory, address, length, self.memory.error_beat,
+                                            self.map_llr))
         self.open_blocks += 1
 
     def add_desc(self, address):
@@ -328,3 +334,45 @@ async def test_throughput_aligned(dut):
                   within, total)
     assert within == 32.0, "a block's stream has gaps at steady state"
     assert total == 32.0, "aligned blocks do not stream back to back"
+
+
+# tests of the encoder's build: bytes pass unchanged and the receive buffer has 128 beats
+
+@cocotb.test()
+async def test_encoder_bytes(dut):
+    """Transport-block reads pass every byte, -128 included, at random lengths and alignments."""
+    bench = Bench(dut, seed=81, map_llr=False)
+    bench.memory.read_errors = [(0x50000, 0x50020)]
+    await bench.reset()
+    rng = random.Random(82)
+    for _ in range(60):
+        bench.add_block(*random_block(rng))
+    bench.add_block(0x50000 - 40, 3)
+    bench.add_block(0x50000 + 7, 6318)
+    await bench.drain()
+    assert any(value == 0x80 for value in bench.memory.read(0, 4096)), "no -128 byte to pass"
+    bench.check_bursts()
+
+
+@cocotb.test()
+async def test_encoder_rate(dut):
+    """Bytes per cycle at 300-cycle latency and 10% stalls on AR and R, 128 beats of buffer."""
+    bench = Bench(dut, seed=91, latency=300, ar_stall=0.1, r_stall=0.1, ready_rate=1.0,
+                  map_llr=False)
+    await bench.reset()
+    rng = random.Random(92)
+    address = 0x2000
+    total = 0
+    for _ in range(8):
+        length = 6318
+        address += rng.randint(0, 31)
+        bench.add_block(address, length)
+        address += length
+        total += length
+    await bench.drain()
+    cycles = bench.beat_cycles[-1] - bench.beat_cycles[0] + 1
+    rate = total / cycles
+    worst = bench.check_bursts()
+    dut._log.info("encoder build: %.2f bytes (%.1f bits) per cycle over %d bytes, "
+                  "most bursts outstanding %d", rate, 8 * rate, total, worst)
+    assert rate * 8 >= 64, f"{8 * rate:.1f} bits per cycle, below 64"

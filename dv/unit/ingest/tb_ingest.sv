@@ -1,7 +1,10 @@
 module tb_ingest
   import bt_pkg::*;
   import bt_ingest_pkg::*;
-(
+#(
+    parameter bit          MAP_LLR   = 1'b1,
+    parameter int unsigned BUF_BEATS = DEFAULT_BUF_BEATS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -40,7 +43,6 @@ module tb_ingest
     output logic                  llr_err
 );
 
-  blk_t      blk;
   llr_beat_t llr_beat;
 
   // the simulator may see a clock edge while inputs still hold random start values, so the
@@ -51,15 +53,12 @@ module tb_ingest
   always_ff @(posedge clk) started <= 1'b1;
   assign dut_rst_n = rst_n && started;
 
-  always_comb begin
-    blk = '0;
-    blk.task_info.soft_addr = blk_soft_addr;
-    blk.task_info.e = blk_e;
-  end
-
   assign llr = llr_beat;
 
-  bt_ingest u_dut (
+  bt_ingest #(
+      .MAP_LLR  (MAP_LLR),
+      .BUF_BEATS(BUF_BEATS)
+  ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (dut_rst_n),
       .o_sys_arid      (sys_arid),
@@ -82,9 +81,10 @@ module tb_ingest
       .o_desc_rsp_data (desc_rsp_data),
       .o_desc_rsp_last (desc_rsp_last),
       .o_desc_rsp_err  (desc_rsp_err),
-      .i_blk_valid     (blk_valid),
-      .o_blk_ready     (blk_ready),
-      .i_blk           (blk),
+      .i_req_valid     (blk_valid),
+      .o_req_ready     (blk_ready),
+      .i_req_addr      (blk_soft_addr),
+      .i_req_bytes     (blk_e),
       .o_llr_valid     (llr_valid),
       .i_llr_ready     (llr_ready),
       .o_llr           (llr_beat),
