@@ -165,3 +165,45 @@ their name in ``dv/top``. The test plan lists every test.
        ``bt_harq`` issues no write-back for it.
      - check bench ``test_late_abort``, core bench ``test_abort_after_decode``, HARQ bench
        ``abort_while_done_waits`` and top-level ``test_abort_at_handover``
+
+Encoder
+-------
+
+The encoder's plan was reviewed in the same way, by a reviewer who read the requirements,
+the decoder's plan and interface chapter and the encoder's plan. Every budget was worked
+again and holds (encode time of 265 circulant cycles for BG1 and 150 for BG2 at
+``Zc = 384``, rate matching of 396 cycles for a block of ``E = 25,344``, about 160 cycles
+for a small job). The two faults below were found and fixed in the plan before the RTL was
+written. Encoder tests are named by their folder in ``dv/unit`` or by their name in
+``dv/enc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Base graph 2 with ``Kb`` below 10 (``A = 100`` gives ``B = 116``, ``Kb = 6``,
+       ``Zc = 20``, ``K = 200``). Writing only ``Kb`` info columns leaves columns 6 to 9
+       holding the previous block or unknown RAM contents, and rows 0, 1 and 3 of the base
+       graph read them, so every parity bit is wrong for every such job.
+     - data corruption
+     - ``bt_enc_seg`` writes every info column of the base graph (22 or 10), with bits
+       ``K'`` to ``K - 1`` as 0.
+     - segmentation bench ``test_small_bg2_after_ones``, top-level
+       ``test_bg2_short_info`` and ``test_lifting_sizes_bg2``
+   * - E2
+     - Abort while ``bt_enc_seg`` fills block 2 of a six-block job (``A = 50,520``). The
+       read unit still delivers the remaining 3,156 bytes of the job's read, which would be
+       taken as the next job's transport block and corrupt it and every later job until
+       reset. The same holds for a job aborted after its read was issued but before it
+       started.
+     - data corruption
+     - ``bt_enc_seg`` takes the whole stream of every job whose read was issued and drops
+       the blocks of an aborted job after it, so later stages drop them too.
+     - segmentation bench ``test_drops_and_aborts``, top-level ``test_abort_stages`` and
+       ``test_random_aborts``, each checking the next job bit for bit
