@@ -12,7 +12,9 @@ Submodules
 ================= ==========================================================================
 Module            Function
 ================= ==========================================================================
-``bt_csr``        APB decode, global registers, interrupt status, abort and slot commands
+``bt_csr``        HARQ registers and slot commands, ring and counter instances
+``bt_csr_regs``   APB decode and access rules, global registers, interrupt status and
+                  enable, the level interrupt, the abort command and the counter clear
 ``bt_csr_ring``   one per ring: ring registers, head pointer, halt, head write state,
                   interrupt count and timer
 ``bt_csr_hwb``    head-write request register shared by the rings, response routing
@@ -147,6 +149,18 @@ i_core_iter_pulse      in     4
 i_core_block_pulse     in     4
 o_irq                  out    1
 ====================== ====== ============= ===============================================
+
+Shared modules
+--------------
+
+``bt_csr_regs``, ``bt_csr_ring``, ``bt_csr_hwb`` and ``bt_csr_count`` also serve the
+encoder's ``bt_enc_csr``. ``bt_csr_regs`` takes the ID and VERSION values, the map of
+mapped global words (``GLOBAL_MAP``, one bit per word of 0x000 to 0x03C), the width of
+``IRQ_STATUS`` (``IRQ_BITS``) and the number of counter groups at 0x080 (``CNT_GROUPS``) as
+parameters. It decodes the ring and counter blocks and gives the enclosing unit the
+registered decode of each write, the merged write data and the setup-phase offset. The
+unit supplies the global words it owns on ``i_global_image`` and the access-phase read data
+on ``i_late_rdata``. ``bt_csr_count`` takes the number of counter groups as ``CORES``.
 
 Verification
 ------------

@@ -77,53 +77,36 @@ module bt_csr
 
   localparam int unsigned GLOBAL_REGS = 1 << (RING_STRIDE_W - 2);
 
-  logic ready_r;
-  logic access;
-  logic write;
-  logic setup;
-  logic [11:0] offset;
-  logic global_hit;
-  logic count_hit;
-  logic ring_hit;
-  logic mapped;
+  logic global_write;
   logic [11:0] offset_r;
-  logic global_hit_r;
-  logic count_hit_r;
-  logic ring_hit_r;
-  logic mapped_r;
+  logic setup_read;
+  // the harq registers take only the low bits of a write, the counters only a word offset
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [11:0] offset;
+  logic [31:0] merged;
+  logic [31:0] write_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_RINGS-1:0] ring_write;
+  ring_reg_e ring_reg;
+  ring_reg_e read_reg;
   logic [GLOBAL_REGS-1:0][31:0] global_image;
-  logic [31:0] rdata;
-  logic [31:0] rdata_r;
-  logic slverr_r;
+  logic [31:0] slot_rdata;
+  logic [31:0] count_rdata;
+  logic [NUM_RINGS-1:0][31:0] ring_rdata;
+  logic count_clear;
+  logic [IRQ_W-1:0] irq_set;
+  // the interrupt status stays visible under this name to the unit bench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [IRQ_W-1:0] irq_status_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic info_read_r;
   logic record_read_r;
-  logic [31:0] slot_rdata;
-  logic [31:0] merged;
-  logic [IRQ_W-1:0] clear_mask;
-  logic [31:0] count_rdata;
-  ring_t ring_sel;
-  ring_reg_e ring_reg;
-  ring_t read_ring;
-  ring_reg_e read_reg;
-  logic [NUM_RINGS-1:0][31:0] ring_rdata;
-
-  logic enable_r;
-  logic [31:0] age_limit_r;
-  logic [IRQ_W-1:0] irq_status_r;
-  logic [IRQ_W-1:0] irq_enable_r;
   logic harq_err_seen_r;
   slot_t harq_err_slot_r;
-  logic abort_busy_r;
-  logic abort_found_r;
-  logic abort_done_r;
-  logic abort_req_r;
-  ring_t abort_ring_r;
-  logic [RIDX_W-1:0] abort_index_r;
   slot_t slot_sel_r;
   logic slot_clear_r;
-  logic irq_r;
   logic harq_err_clear;
-  logic abort_start;
 
   logic [NUM_RINGS-1:0] ring_done;
   logic [NUM_RINGS-1:0] ring_wr_err;
@@ -136,83 +119,62 @@ module bt_csr
   logic [NUM_RINGS-1:0] wb_take;
   logic [NUM_RINGS-1:0] wb_done;
   logic wb_err;
-  logic [IRQ_W-1:0] irq_set;
 
-  // no transfer is accepted in reset or in the cycle it ends
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ready_r <= 1'b0;
-    else ready_r <= 1'b1;
-  end
+  // apb decode, global registers, interrupt and abort
+  bt_csr_regs regs (
+      .i_clk,
+      .i_rst_n,
+      .i_apb_psel,
+      .i_apb_penable,
+      .i_apb_pwrite,
+      .i_apb_paddr,
+      .i_apb_pwdata,
+      .i_apb_pstrb,
+      .o_apb_pready,
+      .o_apb_prdata,
+      .o_apb_pslverr,
+      .o_global_write(global_write),
+      .o_offset(offset_r),
+      .o_read_offset(offset),
+      .o_setup_read(setup_read),
+      .o_merged(merged),
+      .o_write_bits(write_bits),
+      .o_ring_write(ring_write),
+      .o_ring_reg(ring_reg),
+      .o_read_reg(read_reg),
+      .i_global_image(global_image),
+      .i_late_rdata(slot_rdata),
+      .i_ring_rdata(ring_rdata),
+      .i_count_rdata(count_rdata),
+      .o_count_clear(count_clear),
+      .o_enable,
+      .o_age_limit,
+      .i_ring_halted(o_ring_halted),
+      .i_idle,
+      .o_abort_req_valid,
+      .o_abort_req_ring,
+      .o_abort_req_index,
+      .i_abort_rsp_valid,
+      .i_abort_rsp_found,
+      .i_irq_set(irq_set),
+      .o_irq_status(irq_status_r),
+      .o_irq
+  );
 
-  // address decode
-  assign offset = i_apb_paddr[11:0];
-  assign global_hit = i_apb_paddr[APB_ADDR_W-1:6] == '0 && offset <= REG_CNT_CTRL;
-  assign count_hit = i_apb_paddr[APB_ADDR_W-1:6] == 10'(CNT_BASE >> 6)
-      && i_apb_paddr[3:2] != 2'(CNT_REGS);
-  assign ring_hit = i_apb_paddr[APB_ADDR_W-1:8] == 8'(RING_BASE >> 8)
-      && i_apb_paddr[RING_STRIDE_W-1:2] < RING_REG_W'(RING_REGS);
-  assign mapped = offset[1:0] == '0 && (global_hit || count_hit || ring_hit);
-
-  // The decode is registered in every cycle, so that the access phase writes with the
-  // decode of its setup phase. PADDR holds the same address in both.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offset_r <= '0;
-      global_hit_r <= 1'b0;
-      count_hit_r <= 1'b0;
-      ring_hit_r <= 1'b0;
-    end else begin
-      offset_r <= offset;
-      global_hit_r <= global_hit;
-      count_hit_r <= count_hit;
-      ring_hit_r <= ring_hit;
-    end
-  end
-
-  assign mapped_r = offset_r[1:0] == '0 && (global_hit_r || count_hit_r || ring_hit_r);
-  assign access = i_apb_psel && i_apb_penable && ready_r;
-  assign write = access && i_apb_pwrite && mapped_r;
-  assign setup = i_apb_psel && !i_apb_penable;
-
-  assign ring_sel = offset_r[RING_STRIDE_W+RING_W-1:RING_STRIDE_W];
-  assign ring_reg = ring_reg_e'(offset_r[RING_STRIDE_W-1:2]);
-  assign read_ring = offset[RING_STRIDE_W+RING_W-1:RING_STRIDE_W];
-  assign read_reg = ring_reg_e'(offset[RING_STRIDE_W-1:2]);
-
-  // global registers, by word
+  // harq registers of the global block
   always_comb begin
     global_image = '0;
-    global_image[REG_ID[5:2]] = ID_VALUE;
-    global_image[REG_VERSION[5:2]] = VERSION_VALUE;
-    global_image[REG_CTRL[5:2]] = {31'd0, enable_r};
-    global_image[REG_STATUS[5:2]] = {24'd0, o_ring_halted, 3'd0, i_idle};
-    global_image[REG_AGE_LIMIT[5:2]] = age_limit_r;
-    global_image[REG_IRQ_STATUS[5:2]] = 32'(irq_status_r);
-    global_image[REG_IRQ_ENABLE[5:2]] = 32'(irq_enable_r);
     global_image[REG_HARQ_ERR[5:2]] = {16'd0, harq_err_slot_r, 7'd0, harq_err_seen_r};
-    global_image[REG_ABORT_STATUS[5:2]] = {29'd0, abort_done_r, abort_found_r, abort_busy_r};
     global_image[REG_SLOT_SEL[5:2]] = 32'(slot_sel_r);
   end
 
-  // read data, taken in the setup phase
-  always_comb begin
-    rdata = '0;
-    if (global_hit) rdata = global_image[offset[5:2]];
-    if (count_hit) rdata = count_rdata;
-    if (ring_hit) rdata = ring_rdata[read_ring];
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rdata_r <= '0;
-      slverr_r <= 1'b0;
-      info_read_r <= 1'b0;
+      info_read_r   <= 1'b0;
       record_read_r <= 1'b0;
     end else begin
-      rdata_r <= (setup && !i_apb_pwrite && mapped) ? rdata : '0;
-      slverr_r <= setup && !mapped;
-      info_read_r <= setup && !i_apb_pwrite && global_hit && offset == REG_SLOT_INFO;
-      record_read_r <= setup && !i_apb_pwrite && global_hit && offset == REG_SLOT_RECORD;
+      info_read_r   <= setup_read && i_apb_paddr == APB_ADDR_W'(REG_SLOT_INFO);
+      record_read_r <= setup_read && i_apb_paddr == APB_ADDR_W'(REG_SLOT_RECORD);
     end
   end
 
@@ -224,35 +186,17 @@ module bt_csr
     if (record_read_r) slot_rdata = {1'b0, i_slot_rec_ncb, 8'd0, i_slot_rec_c};
   end
 
-  assign o_apb_pready = ready_r;
-  assign o_apb_prdata = rdata_r | slot_rdata;
-  assign o_apb_pslverr = slverr_r;
-
-  assign merged = merge(global_image[offset_r[5:2]], i_apb_pwdata, i_apb_pstrb);
-  assign clear_mask = IRQ_W'(i_apb_pwdata & strobe_mask(i_apb_pstrb));
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r <= 1'b0;
-      age_limit_r <= AGE_LIMIT_RESET;
-      irq_enable_r <= '0;
       slot_sel_r <= '0;
-    end else if (write && global_hit_r) begin
-      case (offset_r)
-        REG_CTRL: enable_r <= merged[0];
-        REG_AGE_LIMIT: age_limit_r <= merged;
-        REG_IRQ_ENABLE: irq_enable_r <= merged[IRQ_W-1:0];
-        REG_SLOT_SEL: slot_sel_r <= merged[SLOT_W-1:0];
-        default: ;
-      endcase
+    end else if (global_write && offset_r == REG_SLOT_SEL) begin
+      slot_sel_r <= merged[SLOT_W-1:0];
     end
   end
 
-  assign harq_err_clear = write && global_hit_r && offset_r == REG_HARQ_ERR && clear_mask[0];
-  assign abort_start = write && global_hit_r && offset_r == REG_ABORT && i_apb_pstrb[3]
-                       && i_apb_pwdata[31];
+  assign harq_err_clear = global_write && offset_r == REG_HARQ_ERR && write_bits[0];
 
-  // interrupt status, a clear in the cycle of a new event loses
+  // interrupt events
   always_comb begin
     irq_set = '0;
     irq_set[IRQ_DONE_LSB+:NUM_RINGS] = irq_done;
@@ -262,18 +206,9 @@ module bt_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      irq_status_r <= '0;
-      irq_r <= 1'b0;
       harq_err_seen_r <= 1'b0;
       harq_err_slot_r <= '0;
     end else begin
-      if (write && global_hit_r && offset_r == REG_IRQ_STATUS) begin
-        irq_status_r <= (irq_status_r & ~clear_mask) | irq_set;
-      end else begin
-        irq_status_r <= irq_status_r | irq_set;
-      end
-      irq_r <= |(irq_status_r & irq_enable_r);
-
       if (harq_err_clear) begin
         harq_err_seen_r <= 1'b0;
         harq_err_slot_r <= '0;
@@ -285,55 +220,21 @@ module bt_csr
     end
   end
 
-  assign o_irq = irq_r;
-
-  // abort command, one at a time
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      abort_busy_r  <= 1'b0;
-      abort_found_r <= 1'b0;
-      abort_done_r  <= 1'b0;
-      abort_req_r   <= 1'b0;
-      abort_ring_r  <= '0;
-      abort_index_r <= '0;
-    end else begin
-      abort_req_r <= 1'b0;
-      if (abort_start && !abort_busy_r) begin
-        abort_busy_r  <= 1'b1;
-        abort_found_r <= 1'b0;
-        abort_done_r  <= 1'b0;
-        abort_req_r   <= 1'b1;
-        abort_ring_r  <= i_apb_pstrb[2] ? i_apb_pwdata[16+:RING_W] : '0;
-        abort_index_r <= RIDX_W'(i_apb_pwdata & strobe_mask(i_apb_pstrb));
-      end else if (i_abort_rsp_valid) begin
-        abort_busy_r  <= 1'b0;
-        abort_found_r <= i_abort_rsp_found;
-        abort_done_r  <= 1'b1;
-      end
-    end
-  end
-
-  assign o_abort_req_valid = abort_req_r;
-  assign o_abort_req_ring  = abort_ring_r;
-  assign o_abort_req_index = abort_index_r;
-
   // slot clear
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) slot_clear_r <= 1'b0;
-    else slot_clear_r <= write && global_hit_r && offset_r == REG_SLOT_CMD && clear_mask[0];
+    else slot_clear_r <= global_write && offset_r == REG_SLOT_CMD && write_bits[0];
   end
 
   assign o_slot_sel = slot_sel_r;
   assign o_slot_clear_valid = slot_clear_r;
   assign o_slot_clear_slot = slot_sel_r;
-  assign o_enable = enable_r;
-  assign o_age_limit = age_limit_r;
 
   // counters
   bt_csr_count count (
       .i_clk,
       .i_rst_n,
-      .i_clear(write && global_hit_r && offset_r == REG_CNT_CTRL && clear_mask[0]),
+      .i_clear(count_clear),
       .i_busy(i_core_busy),
       .i_iter_pulse(i_core_iter_pulse),
       .i_block_pulse(i_core_block_pulse),
@@ -356,7 +257,7 @@ module bt_csr
     bt_csr_ring ring_regs (
         .i_clk,
         .i_rst_n,
-        .i_write(write && ring_hit_r && ring_sel == ring_t'(ring)),
+        .i_write(ring_write[ring]),
         .i_reg(ring_reg),
         .i_wdata(i_apb_pwdata),
         .i_wstrb(i_apb_pstrb),
@@ -400,17 +301,11 @@ module bt_csr
   );
 
 `ifndef SYNTHESIS
-  a_abort_pulse :
+  a_slot_clear_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_abort_req_valid |=> !o_abort_req_valid);
-  a_abort_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_rsp_valid |-> abort_busy_r);
-  a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready);
-  a_address_from_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(i_apb_paddr));
-  a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
+    o_slot_clear_valid |=> !o_slot_clear_valid);
+  a_one_ring_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ring_write));
 `endif
 
 endmodule

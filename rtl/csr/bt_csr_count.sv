@@ -1,23 +1,26 @@
 module bt_csr_count
   import bt_pkg::*;
-  import bt_csr_pkg::*;
-(
+#(
+    parameter int unsigned CORES = NUM_CORES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                 i_clear,
-    input logic [NUM_CORES-1:0] i_busy,
-    input logic [NUM_CORES-1:0] i_iter_pulse,
-    input logic [NUM_CORES-1:0] i_block_pulse,
+    input logic             i_clear,
+    input logic [CORES-1:0] i_busy,
+    input logic [CORES-1:0] i_iter_pulse,
+    input logic [CORES-1:0] i_block_pulse,
 
     input  core_t        i_core,
     input  logic  [ 1:0] i_reg,
     output logic  [31:0] o_rdata
 );
 
-  logic [NUM_CORES-1:0][31:0] busy_r;
-  logic [NUM_CORES-1:0][31:0] iter_r;
-  logic [NUM_CORES-1:0][31:0] block_r;
+  // Unpacked, because Verilator 5.052 crashes on a one-core packed array built with
+  // --x-assign unique.
+  logic [31:0] busy_r[CORES];
+  logic [31:0] iter_r[CORES];
+  logic [31:0] block_r[CORES];
   logic clear_r;
 
   // The clear is registered to keep the APB decode off the counters. A counter then restarts
@@ -30,11 +33,13 @@ module bt_csr_count
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r  <= '0;
-      iter_r  <= '0;
-      block_r <= '0;
+      for (int core = 0; core < CORES; core++) begin
+        busy_r[core]  <= '0;
+        iter_r[core]  <= '0;
+        block_r[core] <= '0;
+      end
     end else begin
-      for (int core = 0; core < NUM_CORES; core++) begin
+      for (int core = 0; core < CORES; core++) begin
         if (clear_r) begin
           busy_r[core]  <= 32'(i_busy[core]);
           iter_r[core]  <= 32'(i_iter_pulse[core]);
@@ -51,12 +56,17 @@ module bt_csr_count
   // Read data are taken in the setup phase, which can fall in the cycle of clear_r. The
   // counters read 0 then, as they would after an immediate clear.
   always_comb begin
-    case (i_reg)
-      2'd0: o_rdata = busy_r[i_core];
-      2'd1: o_rdata = iter_r[i_core];
-      2'd2: o_rdata = block_r[i_core];
-      default: o_rdata = '0;
-    endcase
+    o_rdata = '0;
+    for (int core = 0; core < CORES; core++) begin
+      if (32'(i_core) == core) begin
+        case (i_reg)
+          2'd0: o_rdata = busy_r[core];
+          2'd1: o_rdata = iter_r[core];
+          2'd2: o_rdata = block_r[core];
+          default: o_rdata = '0;
+        endcase
+      end
+    end
     if (clear_r) o_rdata = '0;
   end
 
