@@ -66,6 +66,11 @@ The parser checks the fields that need no arithmetic: ``A`` below 24 or not a mu
 alignment of ``out_addr`` and ``status_addr`` (32 bytes) and ``harq_addr`` (64 bytes, also
 when HARQ is disabled). Address bits 63:40 and reserved fields are ignored.
 
+The parameter ``ENCODER`` (default 0) gives the encoder's rules. With it set, the iteration
+limit and ``harq_addr`` are not checked, and the decoder's own fields of the job (HARQ
+address and slot, the flags at 0x00 bits 25 to 28, the iteration limit and the
+normalization table) are 0, because the encoder reserves them.
+
 ``bt_jobq_segment`` then computes the parameters of the decoder arithmetic chapter with one
 ``bt_divider`` (26-bit dividend, 15-bit divisor, 28 cycles per division). The divisions,
 each skipped where the case allows, are:

@@ -1,7 +1,10 @@
 module bt_jobq_parse
   import bt_pkg::*;
   import bt_jobq_pkg::*;
-(
+#(
+    // the encoder's rules: no iteration limit, no harq fields
+    parameter bit ENCODER = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -28,6 +31,7 @@ module bt_jobq_parse
   seg_in_t seg;
   logic    field_err;
   logic    qm_ok;
+  logic    decoder_err;
 
   logic    valid_r;
   job_t    job_r;
@@ -42,10 +46,11 @@ module bt_jobq_parse
       4'd1, 4'd2, 4'd4, 4'd6, 4'd8: qm_ok = 1'b1;
       default: qm_ok = 1'b0;
     endcase
+    decoder_err = (desc.iter_limit == '0) || (desc.harq_addr[5:0] != '0);
     field_err = (desc.tbs < TBS_W'(24)) || (desc.tbs[2:0] != '0) || !qm_ok
-        || (desc.layers == '0) || (desc.layers > NL_W'(4)) || (desc.iter_limit == '0)
+        || (desc.layers == '0) || (desc.layers > NL_W'(4))
         || (desc.out_addr[4:0] != '0) || (desc.status_addr[4:0] != '0)
-        || (desc.harq_addr[5:0] != '0) || (desc.g[G_W-1:G_SCREEN] != '0);
+        || (desc.g[G_W-1:G_SCREEN] != '0) || (!ENCODER && decoder_err);
   end
 
   // descriptor fields of the job
@@ -61,15 +66,17 @@ module bt_jobq_parse
     job.soft_addr = desc.soft_addr[ADDR_W-1:0];
     job.out_addr = desc.out_addr[ADDR_W-1:0];
     job.status_addr = desc.status_addr[ADDR_W-1:0];
-    job.harq_addr = desc.harq_addr[ADDR_W-1:0];
-    job.slot = desc.harq_slot;
-    job.new_data = desc.new_data;
-    job.harq_en = desc.harq_en;
-    job.et_en = desc.et_en;
-    job.adapt_en = desc.adapt_en;
-    job.iter_limit = desc.iter_limit;
-    for (int entry = 0; entry < NORM_ENTRIES; entry++) begin
-      job.norm[entry] = norm_t'(desc.norm[4*entry+:4]) + 1'b1;
+    if (!ENCODER) begin
+      job.harq_addr = desc.harq_addr[ADDR_W-1:0];
+      job.slot = desc.harq_slot;
+      job.new_data = desc.new_data;
+      job.harq_en = desc.harq_en;
+      job.et_en = desc.et_en;
+      job.adapt_en = desc.adapt_en;
+      job.iter_limit = desc.iter_limit;
+      for (int entry = 0; entry < NORM_ENTRIES; entry++) begin
+        job.norm[entry] = norm_t'(desc.norm[4*entry+:4]) + 1'b1;
+      end
     end
 
     seg.bg2 = desc.bg2;
