@@ -1,7 +1,9 @@
 # shipped builds, each a file list and its top modules
-BUILDS := top
+BUILDS := top enc
 top_FILES := -f rtl/bt_top.f
 top_TOPS := bt_top
+enc_FILES := -f rtl/bt_enc_top.f
+enc_TOPS := bt_enc_top
 
 JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= 4
