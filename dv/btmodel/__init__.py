@@ -23,3 +23,15 @@ from .system import (
     unpack_header,
     unpack_status,
 )
+from .encoder import (
+    EncDescriptor,
+    EncPrediction,
+    enc_segment,
+    encode_bits,
+    ldpc_encode,
+    pack_enc_header,
+    predict_job,
+    rate_match_block,
+    unpack_enc_descriptor,
+    unpack_enc_header,
+)
