@@ -42,6 +42,8 @@ COST = {
     "unit/rrec/test_rrec.py::test_rrec": 260,
     "unit/chk/test_chk.py::test_chk": 150,
     "unit/load/test_load.py::test_load": 110,
+    "unit/enc_ldpc/test_enc_ldpc.py::test_enc_ldpc[test_every_lifting_size]": 200,
+    "enc/test_enc_top.py::test_enc_round_trip[test_round_trip]": 60,
 }
 
 # Tests that share a model wait on its build, which the first of them to start runs. These are
@@ -53,6 +55,8 @@ BUILDS = {
     "unit/common/test_common.py::test_ram_tiled": 60,
     "unit/ingest/test_ingest.py::test_ingest": 60,
     "unit/jobq/test_jobq.py::test_jobq": 60,
+    "enc/test_enc_top.py::test_enc_top": 200,
+    "enc/test_enc_top.py::test_enc_round_trip": 600,
 }
 
 
