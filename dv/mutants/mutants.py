@@ -53,6 +53,13 @@ SHARES = {
     "bt_disp": (3, 2),
     "bt_out": (3, 1),
     "bt_csr": (2, 1),
+    "bt_enc_csr": (6, 3),
+    # the encoder's job queue has only two data lines outside the modules it shares with bt_jobq
+    "bt_enc_jobq": (6, 4),
+    "bt_enc_seg": (6, 3),
+    "bt_enc_ldpc": (6, 3),
+    "bt_enc_rm": (6, 3),
+    "bt_enc_out": (6, 3),
 }
 
 # units whose files do not share the unit's name
@@ -67,7 +74,8 @@ BENCHES = {"bt_dsched": "dv/unit/dec", "bt_dpath": "dv/unit/dec", "bt_bg_rom": "
 
 # units whose rows make mutants runs, added in the landing where the unit's own tests first pass
 LANDED = ["bt_jobq", "bt_ingest", "bt_rrec", "bt_harq", "bt_load", "bt_dsched", "bt_dpath", "bt_chk",
-          "bt_disp", "bt_out", "bt_csr", "bt_core", "bt_bg_rom", "common", "bt_top"]
+          "bt_disp", "bt_out", "bt_csr", "bt_core", "bt_bg_rom", "common", "bt_top",
+          "bt_enc_csr", "bt_enc_jobq", "bt_enc_seg", "bt_enc_ldpc", "bt_enc_rm", "bt_enc_out"]
 
 MAX_WAIVED = 2
 TIMEOUT_S = 2400
