@@ -352,6 +352,15 @@ def failed_cases(tree):
     return "".join(f"\nfailed cocotb test {name}" for name in names)
 
 
+def row_build(args, row):
+    """FILE_LIST:TOP of the build check: the shipped build that holds the row's file."""
+    if args.build:
+        return args.build
+    if row["file"].startswith("rtl/enc/") and (REPO / "rtl" / "bt_enc_top.f").is_file():
+        return "rtl/bt_enc_top.f:bt_enc_top"
+    return "rtl/bt_top.f:bt_top" if (REPO / "rtl" / "bt_top.f").is_file() else "rtl/common/common.f:-"
+
+
 def run(args):
     rows = read_table(args.table)
     units = args.unit or LANDED
@@ -370,9 +379,9 @@ def run(args):
     work.mkdir(parents=True, exist_ok=True)
     baseline = work / "baseline"
     copy_tree(baseline)
-    build = args.build or ("rtl/bt_top.f:bt_top" if (REPO / "rtl" / "bt_top.f").is_file() else "rtl/common/common.f:-")
     checked = {}
     for row in selected:
+        build = row_build(args, row)
         key = Path(row["file"]).stem if build.endswith(":-") else build
         if key in checked:
             continue
@@ -402,7 +411,7 @@ def run(args):
         else:
             lines[number - 1] = row["new"] + "\n"
             target.write_text("".join(lines))
-            built, log = build_check(tree, build, row)
+            built, log = build_check(tree, row_build(args, row), row)
             if not built:
                 result = "no kill: build error"
             else:
@@ -499,7 +508,8 @@ def main():
     run_parser.add_argument("--unit", action="append", default=[], help="run this unit's rows, landed or not")
     run_parser.add_argument("--id", action="append", default=[])
     run_parser.add_argument("--work", type=Path, default=REPO / "build" / "mutants")
-    run_parser.add_argument("--build", help="FILE_LIST:TOP for the build check, TOP - for the mutated module")
+    run_parser.add_argument("--build", help="FILE_LIST:TOP for the build check, TOP - for the mutated module; "
+                            "by default the shipped build that holds the row's file")
     run_parser.add_argument("--timeout", type=int, default=TIMEOUT_S, help="wall-clock seconds per test run")
     run_parser.add_argument("--record", action="store_true", help="write each result into the status column")
     run_parser.add_argument("--keep", action="store_true", help="keep each mutated copy")
