@@ -120,7 +120,11 @@ package bt_enc_ldpc_pkg;
   localparam int unsigned MAX_STEPS = BG1_STEPS;
   localparam int unsigned STEP_W = $clog2(MAX_STEPS);
 
-  typedef step_t [MAX_STEPS-1:0] step_list_t;
+  // The list is padded with empty steps to a power of two, so that no index of STEP_W bits
+  // reads past its end.
+  localparam int unsigned LIST_ENTRIES = 2 ** STEP_W;
+
+  typedef step_t [LIST_ENTRIES-1:0] step_list_t;
 
   // The core rows run column by column, so that the first read of each info column can also
   // go to the circular buffer in order. The solve passes the sum of the core rows through the
@@ -135,7 +139,7 @@ package bt_enc_ldpc_pkg;
     logic [BG_SETS-1:0][BG_SHIFT_W-1:0] a_shift;
     logic [BG_SETS-1:0][BG_SHIFT_W-1:0] b_shift;
 
-    for (int unsigned position = 0; position < MAX_STEPS; position++) begin
+    for (int unsigned position = 0; position < LIST_ENTRIES; position++) begin
       list[position] = '0;
     end
     count = 0;
