@@ -14,8 +14,9 @@ EQUIV_UNSET ?=
 # Units whose reference holds an x where the RTL reads past the end of an array (an x line in
 # ref/findings.txt), which the netlist may fill with any value. Their job gives golden_x:
 # dont_care, as gatesyn's guide to the reference asks for such findings. Under golden_x: free
-# bt_harq ended undecided on the register behind that read.
-EQUIV_X_UNITS ?= harq rrec
+# bt_harq ended undecided on the register behind that read, and bt_enc_ldpc (its step list)
+# without a relation between the registers.
+EQUIV_X_UNITS ?= harq rrec enc_ldpc
 # memory after which the checker stops with no answer; empty for none
 EQUIV_RSS_GB ?=
 # 0 takes the guide's synthesis that a run left in the unit's folder, as for a second job
@@ -46,7 +47,7 @@ equiv-run:
 	else rm -rf $(equiv_dir); fi
 	@mkdir -p $(equiv_dir)/ref $(equiv_dir)/net
 	@test "$(EQUIV_SYNTH)" = 0 || $(synth_make) synth-run SYNTH_OUT=$(equiv_dir) SYNTH_NAME=syn SYNTH_TOP=$(equiv_top) \
-	  SYNTH_FILES="$(SYNTH_COMMON) $($(EQUIV_UNIT)_FILES)" SYNTH_STAGES=$(abspath $(equiv_dir))/syn/stages \
+	  SYNTH_FILES="$(or $($(EQUIV_UNIT)_COMMON),$(SYNTH_COMMON)) $($(EQUIV_UNIT)_FILES)" SYNTH_STAGES=$(abspath $(equiv_dir))/syn/stages \
 	  SYNTH_PIN_TREES=$(or $($(EQUIV_UNIT)_PIN_TREES),$(SYNTH_PIN_TREES)) || test -f $(equiv_dir)/syn/$(equiv_top).v
 	@test -d $(equiv_dir)/syn/stages || { echo "equiv-run: no guide in $(equiv_dir)/syn/stages"; exit 1; }
 	@test -f $(equiv_dir)/syn/$(equiv_top).v || { echo "equiv-run: no netlist of $(equiv_top)"; exit 1; }

@@ -33,7 +33,8 @@ SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
 # units, each with its top and sources
 SYNTH_COMMON := rtl/pkg/bt_pkg.sv rtl/pkg/bt_bg_pkg.sv rtl/pkg/bt_order_pkg.sv -f rtl/common/common.f
 SYNTH_CORE_FILES := -f rtl/dec/dec.f -f rtl/core/core.f
-SYNTH_UNITS := csr jobq disp ingest rrec harq out load chk dec core
+SYNTH_ENC_UNITS := enc_csr enc_jobq enc_seg enc_ldpc enc_rm enc_out
+SYNTH_UNITS := csr jobq disp ingest rrec harq out load chk dec core $(SYNTH_ENC_UNITS)
 
 csr_TOP := bt_csr
 csr_FILES := -f rtl/csr/csr.f
@@ -61,6 +62,27 @@ dec_FILES := -f rtl/dec/dec.f
 core_TOP := bt_core
 core_FILES := $(SYNTH_CORE_FILES)
 
+# encoder units, each on the packages and shared modules of the encoder's list
+SYNTH_ENC_COMMON := $(shell sed -e '/^-f rtl\/enc\//d' -e '/^-f rtl\/ingest\//d' -e '/bt_enc_top\.sv$$/d' rtl/bt_enc_top.f)
+$(foreach unit,$(SYNTH_ENC_UNITS) enc_top,$(eval $(unit)_COMMON := $$(SYNTH_ENC_COMMON)))
+enc_csr_TOP := bt_enc_csr
+enc_csr_FILES := -f rtl/enc/bt_enc_csr.f
+enc_jobq_TOP := bt_enc_jobq
+enc_jobq_FILES := -f rtl/enc/bt_enc_jobq.f
+enc_seg_TOP := bt_enc_seg
+# bt_enc_seg takes its count width from the ingest package, which the encoder's list names with bt_ingest
+enc_seg_FILES := rtl/ingest/bt_ingest_pkg.sv -f rtl/enc/bt_enc_seg.f
+enc_ldpc_TOP := bt_enc_ldpc
+enc_ldpc_FILES := -f rtl/enc/bt_enc_ldpc.f
+enc_rm_TOP := bt_enc_rm
+enc_rm_FILES := -f rtl/enc/bt_enc_rm.f
+enc_out_TOP := bt_enc_out
+enc_out_FILES := -f rtl/enc/bt_enc_out.f
+# the whole encoder, flat, with the paths between its units listed
+enc_top_TOP := bt_enc_top
+enc_top_FILES := -f rtl/bt_enc_top.f
+enc_top_CROSSINGS := 20000
+
 SYNTH_NAME ?= $(SYNTH_TOP)
 synth_dir = $(SYNTH_OUT)/$(SYNTH_NAME)$(if $(filter boxes mock,$(SYNTH_RAMS)),_$(SYNTH_RAMS))
 
@@ -75,10 +97,14 @@ synth-run:
 	  test -f $$file || { echo "synth-run: $$file is missing"; exit 1; }; done
 	@test -n "$(SYNTH_MACRO_LIBS)" || { echo "synth-run: no macro libraries in $(ASAP7_LIB_DIR)"; exit 1; }
 	@rm -rf $(synth_dir) && mkdir -p $(synth_dir)
-	@set -- $(SYNTH_FILES); while [ $$# -gt 0 ]; do \
+	@expand() { while read -r line; do case "$$line" in \
+	    ''|//*|'#'*) ;; \
+	    '-f '*) list=$${line#-f }; test -f "$$list" || { echo "synth-run: $$list is missing"; exit 1; }; expand < "$$list";; \
+	    *) echo "$$line" >> $(synth_dir)/files.all;; esac; done; }; \
+	set -- $(SYNTH_FILES); while [ $$# -gt 0 ]; do \
 	  if [ "$$1" = -f ]; then \
 	    test -f "$$2" || { echo "synth-run: $$2 is missing"; exit 1; }; \
-	    grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e '^[[:space:]]*#' "$$2" >> $(synth_dir)/files.all; \
+	    expand < "$$2"; \
 	    shift 2; \
 	  else echo "$$1" >> $(synth_dir)/files.all; shift; fi; done
 	@awk '!seen[$$0]++' $(synth_dir)/files.all > $(synth_dir)/files.lst
@@ -113,9 +139,11 @@ define synth_unit_rule
 .PHONY: synth-$(1)
 synth-$(1):
 	@$$(synth_make) synth-run SYNTH_NAME=$(1) SYNTH_TOP=$$($(1)_TOP) \
-	  SYNTH_FILES="$$(SYNTH_COMMON) $$($(1)_FILES)" SYNTH_PIN_TREES=$$(or $$($(1)_PIN_TREES),$$(SYNTH_PIN_TREES))
+	  SYNTH_FILES="$$(or $$($(1)_COMMON),$$(SYNTH_COMMON)) $$($(1)_FILES)" \
+	  SYNTH_PIN_TREES=$$(or $$($(1)_PIN_TREES),$$(SYNTH_PIN_TREES)) \
+	  SYNTH_CROSSINGS=$$(or $$($(1)_CROSSINGS),$$(SYNTH_CROSSINGS))
 endef
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit_rule,$(unit))))
+$(foreach unit,$(SYNTH_UNITS) enc_top,$(eval $(call synth_unit_rule,$(unit))))
 
 synth-units:
 	@failed=""; for unit in $(SYNTH_UNITS); do \
@@ -193,3 +221,10 @@ pnr-units:
 	  $(synth_make) pnr-run PNR_UNIT=$$unit || failed="$$failed $$unit"; done; \
 	python3 syn/layout_report.py --table --out $(PNR_OUT) $(PNR_UNITS); \
 	test -z "$$failed" || { echo "pnr-units: failed or not clean:$$failed"; exit 1; }
+
+# the encoder's units
+PNR_ENC_UNITS ?= $(SYNTH_ENC_UNITS)
+
+.PHONY: pnr-enc
+pnr-enc:
+	@$(synth_make) pnr-units PNR_UNITS="$(PNR_ENC_UNITS)"
