@@ -38,6 +38,11 @@ export PLACE_DENSITY = 0.60
 macro_halo_ingest = 4 2
 macro_halo_out = 8 2
 macro_halo_rrec = 4 2
+# bt_enc_jobq and bt_enc_ldpc overflowed by one or two M6 tracks at the pin column of a
+# fakeregfile_64x64 with 2 um, so the encoder keeps 4 um there throughout
+macro_halo_enc_jobq = 4 2
+macro_halo_enc_ldpc = 4 2
+macro_halo_enc_top = 4 2
 export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
