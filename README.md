@@ -1,11 +1,17 @@
 # Batam-LDPC
 
-Batam-LDPC is a 5G NR uplink shared-channel LDPC decoding subsystem in SystemVerilog,
-release 1.0. It takes a transport-block descriptor from one of four rings in system memory,
-recovers every code block's circular buffer from the demapper's soft bits, combines it with
-the stored HARQ soft buffer, decodes it on one of four layered normalized min-sum cores,
-and writes the decoded bits, per-block status and a job header back to memory in
-transport-block order.
+Batam-LDPC is a pair of 5G NR shared-channel LDPC blocks in SystemVerilog. The uplink
+decoder (``bt_top``, release 1.0) takes a transport-block descriptor from one of four rings
+in system memory, recovers every code block's circular buffer from the demapper's soft bits,
+combines it with the stored HARQ soft buffer, decodes it on one of four layered normalized
+min-sum cores, and writes the decoded bits, per-block status and a job header back to memory
+in transport-block order. The downlink encoder (``bt_enc_top``) takes a descriptor from one
+of its own four rings, reads the transport block, attaches its CRC, segments it, encodes and
+rate-matches every code block, and writes the concatenated rate-matched bits and a job header
+back to memory. The two blocks have their own ports, registers and file lists
+(``rtl/bt_top.f`` and ``rtl/bt_enc_top.f``) and share modules, not state.
+
+Decoder:
 
 ```
  APB4 ── bt_csr ───────────────────────────────────────────────────── o_irq
@@ -17,7 +23,20 @@ transport-block order.
  AXI 256 (write) ── bt_out ◄── reorder buffer ◄── hard bits, status ──────  bt_dec, bt_chk)
 ```
 
+Encoder:
+
+```
+ APB4 ── bt_enc_csr ───────────────────────────────────────────────── o_irq
+            │ rings, doorbells, abort             ▲ completions, head write-back
+ AXI 256 ───┼─ bt_ingest ◄── descriptors, reads ── bt_enc_jobq ── jobs, one at a time
+  (read)    │      │ 32 bytes/cycle                              │
+            │  bt_enc_seg ── info buffers ── bt_enc_ldpc ── circular buffers ── bt_enc_rm
+ AXI 256 (write) ── bt_enc_out ◄────────────────────── 64 bits/cycle ──────────────┘
+```
+
 ## Features
+
+Decoder:
 
 - Both base graphs and every lifting size, segmentation and rate recovery per
   3GPP TS 38.212 (sections 5.2.2, 5.3.2 and 5.4.2), Qm 1 to 8, one to four layers,
@@ -32,14 +51,27 @@ transport-block order.
 - Every RAM above 4,096 bits is built from the ASAP7 platform's memory macros inside one of
   two wrappers, with the team's own simulation models of the macros.
 
+Encoder:
+
+- The encoder covers 3GPP TS 38.212 sections 7.2.1 to 7.2.6: CRC24A or CRC16, segmentation
+  with CRC24B and filler, LDPC encoding of both base graphs at every lifting size, bit
+  selection from k0 for every redundancy version with limited-buffer Ncb, filler skip, wrap
+  and repetition, interleaving for Qm 1 to 8, one to four layers, and concatenation.
+- The encoder encodes one nonzero circulant a cycle through a 384-lane cyclic shifter,
+  rate-matches 64 bits a cycle, and keeps three blocks in flight with ping-pong buffers
+  between its stages. Its rings, job queue, read unit, register logic, CRC, base-graph
+  tables, shifter, RAM wrappers and AXI write engine are the decoder's modules.
+
 The specification is in `doc/`. Its chapters are Interface (ports, descriptor, status,
 registers, ordering and error rules), Decoder arithmetic (every rounding and saturation
 rule), Microarchitecture, Decoder core, RAM wrappers and one chapter per unit in
 `doc/units/`. Verification is described in the Test plan, Coverage, Formal verification
 and HARQ ordering models chapters, synthesis, equivalence and layout in Implementation,
 decoding performance in Decoder accuracy, and the review of the plan in Design review. The
-register header for software is `sw/bt_regs.h`, which a test checks against the interface
-chapter's register tables.
+encoder has an Encoder interface chapter, an Encoder microarchitecture chapter, a chapter
+per unit in `doc/units/` (`bt_enc_*`), an Encoder test plan and an Encoder implementation
+chapter. The register headers for software are `sw/bt_regs.h` and `sw/bt_enc_regs.h`,
+which tests check against the two interface chapters' register tables.
 
 ## Building and testing
 
@@ -53,11 +85,11 @@ lists the tests that run outside CI and the cases that CI runs shorter.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the shipped build, waivers in `rtl/lint_waivers.vlt` |
-| `make test` | every unit bench and top-level test (cocotb on Verilator, pytest), the register header check and the generators' self-checks |
-| `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `make test-sim2` | every top-level test of `make test` on the second simulator |
-| `make formal` | SymbiYosys proofs of the reorder buffer, the HARQ hazard table and the HARQ slot table |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both shipped builds, waivers in `rtl/lint_waivers.vlt` |
+| `make test` | every unit bench and top-level test of both blocks (cocotb on Verilator, pytest), the encoder's round trip into the decoder, the model checks against py3gpp, the register header checks and the generators' self-checks |
+| `make elab` | synthesis lint of both blocks: no latch, combinational loop, undriven or multiply driven net |
+| `make test-sim2` | every top-level test of both blocks in `make test` on the second simulator (`test-sim2-dec`, `test-sim2-enc`) |
+| `make formal` | SymbiYosys proofs of the reorder buffer, the HARQ hazard table, the HARQ slot table, the write queue, the encoder's buffer hand-over and its bit packer |
 | `make perf` | the tests marked perf: largest blocks, throughput, the decoder's full-size set and the RAM tilings' long random runs |
 | `make regress SEEDS=N` | the two random top-level tests over seeds 1 to N |
 | `make coverage` | line, branch and functional coverage of every bench, per unit |
