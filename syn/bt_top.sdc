@@ -16,7 +16,7 @@ set output_max [expr {$port_share * $clock_period}]
 set output_min -25
 
 # The reset net has no buffers before placement, so its port is left out here and is timed
-# from clock tree synthesis on (syn/cts_reset.tcl).
+# from clock tree synthesis on (syn/cts_ports.tcl).
 set data_inputs {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
@@ -25,10 +25,25 @@ foreach port [all_inputs] {
   }
 }
 
-set_input_delay -max $input_max -clock core_clk $data_inputs
-set_input_delay -min $input_min -clock core_clk $data_inputs
-set_output_delay -max $output_max -clock core_clk [all_outputs]
-set_output_delay -min $output_min -clock core_clk [all_outputs]
+# Port delays count from the clock at the register on the far side of the port. The top's clock
+# tree brings the clock to the registers of every unit at one time, so that register sees the
+# clock exactly when this unit's own registers do, one tree latency after the clock port. The
+# latency is 170 to 210 ps at BC and 300 to 340 ps at WC in bt_harq, and grows with the die, so
+# the budgets count from the ideal edge only while the clock is ideal. From clock tree synthesis
+# on, syn/cts_ports.tcl reads this file again with port_reference set to the clock pin of one
+# register of the unit, and every port delay then counts from the clock's arrival there, at
+# each corner.
+if {[info exists port_reference]} {
+  set_input_delay -max $input_max -clock core_clk -reference_pin $port_reference $data_inputs
+  set_input_delay -min $input_min -clock core_clk -reference_pin $port_reference $data_inputs
+  set_output_delay -max $output_max -clock core_clk -reference_pin $port_reference [all_outputs]
+  set_output_delay -min $output_min -clock core_clk -reference_pin $port_reference [all_outputs]
+} else {
+  set_input_delay -max $input_max -clock core_clk $data_inputs
+  set_input_delay -min $input_min -clock core_clk $data_inputs
+  set_output_delay -max $output_max -clock core_clk [all_outputs]
+  set_output_delay -min $output_min -clock core_clk [all_outputs]
+}
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

@@ -1,4 +1,4 @@
-# set by the caller: BT_ROOT, BT_UNIT, BT_NETLIST and BT_LEF_DIR
+# set by the caller: BT_ROOT, BT_UNIT, BT_NETLIST, BT_LEF_DIR and BT_LIB_DIR
 export PLATFORM = asap7
 
 export DESIGN_NAME = bt_$(BT_UNIT)
@@ -17,7 +17,15 @@ BT_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
 BT_FIXED_MACROS = fakeregfile_128x64
 macro_lef = $(if $(filter $(1),$(BT_FIXED_MACROS)),$(BT_LEF_DIR),$(PLATFORM_DIR)/lef)/$(1).lef
 export ADDITIONAL_LEFS = $(foreach macro,$(BT_MACROS),$(call macro_lef,$(macro)))
-export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros require 50 ps of hold at every input, at both corners, where a register's
+# clock-to-output at BC is about 40 ps, and the clock tree reached their clock pins some 30 ps
+# after the registers around them. Hold repair then padded every macro pin that a register
+# drives. The caller writes copies of the models into BT_LIB_DIR whose clock pins carry a clock
+# tree path of BT_MACRO_CLOCK_EARLY ns (syn/macro_lib.py), so the tree clocks the macros that
+# much early. The final timing (syn/layout_check.tcl) reads the platform's models.
+BT_MACRO_CLOCK_EARLY = 0.040
+export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(BT_LIB_DIR)/$(macro).lib)
 
 # corners
 export CORNER = WC
@@ -38,6 +46,8 @@ export PLACE_DENSITY = 0.60
 macro_halo_ingest = 4 2
 macro_halo_out = 8 2
 macro_halo_rrec = 4 2
+macro_halo_harq = 4 2
+macro_halo_core = 4 2
 export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
@@ -48,4 +58,4 @@ export DETAILED_ROUTE_END_ITERATION = 20
 export GDS_ALLOW_EMPTY = fake.*
 
 # the reset port is timed from clock tree synthesis on
-export PRE_CTS_TCL = $(BT_ROOT)/syn/cts_reset.tcl
+export PRE_CTS_TCL = $(BT_ROOT)/syn/cts_ports.tcl
