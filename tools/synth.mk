@@ -142,6 +142,9 @@ PNR_SYNTH ?= 1
 PNR_BUDGET ?=
 # macros whose abstracts are corrected at run time (syn/config.mk, syn/macro_lef.py)
 PNR_FIXED_MACROS = $(shell sed -n 's/^BT_FIXED_MACROS = //p' syn/config.mk)
+# every macro model, copied with its clock pins early (syn/config.mk, syn/macro_lib.py)
+PNR_MACROS = $(shell sed -n '/^BT_MACROS = /,/[^\\]$$/p' syn/config.mk | sed -e 's/^BT_MACROS = //' -e 's/\\//')
+PNR_MACRO_CLOCK_EARLY = $(shell sed -n 's/^BT_MACRO_CLOCK_EARLY = //p' syn/config.mk)
 pnr_dir = $(PNR_OUT)/$(PNR_UNIT)
 pnr_netlist = $(SYNTH_OUT)/$(PNR_UNIT)/bt_$(PNR_UNIT).v
 
@@ -154,12 +157,17 @@ pnr-run:
 	@if [ "$(PNR_SYNTH)" = 1 ] || [ ! -f $(pnr_netlist) ]; then \
 	  $(synth_make) synth-$(PNR_UNIT) || test -f $(SYNTH_OUT)/$(PNR_UNIT)/summary.txt; fi
 	@test -f $(pnr_netlist) || { echo "pnr-run: $(pnr_netlist) is missing"; exit 1; }
-	@rm -rf $(pnr_dir) && mkdir -p $(pnr_dir)/lef
+	@rm -rf $(pnr_dir) && mkdir -p $(pnr_dir)/lef $(pnr_dir)/lib
 	@for macro in $(PNR_FIXED_MACROS); do \
 	  python3 syn/macro_lef.py $(FLOW_HOME)/platforms/asap7/lef/$$macro.lef $(pnr_dir)/lef/$$macro.lef || exit 1; done
+	@test -n "$(PNR_MACROS)" && test -n "$(PNR_MACRO_CLOCK_EARLY)" || { echo "pnr-run: no macro list in syn/config.mk"; exit 1; }
+	@for macro in $(PNR_MACROS); do \
+	  python3 syn/macro_lib.py $(PNR_MACRO_CLOCK_EARLY) $(ASAP7_LIB_DIR)/$$macro.lib $(pnr_dir)/lib/$$macro.lib \
+	    > /dev/null || exit 1; done
 	@echo "pnr-run: bt_$(PNR_UNIT) in $(pnr_dir)"
 	@$(MAKE) --no-print-directory -C $(pnr_dir) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  BT_ROOT=$(CURDIR) BT_UNIT=$(PNR_UNIT) BT_NETLIST=$(abspath $(pnr_netlist)) BT_LEF_DIR=$(abspath $(pnr_dir)/lef) \
+	  BT_LIB_DIR=$(abspath $(pnr_dir)/lib) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
 	  $(if $(PNR_BUDGET),PNR_DEADLINE=$$(( $$(date +%s) + $(PNR_BUDGET) ))) > $(pnr_dir)/flow.log 2>&1 \
 	  || { tail -30 $(pnr_dir)/flow.log; echo "pnr-run: layout of bt_$(PNR_UNIT) failed"; exit 1; }
