@@ -19,13 +19,14 @@ macro_lef = $(if $(filter $(1),$(BT_FIXED_MACROS)),$(BT_LEF_DIR),$(PLATFORM_DIR)
 export ADDITIONAL_LEFS = $(foreach macro,$(BT_MACROS),$(call macro_lef,$(macro)))
 
 # The macros require 50 ps of hold at every input, at both corners, where a register's
-# clock-to-output at BC is about 40 ps, and the clock tree reached their clock pins some 30 ps
-# after the registers around them. Hold repair then padded every macro pin that a register
-# drives. The caller writes copies of the models into BT_LIB_DIR whose clock pins carry a clock
-# tree path of BT_MACRO_CLOCK_EARLY ns (syn/macro_lib.py), so the tree clocks the macros that
-# much early. The final timing (syn/layout_check.tcl) reads the platform's models.
-BT_MACRO_CLOCK_EARLY = 0.040
-export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(BT_LIB_DIR)/$(macro).lib)
+# clock-to-output at BC is about 40 ps. With BT_MACRO_CLOCK_EARLY set (ns), the caller writes
+# copies of the models into BT_LIB_DIR whose clock pins carry a clock tree path of that delay
+# (syn/macro_lib.py), so the tree clocks the macros early. The layout then takes the macros for
+# hard blocks and buffers every net near them for sharper edges, which cost bt_harq and bt_load
+# far more routing than the hold buffers it saved, so the platform's models are read.
+BT_MACRO_CLOCK_EARLY =
+macro_lib_dir = $(if $(BT_MACRO_CLOCK_EARLY),$(BT_LIB_DIR),$(PLATFORM_DIR)/lib/NLDM)
+export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(macro_lib_dir)/$(macro).lib)
 
 # corners
 export CORNER = WC
@@ -49,6 +50,14 @@ macro_halo_rrec = 4 2
 macro_halo_harq = 4 2
 macro_halo_core = 4 2
 export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
+
+# The macros block M1 to M4, so only M6 runs horizontally over them, and global routing
+# overflowed on M6 over and beside the macros of bt_harq and bt_load. Such units also route on
+# M8.
+routing_top_harq = M8
+routing_top_load = M8
+routing_top_rrec = M8
+export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
 # one unit cannot hold the run for an hour.
