@@ -160,8 +160,8 @@ pnr-run:
 	@rm -rf $(pnr_dir) && mkdir -p $(pnr_dir)/lef $(pnr_dir)/lib
 	@for macro in $(PNR_FIXED_MACROS); do \
 	  python3 syn/macro_lef.py $(FLOW_HOME)/platforms/asap7/lef/$$macro.lef $(pnr_dir)/lef/$$macro.lef || exit 1; done
-	@test -n "$(PNR_MACROS)" && test -n "$(PNR_MACRO_CLOCK_EARLY)" || { echo "pnr-run: no macro list in syn/config.mk"; exit 1; }
-	@for macro in $(PNR_MACROS); do \
+	@test -n "$(PNR_MACROS)" || { echo "pnr-run: no macro list in syn/config.mk"; exit 1; }
+	@test -z "$(PNR_MACRO_CLOCK_EARLY)" || for macro in $(PNR_MACROS); do \
 	  python3 syn/macro_lib.py $(PNR_MACRO_CLOCK_EARLY) $(ASAP7_LIB_DIR)/$$macro.lib $(pnr_dir)/lib/$$macro.lib \
 	    > /dev/null || exit 1; done
 	@echo "pnr-run: bt_$(PNR_UNIT) in $(pnr_dir)"
