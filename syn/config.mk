@@ -37,8 +37,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan; bt_disp has 1,303 ports on 1,300 cells, so its die is sized by its pins
 utilization_disp = 10
 utilization_core = 35
-# bt_chk overflowed by a track or two among its cells at 45 %, away from its macros
-utilization_chk = 40
 export CORE_UTILIZATION = $(or $(utilization_$(BT_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
