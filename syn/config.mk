@@ -56,7 +56,6 @@ export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
 # M8.
 routing_top_harq = M8
 routing_top_load = M8
-routing_top_rrec = M8
 export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
