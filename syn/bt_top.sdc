@@ -28,8 +28,8 @@ foreach port [all_inputs] {
 # Port delays count from the clock at the register on the far side of the port. The top's clock
 # tree brings the clock to the registers of every unit at one time, so that register sees the
 # clock exactly when this unit's own registers do, one tree latency after the clock port. The
-# latency is 170 to 210 ps at BC and 300 to 340 ps at WC in bt_harq, and grows with the die, so
-# the budgets count from the ideal edge only while the clock is ideal. From clock tree synthesis
+# latency is 315 to 340 ps at WC in bt_harq and 547 to 577 ps in bt_load, less at BC, and grows
+# with the die, so the budgets count from the ideal edge only while the clock is ideal. From clock tree synthesis
 # on, syn/cts_ports.tcl reads this file again with port_reference set to the clock pin of one
 # register of the unit, and every port delay then counts from the clock's arrival there, at
 # each corner.
