@@ -50,11 +50,28 @@ together need up to 120 % of the period, so paths across units are judged only i
 the whole top. The minimum delays are chosen so that an output that meets its own hold check
 never breaks the hold assumption of the input that it drives.
 
+The port delays count from the clock at the register on the far side of the port. While the
+clock is ideal, in synthesis and up to placement, that is the ideal clock edge. From clock
+tree synthesis on, the layout hook ``syn/cts_ports.tcl`` reads the SDC again with
+``port_reference`` set to the clock pin of one flip-flop of the unit, and every port delay
+then counts from the clock's arrival at that pin (``-reference_pin``), at each corner. The
+top's clock tree brings the clock to the registers of every unit at one time, so the
+register that drives or receives a port is clocked when this unit's registers are, one tree
+latency after the clock port. The port share of 40 % and the period stay as they are. The
+latency depends on the die and the corner. The clock tree step gives 315 to 340 ps at WC in
+``bt_harq`` and 547 to 577 ps in ``bt_load`` (``make pnr-run``), and it is shorter at BC, so
+a fixed source latency on a virtual clock would be wrong at one corner or the other. With
+the delays counted from the ideal edge after the clock tree as well, as in the release, hold
+repair padded every input path by the whole latency. The clock tree stage then added 14,353
+hold buffers in ``bt_harq``, where repair reached its limit, and 15,919 in ``bt_load``, most
+of them on input paths. With the delays taken from a register, it found no hold violation in
+either.
+
 There is one timing exception. ``i_rst_n`` has no input delay in synthesis and up to
 placement, because the reset net reaches every register with a reset and has no buffers
-until placement, which makes its timing meaningless before then. The layout hook
-``syn/cts_reset.tcl`` gives it the budget of the data inputs before clock tree synthesis,
-and the constraints written from then on keep it. There are no false paths and no multicycle
+until placement, which makes its timing meaningless before then. ``syn/cts_ports.tcl`` gives
+it the budget of the data inputs, from the same reference, before clock tree synthesis, and
+the constraints written from then on keep it. There are no false paths and no multicycle
 paths.
 
 Synthesis settings
@@ -319,15 +336,19 @@ bt_rrec   66,784  synthesized, from reset  2,400 s  no answer
 bt_rrec   66,784  from reset, x as any     60 s     equivalent
 bt_dec    511,815 synthesized              1,556 s  equivalent
 bt_core   606,767 synthesized              1,450 s  equivalent
-bt_csr    10,023  routed                   31 s     equivalent
-bt_disp   1,289   routed                   9 s      equivalent
-bt_jobq   34,387  routed                   86 s     equivalent
-bt_chk    24,598  routed                   189 s    equivalent
+bt_csr    10,103  routed                   17 s     equivalent
+bt_disp   1,081   routed                   4 s      equivalent
+bt_jobq   31,448  routed                   68 s     equivalent
+bt_ingest 24,090  routed                   30 s     equivalent
+bt_out    68,151  routed                   44 s     equivalent
 ========= ======= ======================== ======== ===============
 
 Rows whose cell count is that of the results table were measured by ``make equiv`` (each
 unit also by ``make equiv-run EQUIV_UNIT=<unit>``) on the netlists of ``make synth`` as it
-stands. The other rows are of earlier netlists. The rows marked ``x as any`` and those of
+stands. The other rows of synthesized netlists are of earlier netlists. The routed rows were
+measured by ``make equiv-routed`` on the clean layouts of the layout table, one unit at a time
+(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. Their times run
+from the job file to the verdict. The rows marked ``x as any`` and those of
 ``bt_dec`` and ``bt_core`` were measured by ``make equiv-run EQUIV_UNIT=<unit>`` alone, and
 their times are the checker's own (with the synthesis of the guide, 80 s for ``bt_harq`` and
 103 s for ``bt_rrec``).
@@ -438,9 +459,12 @@ stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
 ``bt_core`` with its macros. Every unit takes ``syn/config.mk`` and ``syn/bt_top.sdc``
 (``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for ``bt_disp``, whose die is sized
 by its 1,303 ports, and 35 % for ``bt_core``). The macros are placed by the flow's macro
-placer with a halo of 2 µm. ``bt_ingest`` and ``bt_rrec`` keep 4 µm to the left and right
-of each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``).
-``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below.
+placer with a halo of 2 µm. ``bt_ingest``, ``bt_rrec``, ``bt_harq`` and ``bt_core`` keep
+4 µm to the left and right of each macro, where the pins are, and ``bt_out`` 8 µm
+(``macro_halo_<unit>``). ``fakeregfile_128x64`` is read from a corrected copy of its
+abstract, and every macro model from a copy whose clock pins ask the clock tree to arrive
+early, both described below. The port delays follow the clock tree from clock tree synthesis
+on (section Constraints).
 Detailed routing stops after 20 passes, and a unit that has not converged by then is
 reported with its violations. ``PNR_BUDGET`` (seconds) ends the long steps of a run early,
 and the run then fails.
@@ -457,59 +481,79 @@ with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
 never counted as clean.
 
-Every row was laid out from the netlists of ``make synth`` on the final RTL, at commit
-``3aa4c85``.
+The rows of the nine units were laid out on this branch with the settings that
+``syn/config.mk`` and ``syn/bt_top.sdc`` now hold, from the netlists of ``make synth``, which
+the changed SDC leaves as they were (``bt_chk``, ``bt_rrec`` and ``bt_disp`` gave the cells
+and slacks of the synthesis table again). The rows of ``bt_core`` and ``bt_dec`` are those of
+the release, with its SDC and settings.
 
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
                          (µm²)     (edges)
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
-bt_csr    10,443  0      2,560     0 (0)         0          314      373      54      24      finished, clean  2        pnr-run
-bt_disp   1,081   0      1,060     0 (0)         0          40       234      12      6       finished, clean  2        pnr-run
-bt_jobq   34,532  8      12,165    0 (0)         0          31       238      46      15      finished, clean  2        pnr-run
-bt_ingest 26,986  16     15,332    0 (0)         0          786      1,100    47      6       finished, clean  4        pnr-run
-bt_out    75,589  25     32,744    0 (0)         0          40       249      42      3       finished, clean  5        pnr-run
-bt_chk    24,857  6      8,849     1 (3)         0          130      285      42      12      finished         3        pnr-run
-bt_rrec   114,742 96     81,694    21 (11)       0          482      936      33      0       finished         4        pnr-run
-bt_harq   103,326 44     44,512    644 (229)     0          -15      233      20      -17     finished         3        pnr-run
-bt_load   125,204 24     172,800   6,740 (5,000) 0          131      370      46      14      finished         3        pnr-run
-bt_core   891,060 242    597,294   -             -          2        623      33      -1      global routing   2        pnr-stage
+bt_csr    10,103  0      2,560     0 (0)         0          300      364      42      20      finished, clean  3        pnr-run
+bt_disp   1,081   0      1,060     0 (0)         0          32       230      5       2       finished, clean  3        pnr-run
+bt_jobq   31,448  8      12,165    0 (0)         0          50       242      38      16      finished, clean  3        pnr-run
+bt_ingest 24,090  16     15,332    0 (0)         0          873      1,165    12      8       finished, clean  5        pnr-run
+bt_out    68,151  25     32,744    0 (0)         0          156      294      37      9       finished, clean  6        pnr-run
+bt_chk    22,281  6      8,849     3 (2)         0          268      347      17      13      finished         5        pnr-run
+bt_rrec   108,681 96     81,694    18 (13)       0          601      1,087    38      2       finished         6        pnr-run
+bt_harq   79,372  44     44,512    6 (4)         4          98       265      28      7       finished         6        pnr-run
+bt_load   107,852 24     172,800   310 (281)     6          302      363      31      7       finished         6        pnr-run
+bt_core   891,060 242    597,294   -             -          2        623      33      -1      global routing   3        pnr-stage
 bt_dec    737,328 212    281,655   1,003 (802)   0          138      837      22      -5      finished         2        pnr-run
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
 picoseconds. Overflow is in tracks at the end of global routing, and the edges still over
 capacity after repair are in parentheses. Those edges are counted in the router's
-congestion report, which lists fewer than its log states (for ``bt_load`` 5,000 against
-5,897, for ``bt_harq`` 229 against 270). Rows measured by ``pnr-stage`` give the timing
-after the repair of the last finished stage. Attempts count every layout of the unit, those
-from older netlists included, and each row gives the attempt whose settings
-``syn/config.mk`` holds.
+congestion report, which lists fewer than its log states where there are many (for the
+release layout of ``bt_load`` 5,000 against 5,897). Rows measured by ``pnr-stage`` give the
+timing after the repair of the last finished stage. Attempts count every layout of the unit,
+those from older netlists and those stopped by hand included, and each row gives the attempt
+whose settings ``syn/config.mk`` holds.
 
-Every finished layout converged in detailed routing, in 6 or 7 passes (``bt_disp`` in 3 and
-``bt_load`` in 11). The flow took from 15 s (``bt_disp``) to 1,211 s (``bt_load``) after
-synthesis, on two cores, and 3,160 s for ``bt_dec`` on four.
+Detailed routing converged in 6 or 7 passes in every layout that routes up to M7 (``bt_disp``
+in 3). ``bt_harq`` and ``bt_load``, which route up to M8, ran all 20 passes and kept their
+``Min Step`` violations on M8. After synthesis the flow took from 51 s (``bt_disp``) to
+570 s (``bt_load``) on four cores, on a machine shared with other jobs.
 
-``bt_chk`` ends global routing with 1 track of overflow on M4, and 3 edges are still over
-capacity after repair. Its two earlier attempts, from an older netlist, left 11 and 12
-tracks. It has had three attempts and was not laid out again.
+The layouts that miss are those whose macros meet the most wiring. The port delays taken
+from a register removed the padding of the input paths from every unit (section
+Constraints), which cleared the timing misses of ``bt_harq`` and cut the overflow of
+``bt_harq`` from 644 to 6 tracks and of ``bt_load`` from 6,740 to 310. Except in ``bt_chk``,
+the overflow that is left lies over and beside the macros, where M1 to M4 are blocked.
 
-``bt_load`` routes without a violation and meets timing at both corners, but global routing
-ends with 6,740 tracks of overflow, most of it on M6 and M7. Of the 5,000 edges in the
-congestion report after repair, 4,246 lie within 3 µm of a macro. Its 24
-``fakeram7_256x256`` macros each have 525 pins in one column on one edge. The first
-attempt, on a netlist from before the synthesis buffer trees, left 267 tracks, and the
-second, with a halo of 8 µm, 760. The first is the best of the three, but its netlist no
-longer matches the RTL. It has had three attempts and was not laid out again.
+``bt_chk`` was laid out twice more, with the port delays taken from a register. At 45 %
+utilization global routing ends with 3 tracks of overflow (2 edges after repair), and at 40 %
+with 5 (5 edges), each with no DRC violation and timing met at both corners. The edges lie
+among the cells near the left edge of the die (x = 12 to 19 µm, y = 42 to 63 µm), on M2 and
+M4, away from the macros, and the cause was not found. Its release layout, with 1 track on 3
+edges, is still its best. The table gives the layout at 45 %, whose settings ``syn/config.mk``
+holds.
 
-``bt_harq`` misses hold at BC and setup at WC. Its clock tree has a latency of about 235 ps
-at BC, and ``syn/bt_top.sdc`` gives the inputs a minimum delay of 35 ps from the ideal
-clock edge, so repair has to pad every input path by the tree's latency. Repair stops at
-the flow's limit on hold buffers, after 17,226 of them. The worst hold ends left are the
-write-data pins of the macros (-17 ps at BC), and the padding on the input path from
-``i_blk`` takes its setup slack (-15 ps at WC). With the halo of 4 µm (third attempt) the
-clock tree is later, 426 ps at WC, and the inputs miss hold by up to 221 ps at WC and
-137 ps at BC, so the table gives the second attempt. The SDC was not changed.
+``bt_rrec`` was laid out twice more, with the port delays taken from a register and a halo of
+4 µm. Routed up to M8, global routing ends with no overflow and timing is met at both corners,
+but detailed routing leaves 2 ``Min Step`` violations on M8, on one net. Routed up to M7, as
+``syn/config.mk`` now holds and the table gives, detailed routing ends with no violation and
+timing is met, but global routing overflows by 18 tracks (13 edges after repair), all on M6.
+Its clock tree stage added 1,500 hold buffers. Neither layout is clean. The cause is that of
+``bt_harq``, the horizontal wiring over and beside the ``fakeregfile_128x64`` columns on M6.
+
+``bt_load`` was laid out three times more. Again with the release's settings, global routing
+ended with 5,988 tracks of overflow on 5,897 edges, after 15,919 hold buffers in the clock
+tree stage and 7,938 after global routing, most of them on the input paths. The clock
+tree's latency was 547 to 577 ps at WC. That run was stopped in detailed routing. The run with
+the early-clock macro models was stopped in global routing (section Macro clock pins). With
+the port delays taken from a register, the platform's models and routing up to M8, the clock
+tree stage found no hold violation, timing is met at both corners, and global routing ends
+with 310 tracks of overflow (281 edges), with 6 ``Min Step`` violations on M8 on three nets.
+The 24 ``fakeram7_256x256`` macros stand in an array of three rows that spans the die from
+x = 26 to 418 µm, so every vertical wire between the logic above and below crosses them on M5
+or M7. Of the 296 edges in the congestion report, 256 are vertical edges within 3 µm of a
+macro, and M7 holds 223 of the edges over capacity. The buffers are 26 % full (section
+Memories), and a narrower organisation behind the RAM wrapper or a floorplan with channels
+between the macro columns was not tried.
 
 Macros with pins beside their supply rails
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -567,7 +611,56 @@ all from ``make pnr-run``. The runs with halos other than 2 µm were made with
 (``PNR_SYNTH=0``), and the best of them were repeated from ``syn/config.mk`` with the same
 figures. Every one of them routed without a DRC violation and met setup at both
 corners. ``bt_rrec`` at 6 µm missed hold at BC by 3 ps, and ``bt_harq`` at 4 µm missed hold
-at both corners, by up to 221 ps. ``syn/config.mk`` holds the halo of the best run of each unit.
+at both corners, by up to 221 ps. These runs had the release's SDC, with the port delays
+counted from the ideal edge. ``syn/config.mk`` holds the halo of the best run of each unit.
+
+Macro clock pins
+~~~~~~~~~~~~~~~~
+
+The platform's ``fakeram`` and ``fakeregfile`` models give every input a setup and a hold time
+of 50 ps and a clock-to-output of 218 ps, the same at both corners, and their clock pins have
+no internal clock path. At BC a register's clock-to-output is about 40 ps, so a register that
+drives a macro pin directly, as the registered write of every RAM wrapper does, needs its
+clock to reach the macro no later than its own. In ``bt_harq``, with the port delays still
+counted from the ideal edge, the tree had a latency of 315 to 340 ps at WC, its last sinks were
+the macros' read clocks, and the routed layout missed hold by 17 ps at BC at the write-data
+pins of ``slots.slot_ram``.
+
+``pnr-run`` can write a copy of every macro model (``syn/macro_lib.py``) whose clock pins
+carry a clock tree path, so that the clock tree takes it as an insertion delay inside the
+macro and brings the clock to the macro's pin that much early. ``BT_MACRO_CLOCK_EARLY`` in
+``syn/config.mk`` sets the delay in nanoseconds, and it is empty, so the platform's models are
+read. With 40 ps, the clock tree stage of ``bt_harq`` left one end that missed hold, and the
+stage added 17 hold buffers. The layout, however, then takes the macros for hard blocks, and
+buffers the nets that run into or over them for sharper edges. In ``bt_harq`` the repair after
+placement added 2,159 buffers and that after global routing 9,775, against 21 and 2 with the
+platform's models, and global routing overflowed by 104 tracks. In ``bt_load`` the repair in
+global placement grew the cell area by 49.8 %, against 9.8 %, and global routing still had
+70,958 tracks of overflow after 5 of its 30 extra passes, when the run was stopped. With the
+platform's models and the port delays taken from a register, the clock tree stage of
+``bt_harq`` found no hold violation, and the timing repair after global routing added 1,917
+hold buffers, so the macros' hold is left to repair.
+
+============================== ================= ================= =================
+Figure (``bt_harq``)           Ports from the    Ports from a      Ports from a
+                               ideal edge        register, macros  register,
+                                                 40 ps early       platform models
+============================== ================= ================= =================
+clock tree latency at WC (ps)  315.1 to 339.5    303.0 to 357.1    103.3 to 289.9
+ends that missed hold at the   4,597             1                 0
+clock tree stage
+hold buffers, clock tree stage 14,353 (limit)    17                0
+buffers of the repair after    21                2,159             32
+placement
+buffers of the repair after    2                 9,775             0
+global routing
+hold buffers, global routing   17,226 (limit)    987               1,917
+overflow (tracks)              644               104               6
+============================== ================= ================= =================
+
+The columns are the three layouts of ``bt_harq`` by ``make pnr-run PNR_UNIT=harq``, read from
+the flow's logs. The first has a halo of 2 µm and routes up to M7, the second a halo of 4 µm,
+and the third a halo of 4 µm and routes up to M8.
 
 Core
 ~~~~
@@ -627,26 +720,49 @@ the lanes' check node units, and the clock tree stage met setup again (229 ps) w
 hold buffers. The first attempt, on a netlist of commit ``d425fc9``, was stopped in the hold
 repair of its clock tree stage.
 
+A third core layout was started with the port delays taken from a register, the early-clock
+macro models and a halo of 4 µm, on four cores with a budget of 7,800 s, on a machine whose
+load average stood at 25 to 30. Its macro placement took 13 minutes and its global placement
+was still running after 25. It was stopped in the repair after placement, once the runs of
+``bt_harq`` and ``bt_load`` had shown that the early-clock models cost more routing than they
+saved, so it gives no figure beyond its floorplan. The core layout has not been tried with the
+settings that ``syn/config.mk`` now holds. The hold misses of up to 822 ps after the second
+core's clock tree were not traced end by end. In every unit, inputs timed from the ideal edge
+missed hold by about the tree's latency less the 35 ps of minimum input delay, and the units'
+input paths no longer need padding (section Constraints), so the same cause is likely in the
+core, whose die is 777 µm square, but it is not measured there. The macros' hold of 50 ps still needs about one hold
+buffer at each macro pin that a register drives, some 1,900 in ``bt_harq`` and 5,900 in
+``bt_load``, and the core has 242 macros. ``bt_load`` inside the core still overflows by
+hundreds of tracks on its own.
+
 The top around four cores needs the abstract of a finished core layout (LEF and Liberty),
 and no core layout finished. The top was therefore not laid out.
 
 Not run
 -------
 
-- The gate-level runs and the equivalence runs of routed netlists above were made from the
-  netlists of ``make synth`` before synthesis built the buffer trees and before ``bt_out``
-  registered its write response. They have not been repeated. The layouts were repeated on
-  the current netlists.
+- The gate-level runs above were made from the netlists of ``make synth`` before synthesis
+  built the buffer trees and before ``bt_out`` registered its write response. They have not
+  been repeated.
 - The whole top was not laid out, because no core layout finished.
 - ``bt_dec`` and ``bt_core`` have no equivalence run, for lack of time. A decoder has
   512,631 cells, and the units of 50,000 to 70,000 cells took 2 to 30 minutes each, so the
   decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.
-- ``test_smoke`` has not run on the netlist of the whole top or of a core. Only ``bt_chk``
-  ran as gates inside the RTL top.
+- ``test_smoke`` has not run with its own checks on the netlist of the whole top or of a
+  core. Only ``bt_chk`` ran as gates inside the RTL top, and the core's netlist was replayed
+  (section Gate-level runs). A Verilator build of the top with the core's netlist (606,767
+  cells) was not tried, because the machine's memory was taken by the layouts and by other
+  simulations at the time.
 - ``make pnr`` has not run through all its units in one go. The figures in the layout
   table come from ``make pnr-run`` and ``make pnr-stage`` of each unit.
-- ``make equiv-routed`` has run only on the earlier layouts of ``bt_csr``, ``bt_disp``,
-  ``bt_jobq`` and ``bt_chk``, and not on the layouts in the table.
+- ``make equiv-routed`` ran on the routed netlists of the clean layouts in the table
+  (section Equivalence), each as ``make equiv-routed EQUIV_ROUTED_UNITS=<unit>``, and not on
+  the layouts that miss.
+- The core has not been laid out with the settings that ``syn/config.mk`` now holds, and
+  ``bt_dec`` has not been laid out again since the release.
+- The reorganisation of ``bt_load``'s buffers, a floorplan with channels between its macro
+  columns, a macro placement script for the core and a hierarchical core flow were not
+  tried.
 - The RTL top does not build in the team's Verilator test flow on this branch, because
   ``rtl/bt_top.f`` does not list the macro wrappers (``bt_ram_macro_1rw``,
   ``bt_ram_macro_1r1w``) and the macro models of ``rtl/macros``. The gate-level targets add

@@ -73,10 +73,11 @@ Only the first five targets run in CI. The team tools used for synthesis, layout
 second simulator and equivalence are named only in `tools/`, whose README gives their
 versions and which step each runs.
 
-The block is laid out unit by unit, from one config and one SDC. Every unit and the
-decoder route without a DRC violation, and one core has been taken as far as global
-routing. The whole top (about 2.7 million cells and 1,157 macros) is synthesized and timed
-but not laid out.
+The block is laid out unit by unit, from one config and one SDC, whose port budgets follow
+the clock tree from clock tree synthesis on. Five of the nine units laid out whole are
+clean, and the other four meet timing at both corners but miss by overflow in global routing
+or by a few DRC violations. One core has been taken as far as global routing. The whole top
+(about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out.
 
 ## Measured results
 
@@ -94,7 +95,8 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `make regress SEEDS=20` | `39273d9` | every seed passed, 11 minutes |
 | `make mutants` | rows on the commits the table records, all with the release RTL | 83 killed, 9 proved equivalent, 2 waived, 4 survive |
 | `make synth` | `3aa4c85` for the nine units laid out, earlier for `bt_dec` and `bt_core` (same RTL, SDC and synthesis script) | every unit meets 2,500 ps |
-| `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists, settings of `39273d9` | clean for 5 of 9 units, misses below |
+| `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists (same RTL and synthesis figures on this branch), settings of `da81c15` for the nine units, of `39273d9` for `bt_dec` and `bt_core` | clean for 5 of 9 units; the other four meet timing and miss by overflow or DRC, below |
+| `make equiv-routed` (as `make equiv-run EQUIV_NETLIST=routed` for each clean unit) | settings of `da81c15` | all five clean layouts proved equal to their RTL |
 | `make model` | `39273d9` | no error in either model |
 
 | Figure | Target | Measured | Target that measured it |
@@ -112,8 +114,8 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest, bt_out; bt_chk, bt_rrec and bt_load route with no DRC and meet timing but overflow by 1, 21 and 6,740 tracks; bt_harq overflows by 644 tracks and misses setup by 15 ps (WC) and hold by 17 ps (BC); bt_core failed in global routing (after the clock tree: setup met, hold -1 ps at BC); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC) | `make pnr`, `make pnr-stage` |
-| Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists not checked on the current layouts | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core failed in global routing (release settings; after the clock tree: setup met, hold -1 ps at BC); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
+| Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of the five clean layouts proved equal (`bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and `bt_out`) | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 83 killed (1 of them only through a simulator fault), 9 proved equivalent, 2 waived, 4 survive | `make mutants` |
@@ -141,28 +143,37 @@ Each line names the issue and its reason or best figure.
   and `bt_harq` with 7 ps, which is why `bt_harq` is synthesized without the buffer trees
   that cost it 12 ps there (`make synth`). The worst paths listed in the implementation
   chapter are partly those of the run before the decoder's last change.
-- Layout (`make pnr`) is clean for `bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and
-  `bt_out`. Every unit laid out whole now routes without a DRC violation, since
-  `fakeregfile_128x64` is read from a copy of its abstract whose M4 rails keep the spacing
-  from its pins. Global routing still overflows in `bt_chk` (1 track), `bt_rrec` (21),
-  `bt_harq` (644) and `bt_load` (6,740, against 267 on the netlist before the synthesis
-  buffer trees), after three or more attempts each. `bt_harq` misses hold at BC by 17 ps
-  and setup at WC by 15 ps, because the SDC's minimum input delay of 35 ps does not cover
-  its clock tree's latency (about 235 ps at BC), and hold repair stops at the flow's
-  buffer limit. `bt_core` at 35 % utilization failed in global routing after timing repair
-  (52,090 tracks of overflow), and was timed after its clock tree. The first core attempt,
-  on an older netlist, reached global routing with 2,485 tracks. `bt_dec` routes with no
-  DRC violation, but overflows by 1,003 tracks and misses hold at BC by 5 ps. The whole
-  top around four cores was not laid out, because no core layout finished.
+- Layout (`make pnr`) is clean for `bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and `bt_out`.
+  The other four units had two attempts each after the causes were found, and each meets
+  timing at both corners. The port delays used to count from the ideal clock edge after the
+  clock tree too, so hold repair padded every input path by the tree's latency (315 to 577
+  ps at WC). They now count from the clock at a register of the unit (`syn/cts_ports.tcl`),
+  which cleared the timing of `bt_harq` and most of the hold buffers of every unit. What is
+  left is wiring over and beside the macros, which block M1 to M4. `bt_harq` overflows by 6
+  tracks and has 4 `Min Step` violations on M8, the layer added to route over its macros (up
+  to M7, with the early-clock models described below, it overflowed by 104 tracks with no
+  violation). `bt_rrec` overflows by 18 tracks up to M7, and up to M8 it had no overflow but
+  2 `Min Step` violations. `bt_load` overflows by 310 tracks and has 6 `Min Step` violations
+  on M8, because its 24 `fakeram7_256x256` stand in three rows across the whole die and
+  vertical wiring crosses them on M5 and M7 only. `bt_chk` overflows by 3 tracks among cells
+  away from its macros (1 track in the release) for a cause not found. Clocking the macros
+  40 ps early through a clock tree path in copies of their models (`BT_MACRO_CLOCK_EARLY`)
+  cleared nearly all their hold misses, but made the layout buffer every net near them, and
+  was turned off.
+  The core was not laid out with the current settings. Its third attempt was stopped in
+  placement, and its best figures stay those of the release (52,090 tracks of overflow after
+  timing repair in global routing, hold -1 ps at BC after the clock tree). `bt_dec` was not
+  laid out again (1,003 tracks, hold -5 ps at BC in the release). The whole top around four
+  cores was not laid out, because no core layout finished.
 - Equivalence: `bt_harq` and `bt_rrec` are proved only from reset, and only with an unknown
   of the RTL allowed to stand for whatever value the netlist gives. Each indexes an array
   with an index wider than the array in one place (`rtl/harq/bt_harq_slot.sv` line 114,
   `rtl/rrec/bt_rrec_bank.sv` line 148). The units' assertions keep the index in range
   wherever the value read is used, but the checker does not take them, and under the normal
   rule `bt_harq` stayed undecided on the register loaded from that read. `make
-  equiv-routed` has not run on the current layouts (it proved the earlier layouts of
-  `bt_csr`, `bt_disp`, `bt_jobq` and `bt_chk`), and the whole top's netlist has no proof of
-  its own.
+  equiv-routed` proved the routed netlists of the clean layouts only (`bt_csr`, `bt_disp`,
+  `bt_jobq`, `bt_ingest` and `bt_out`), not those of the layouts that miss, and the whole
+  top's netlist has no proof of its own.
 - Gate-level: `test_smoke` did not run with cocotb on the netlist of the core or of the
   whole top, because the simulator then needed more than 7 GiB for either. The test was
   replayed instead on the RTL top with the `bt_core` netlist in core 0, which decodes the
@@ -172,7 +183,8 @@ Each line names the issue and its reason or best figure.
   build even without cocotb, and has only been taken through reset from unknown state.
   The top-level testbench now reads the cores' done handshakes inside `bt_top`, which a
   netlist of the whole top may name otherwise, and `make gate-smoke GATE_UNIT=top` has not
-  been run since.
+  been run since. `test_smoke` with its own checks on a `bt_core` netlist in Verilator was
+  not tried either, because the layouts and other simulations held the machine's memory.
 - Formal: direct proofs of the HARQ hazard table and its harness with all 16 reorder slots
   did not finish. The table's properties reach 16 entries through a proof that any two
   entries behave as entries 0 and 1 (`make formal`, task `haz_pair`), while the read
@@ -224,7 +236,8 @@ Each line names the issue and its reason or best figure.
   wrappers have no reset port. A power-up write goes to contents that are undefined anyway
   (RAM wrappers chapter).
 - The two read-out buffers of `bt_load` use 26% of their `fakeram7_256x256` macros and
-  hold 55% of a core's macro area.
+  hold 55% of a core's macro area. Their macros are the cause of `bt_load`'s remaining
+  overflow, and no other organisation behind the RAM wrapper has been tried.
 - The interface chapter does not give the time from a `SLOT_CMD` clear until `SLOT_INFO`
   shows it. The tests wait 10 cycles.
 - The stimulus uses soft bits of amplitude 12, because check messages saturate at 31 and
