@@ -461,11 +461,12 @@ stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
 by its 1,303 ports, and 35 % for ``bt_core``). The macros are placed by the flow's macro
 placer with a halo of 2 µm. ``bt_ingest``, ``bt_rrec``, ``bt_harq`` and ``bt_core`` keep
 4 µm to the left and right of each macro, where the pins are, and ``bt_out`` 8 µm
-(``macro_halo_<unit>``). ``fakeregfile_128x64`` is read from a corrected copy of its
-abstract, and every macro model from a copy whose clock pins ask the clock tree to arrive
-early, both described below. The port delays follow the clock tree from clock tree synthesis
-on (section Constraints).
-Detailed routing stops after 20 passes, and a unit that has not converged by then is
+(``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq`` and ``bt_load`` also
+on M8 (``routing_top_<unit>``), because only M6 runs horizontally over the macros.
+``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below, and
+the macros' Liberty models are the platform's (section Macro clock pins). The port delays
+follow the clock tree from clock tree synthesis on (section Constraints). Detailed routing
+stops after 20 passes, and a unit that has not converged by then is
 reported with its violations. ``PNR_BUDGET`` (seconds) ends the long steps of a run early,
 and the run then fails.
 
@@ -639,7 +640,10 @@ global placement grew the cell area by 49.8 %, against 9.8 %, and global routing
 70,958 tracks of overflow after 5 of its 30 extra passes, when the run was stopped. With the
 platform's models and the port delays taken from a register, the clock tree stage of
 ``bt_harq`` found no hold violation, and the timing repair after global routing added 1,917
-hold buffers, so the macros' hold is left to repair.
+hold buffers, so the macros' hold is left to repair. In that layout the tree itself reached
+the macros first: on the routed design the clock arrives at a macro clock pin from 107 ps at
+WC (74 ps at BC), and at the registers up to 323 ps (190 ps), so a path into a macro has that
+much less setup time, and met it.
 
 ============================== ================= ================= =================
 Figure (``bt_harq``)           Ports from the    Ports from a      Ports from a
