@@ -341,14 +341,20 @@ bt_disp   1,081   routed                   4 s      equivalent
 bt_jobq   31,448  routed                   68 s     equivalent
 bt_ingest 24,090  routed                   30 s     equivalent
 bt_out    68,151  routed                   44 s     equivalent
+bt_chk    22,281  routed, not clean        35 s     equivalent
+bt_rrec   108,681 routed, not clean, reset 63 s     equivalent
+bt_harq   79,372  routed, not clean, reset 46 s     equivalent
+bt_load   107,852 routed, not clean        63 s     equivalent
 ========= ======= ======================== ======== ===============
 
 Rows whose cell count is that of the results table were measured by ``make equiv`` (each
 unit also by ``make equiv-run EQUIV_UNIT=<unit>``) on the netlists of ``make synth`` as it
 stands. The other rows of synthesized netlists are of earlier netlists. The routed rows were
-measured by ``make equiv-routed`` on the clean layouts of the layout table, one unit at a time
-(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. Their times run
-from the job file to the verdict. The rows marked ``x as any`` and those of
+measured by ``make equiv-routed`` on the layouts of the layout table, one unit at a time
+(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. Those marked not
+clean are the layouts that miss, and ``bt_harq`` and ``bt_rrec`` are proved from reset with
+an unknown of the RTL as any value, as their synthesized netlists are. Their times run from
+the job file to the verdict. The rows marked ``x as any`` and those of
 ``bt_dec`` and ``bt_core`` were measured by ``make equiv-run EQUIV_UNIT=<unit>`` alone, and
 their times are the checker's own (with the synthesis of the guide, 80 s for ``bt_harq`` and
 103 s for ``bt_rrec``).
@@ -759,9 +765,9 @@ Not run
   simulations at the time.
 - ``make pnr`` has not run through all its units in one go. The figures in the layout
   table come from ``make pnr-run`` and ``make pnr-stage`` of each unit.
-- ``make equiv-routed`` ran on the routed netlists of the clean layouts in the table
-  (section Equivalence), each as ``make equiv-routed EQUIV_ROUTED_UNITS=<unit>``, and not on
-  the layouts that miss.
+- ``make equiv-routed`` has not run through all its units in one go. It ran on the routed
+  netlist of every unit in the layout table, each as ``make equiv-routed
+  EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.
 - The core has not been laid out with the settings that ``syn/config.mk`` now holds, and
   ``bt_dec`` has not been laid out again since the release.
 - The reorganisation of ``bt_load``'s buffers, a floorplan with channels between its macro

@@ -96,7 +96,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `make mutants` | rows on the commits the table records, all with the release RTL | 83 killed, 9 proved equivalent, 2 waived, 4 survive |
 | `make synth` | `3aa4c85` for the nine units laid out, earlier for `bt_dec` and `bt_core` (same RTL, SDC and synthesis script) | every unit meets 2,500 ps |
 | `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists (same RTL and synthesis figures on this branch), settings of `da81c15` for the nine units, of `39273d9` for `bt_dec` and `bt_core` | clean for 5 of 9 units; the other four meet timing and miss by overflow or DRC, below |
-| `make equiv-routed` (as `make equiv-run EQUIV_NETLIST=routed` for each clean unit) | settings of `da81c15` | all five clean layouts proved equal to their RTL |
+| `make equiv-routed` (as `make equiv-routed EQUIV_ROUTED_UNITS=<unit>` for each unit) | settings of `da81c15` | all nine routed netlists proved equal to their RTL, the five clean ones and the four that miss |
 | `make model` | `39273d9` | no error in either model |
 
 | Figure | Target | Measured | Target that measured it |
@@ -115,7 +115,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core failed in global routing (release settings; after the clock tree: setup met, hold -1 ps at BC); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
-| Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of the five clean layouts proved equal (`bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and `bt_out`) | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
+| Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 83 killed (1 of them only through a simulator fault), 9 proved equivalent, 2 waived, 4 survive | `make mutants` |
@@ -171,9 +171,8 @@ Each line names the issue and its reason or best figure.
   `rtl/rrec/bt_rrec_bank.sv` line 148). The units' assertions keep the index in range
   wherever the value read is used, but the checker does not take them, and under the normal
   rule `bt_harq` stayed undecided on the register loaded from that read. `make
-  equiv-routed` proved the routed netlists of the clean layouts only (`bt_csr`, `bt_disp`,
-  `bt_jobq`, `bt_ingest` and `bt_out`), not those of the layouts that miss, and the whole
-  top's netlist has no proof of its own.
+  equiv-routed` ran one unit at a time on the nine layouts, and the routed netlists of
+  `bt_dec` and `bt_core` and the whole top's netlist have no proof of their own.
 - Gate-level: `test_smoke` did not run with cocotb on the netlist of the core or of the
   whole top, because the simulator then needed more than 7 GiB for either. The test was
   replayed instead on the RTL top with the `bt_core` netlist in core 0, which decodes the
