@@ -27,12 +27,12 @@ foreach port [all_inputs] {
 
 # Port delays count from the clock at the register on the far side of the port. The top's clock
 # tree brings the clock to the registers of every unit at one time, so that register sees the
-# clock exactly when this unit's own registers do, one tree latency after the clock port. The
-# latency is 315 to 340 ps at WC in bt_harq and 547 to 577 ps in bt_load, less at BC, and grows
-# with the die, so the budgets count from the ideal edge only while the clock is ideal. From clock tree synthesis
-# on, syn/cts_ports.tcl reads this file again with port_reference set to the clock pin of one
-# register of the unit, and every port delay then counts from the clock's arrival there, at
-# each corner.
+# clock when this unit's own registers do, one tree latency after the clock port. The latency
+# is 315 to 340 ps at WC in bt_harq and 547 to 577 ps in bt_load, less at BC, and grows with
+# the die, so the budgets count from the ideal edge only while the clock is ideal. From clock
+# tree synthesis on, syn/cts_ports.tcl reads this file again with port_reference set to the
+# clock pin of one register of the unit, and every port delay then counts from the clock's
+# arrival there, at each corner.
 if {[info exists port_reference]} {
   set_input_delay -max $input_max -clock core_clk -reference_pin $port_reference $data_inputs
   set_input_delay -min $input_min -clock core_clk -reference_pin $port_reference $data_inputs
