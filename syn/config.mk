@@ -1,4 +1,4 @@
-# set by the caller: BT_ROOT, BT_UNIT, BT_NETLIST and BT_LEF_DIR
+# set by the caller: BT_ROOT, BT_UNIT, BT_NETLIST, BT_LEF_DIR and BT_LIB_DIR
 export PLATFORM = asap7
 
 export DESIGN_NAME = bt_$(BT_UNIT)
@@ -17,7 +17,16 @@ BT_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
 BT_FIXED_MACROS = fakeregfile_128x64
 macro_lef = $(if $(filter $(1),$(BT_FIXED_MACROS)),$(BT_LEF_DIR),$(PLATFORM_DIR)/lef)/$(1).lef
 export ADDITIONAL_LEFS = $(foreach macro,$(BT_MACROS),$(call macro_lef,$(macro)))
-export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros require 50 ps of hold at every input, at both corners, where a register's
+# clock-to-output at BC is about 40 ps. With BT_MACRO_CLOCK_EARLY set (ns), the caller writes
+# copies of the models into BT_LIB_DIR whose clock pins carry a clock tree path of that delay
+# (syn/macro_lib.py), so the tree clocks the macros early. The layout then takes the macros for
+# hard blocks and buffers every net near them for sharper edges, which cost bt_harq and bt_load
+# far more routing than the hold buffers it saved, so the platform's models are read.
+BT_MACRO_CLOCK_EARLY =
+macro_lib_dir = $(if $(BT_MACRO_CLOCK_EARLY),$(BT_LIB_DIR),$(PLATFORM_DIR)/lib/NLDM)
+export ADDITIONAL_LIBS = $(foreach macro,$(BT_MACROS),$(macro_lib_dir)/$(macro).lib)
 
 # corners
 export CORNER = WC
@@ -38,12 +47,21 @@ export PLACE_DENSITY = 0.60
 macro_halo_ingest = 4 2
 macro_halo_out = 8 2
 macro_halo_rrec = 4 2
+macro_halo_harq = 4 2
+macro_halo_core = 4 2
 # bt_enc_jobq and bt_enc_ldpc overflowed by one or two M6 tracks at the pin column of a
 # fakeregfile_64x64 with 2 um, so the encoder keeps 4 um there throughout
 macro_halo_enc_jobq = 4 2
 macro_halo_enc_ldpc = 4 2
 macro_halo_enc_top = 4 2
 export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
+
+# The macros block M1 to M4, so only M6 runs horizontally over them, and global routing
+# overflowed on M6 over and beside the macros of bt_harq and bt_load. Such units also route on
+# M8.
+routing_top_harq = M8
+routing_top_load = M8
+export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
 # one unit cannot hold the run for an hour.
@@ -53,4 +71,4 @@ export DETAILED_ROUTE_END_ITERATION = 20
 export GDS_ALLOW_EMPTY = fake.*
 
 # the reset port is timed from clock tree synthesis on
-export PRE_CTS_TCL = $(BT_ROOT)/syn/cts_reset.tcl
+export PRE_CTS_TCL = $(BT_ROOT)/syn/cts_ports.tcl
