@@ -2,10 +2,11 @@ Coverage
 ========
 
 Line and branch coverage of the RTL is measured in Verilator over every unit bench and
-every top-level test of ``make test``, and merged by module and by unit. Functional
-coverage comes from the covergroups listed under Cover points in the test plan. The
-requirement is 90% of the lines and 90% of the branches in every unit, with a written
-reason for every exclusion, and every cover bin hit. ``make coverage`` runs
+every top-level test of ``make test``, of the decoder and of the encoder, and merged by
+module and by unit. Functional coverage comes from the covergroups and cover properties
+listed under Cover points in the test plan and in the encoder test plan. The requirement
+is 90% of the lines and 90% of the branches in every unit, with a written reason for every
+exclusion, and every cover bin and cover property hit. ``make coverage`` runs
 ``python3 dv/coverage/run.py``, which runs the benches, merges their data and fails unless
 all of this holds. It is not part of CI because every bench is built again with coverage.
 
@@ -14,13 +15,14 @@ Measurement
 
 Each bench is run through its own pytest file, so it keeps its sources, parameters, seeds
 and result checks. The pytest plugin ``dv/coverage/coverage_plugin.py`` adds
-``--coverage-line`` and ``--coverage-user`` to every Verilator build, adds the unit
-covergroup files to every build that compiles their unit, moves the bench's build and test
+``--coverage-line`` and ``--coverage-user`` to every Verilator build, adds the cover
+files of ``dv/coverage`` to every build that compiles the module they are bound into,
+moves the bench's build and test
 folders from ``build/`` to ``build/coverage/benches/``, and gives every simulation its own
 data file in ``build/coverage/data/``. The benches run on ``JOBS`` pytest workers (every
 core by default). The top level starts first, so its long build overlaps the unit
 benches, and its tests spread over the workers once it is built. Unit benches compile on
-one job each and the top level on ``JOBS``. The model's fast path is compiled at ``-O1``
+one job each and the two top levels on ``JOBS``. The model's fast path is compiled at ``-O1``
 instead of Verilator's ``-Os``, which builds the full-width top several times faster. When
 ccache is installed, it shares the Verilator runtime between the builds.
 
@@ -28,10 +30,16 @@ The data files are merged by ``verilator_coverage``. Verilator records one count
 for every module type, with instances of one module in one build folded together. The
 script then folds the same point of different builds, so a point counts as hit when any
 instance of its module in any run hit it. The measured files are those of
-``rtl/bt_top.f`` and any other file under ``rtl/`` that a bench compiles, less the
+``rtl/bt_top.f`` and ``rtl/bt_enc_top.f`` and any other file under ``rtl/`` that a bench
+compiles, less the
 packages and the generated tables (every ``*_pkg.sv``, among them ``bt_bg_pkg.sv`` and
 ``bt_order_pkg.sv``), which hold types, constants and small helper functions. The report
 lists these files under Files not measured. Testbench files are not measured.
+
+A unit is a folder under ``rtl/``, except ``rtl/enc``, where every file belongs to the
+encoder unit in its name (``bt_enc_seg_pack.sv`` to ``enc_seg``). A file that both blocks
+compile, such as ``bt_ingest.sv`` or ``bt_jobq_segment.sv``, counts once, in the unit of its
+folder, with the runs of both blocks merged.
 
 ================ ==========================================================================
 Figure           Definition
@@ -41,6 +49,7 @@ line             a source line inside a statement block, a case arm or an if arm
 branch           each arm of an if, the implied else included, and each side of a ``?:``
 cover bin        one bin of a covergroup coverpoint or cross, hit when its count summed
                  over all runs is not zero
+cover property   one ``cover property`` of a cover file, hit the same way
 ================ ==========================================================================
 
 Case arms count as lines, because Verilator records them as line points. Code in a
@@ -48,18 +57,19 @@ generate branch that no build elaborates has no points, so the figures speak onl
 parameter sets that the benches and the top level build. Assertions add no points.
 
 The run fails when a bench fails, when a simulation writes no data file, when a bench
-folder or an RTL file with procedural code has no data, when a file of ``rtl/bt_top.f`` is
-missing, when an exclusion no longer matches its source text or any point, when an
-excluded point was reached, when a covergroup of the test plan is missing or one of its
-bins was not hit, or when a unit is below 90% of its lines or its branches. It stops after
+folder or an RTL file with procedural code has no data, when a file of ``rtl/bt_top.f`` or
+``rtl/bt_enc_top.f`` is missing, when an exclusion no longer matches its source text or any
+point, when an excluded point was reached, when either test plan has no Cover points
+section, when a covergroup or cover property that it names is missing or a bin or cover
+property was not hit, or when a unit is below 90% of its lines or its branches. It stops after
 two hours as a failure.
 
 ================================= =========================================================
 Output                            Content
 ================================= =========================================================
 ``build/coverage/report.txt``     runs, totals, units, modules, files not measured,
-                                  exclusions, cover bins, uncovered lines and branches,
-                                  problems
+                                  exclusions, cover bins and properties, uncovered lines
+                                  and branches, problems
 ``build/coverage/merged.dat``     merged data
 ``build/coverage/merged.info``    the same in lcov form
 ``build/coverage/annotated/``     sources annotated with counts
@@ -75,10 +85,13 @@ Every folder under ``dv/unit`` with a pytest file runs, except ``dv/unit/model``
 ``dv/unit/bg_pkg``, ``dv/unit/order`` and ``dv/unit/regs``, which simulate no RTL. A new unit bench joins without a change here.
 ``dv/unit/dec/test_dec.py::test_full_size`` is deselected because the full-width decoder
 is already built by the top level and by ``dv/unit/chk/test_core.py``, and its build would
-add about five minutes. All top-level tests of ``make test`` run. The long top-level runs
-``test_large_blocks`` and ``test_throughput`` are left out, as in ``make test``.
+add about five minutes. All top-level tests of ``make test`` run, in ``dv/top`` and
+``dv/enc``. The long top-level runs ``test_large_blocks`` and ``test_throughput`` are left
+out, as in ``make test``. The encoder's round trip (``test_enc_round_trip``) is
+deselected because it builds the decoder's top a second time, about ten minutes, and its
+encoder half repeats jobs of the other encoder tests.
 
-``--only`` takes a bench folder, such as ``dv/top``, and runs that folder alone, for
+``--only`` takes a bench folder, such as ``dv/top`` or ``dv/enc``, and runs that folder alone, for
 example to see the cover bins of the top level without the unit benches. It can be given
 more than once. Such a run measures and reports everything as above but always fails,
 because its unit figures leave out the other benches.
@@ -239,6 +252,147 @@ K' = 40. Base graph 1 takes Kb = 22 at every size, so Zc = 2 (K = 44) already ho
 which py3gpp's segmentation gives as well. The bin is therefore reachable as defined. On
 base graph 2 segmentation never gives Zc = 2 (its smallest lifting size is 7), so
 ``cg_shift_modulo`` Zc = 2 on base graph 2 is reached only by the decoder bench.
+
+Encoder
+-------
+
+The encoder (``bt_enc_top``) is measured in the same run as the decoder. Its data come from
+the unit benches ``dv/unit/enc_csr``, ``enc_jobq``, ``enc_seg``, ``enc_ldpc``, ``enc_rm`` and
+``enc_out`` and from the top-level tests in ``dv/enc``, whose build compiles
+``rtl/bt_enc_top.f`` with ``dv/coverage/tb_cover_enc.sv`` bound into ``bt_enc_top``. The
+units ``enc_csr`` to ``enc_out`` and ``enc_hand`` are the files of ``rtl/enc``. The encoder
+also compiles shared files of ``rtl/csr``, ``rtl/jobq``, ``rtl/out``, ``rtl/ingest`` and
+``rtl/common``, which are counted in those units with the decoder's runs, as described
+under Measurement. ``bt_enc_top`` holds instances, continuous assignments and port checks,
+so its unit ``enc_top`` has no points once its property declaration is excluded.
+
+Encoder results
+~~~~~~~~~~~~~~~
+
+The figures below come from one full run of ``make coverage JOBS=2`` over both blocks, with
+every unit bench, the 29 top-level tests of the decoder and the 26 of the encoder. All 185
+bench tests passed and every simulation wrote its data. The run took 57 minutes on two
+workers of a shared machine under a load of about 25. It failed on two problems. The
+default arm of the state case in ``bt_enc_out.sv`` had been excluded, and the top-level
+runs reach it before reset, so that exclusion was removed. The encoder test plan has no
+Cover points section yet. Measured again with ``--report-only`` after the exclusion was
+removed, the data show only the second problem. Every unit of both blocks is above 90% of
+its lines and of its branches, with 4697 of 4725 lines (99.4%) and 1768 of 1790 branches
+(98.8%) in total, and every one of the 252 cover bins and cover properties was hit. The
+decoder's table under Results is still that of its earlier run.
+
+========== ============== ======== ============== ========
+Unit       Lines          %        Branches       %
+========== ============== ======== ============== ========
+enc_csr    7 of 7         100.0    6 of 6         100.0
+enc_hand   17 of 17       100.0    14 of 14       100.0
+enc_jobq   21 of 21       100.0    10 of 10       100.0
+enc_ldpc   204 of 209     97.6     80 of 82       97.6
+enc_out    134 of 134     100.0    50 of 50       100.0
+enc_rm     315 of 315     100.0    110 of 110     100.0
+enc_seg    231 of 231     100.0    126 of 126     100.0
+enc_top    0 of 0                  0 of 0
+========== ============== ======== ============== ========
+
+The shared units that the encoder compiles stay above their decoder figures in the same
+run: ``ingest`` at 100.0% of lines and branches, ``out`` at 99.4% and 99.2%, ``jobq`` at
+98.8% and 98.1%, ``csr`` at 100.0% and 99.2%, and ``common`` at 100.0% and 98.9%.
+``bt_enc_out.sv`` reached its held flush (line 165, else) only with ``test_flush_held``, a
+unit test in which the write channel stalls in 90% of cycles.
+
+Encoder exclusions
+~~~~~~~~~~~~~~~~~~
+
+================================== =========================================================
+Excluded                           Reason
+================================== =========================================================
+``bt_enc_rm_pack.sv`` ``row_bits`` constant function, evaluated by the compiler at
+                                   elaboration and never at run time
+``bt_enc_rm_setup.sv`` default arm the eight named states fill the three-bit encoding and each
+of the state case                  has its own arm
+``bt_enc_ldpc.sv``,                every named state has its own arm and reset loads a named
+``bt_enc_seg.sv`` default arm of   state, so the default arm cannot be reached after reset
+the state case
+``bt_enc_top.sv``                  property declaration of the port checks, which Verilator
+``held_until_ready``               counts as lines although an assertion adds no points
+================================== =========================================================
+
+The default arm of the state case in ``bt_enc_out.sv`` is not excluded, because the
+top-level runs reach it before reset. Those above were not reached in any run, before reset
+or after it, and a seed that reaches one fails the run, as for the decoder.
+
+Encoder uncovered code
+~~~~~~~~~~~~~~~~~~~~~~
+
+Only ``bt_enc_ldpc.sv`` has lines and branches that no run reached. Both are stalls of the
+step issue, and neither is excluded.
+
+============================ ================ =============================================
+File                         Line (arm)       Case not reached
+============================ ================ =============================================
+``bt_enc_ldpc.sv``           214 (if), lines  a parity step offered while the last core
+                             214 to 216       step is still in the first or second shifter
+                                              stage
+``bt_enc_ldpc.sv``           221 (if), lines  a step that needs a credit offered while the
+                             221 and 222      four-column queue to the packer is full
+============================ ================ =============================================
+
+Neither the LDPC unit bench, which runs every lifting size of both graphs with random
+periods without a free buffer, nor the top-level tests at ``Zc = 384`` reached them. The
+first cannot happen at the built step lists. The solve steps are placed two extension steps
+after the last core step (``SOLVE_GAP``), the issue takes at most one step a cycle and the
+shifter stages advance every cycle, so the last core step has reached the third stage when
+the first solve step is offered. No assertion states this yet. For the second it is not
+known whether the packer can fall four columns behind, so it needs a directed case or an
+assertion that it cannot. ``bt_shift_mod.sv`` (unit ``common``), which the LDPC encoder
+uses, misses the else arm of line 39, a stage step past the last step, which depends on
+the built widths.
+
+Encoder cover points
+~~~~~~~~~~~~~~~~~~~~
+
+The covers are defined in ``dv/coverage/tb_cover_enc.sv``. Jobs are sampled as the
+segmenter takes them (``job_valid`` and ``job_ready``), and those with ``desc_err`` count
+only for ``cov_enc_err_desc_field``. An abort is placed in a stage by the job identifier
+that the stage holds in the cycle in which the job's ``aborted`` flag is set: the
+segmenter's job while it is not idle, the LDPC encoder's block while it is not idle, the
+block that rate matching runs, or the job open in the output unit. A job can be held by
+several stages at once and then counts for each. An abort counts as queued when the job's
+read was issued and the segmenter has not yet taken it.
+
+``cg_enc_lifting`` has a bin for each of the 51 lifting sizes on base graph 1 and for the
+44 that base graph 2 reaches. A transport block is a whole number of bytes, so K' is a
+multiple of 8 from 40 up. Base graph 2 then takes Kb = 6 up to K' = 192, which gives
+Zc = 7 at the smallest and never 9 (K' from 49 to 54) or 13 (K' from 73 to 78). Sizes 2 to 6
+on base graph 2 are reached by the LDPC unit bench, which is not sampled.
+
+The top-level tests hit every bin of ``cg_enc_lifting`` and every cover property in the
+run above. The counts are listed below, the lifting sizes by their least count.
+
+================================= ======= ==================================== =======
+Cover                             Hits    Cover                                Hits
+================================= ======= ==================================== =======
+``cg_enc_lifting`` (95 bins)      1 least ``cov_enc_repetition``               36
+``cov_enc_bg1_one_block``         95      ``cov_enc_limited_buffer``           27
+``cov_enc_bg1_blocks``            45      ``cov_enc_qm6``                      37
+``cov_enc_bg2_one_block``         212     ``cov_enc_e_not_bytes``              98
+``cov_enc_bg2_blocks``            10      ``cov_enc_g_not_bytes``              94
+``cov_enc_crc16_largest``         4       ``cov_enc_abort_queued``             2
+``cov_enc_crc24a_smallest``       4       ``cov_enc_abort_seg``                6
+``cov_enc_bg2_kb6``               31      ``cov_enc_abort_ldpc``               6
+``cov_enc_bg2_kb8``               41      ``cov_enc_abort_rm``                 2
+``cov_enc_bg2_kb9``               6       ``cov_enc_abort_out``                5
+``cov_enc_bg2_kb10``              144     ``cov_enc_err_desc_field``           16
+``cov_enc_bg2_short_after_wide``  30      ``cov_enc_err_desc_read``            1
+``cov_enc_rv3_wrap_filler``       32      ``cov_enc_err_tb_read``              5
+``cov_enc_err_out_write``         1       ``cov_enc_err_header_write``         1
+``cov_enc_err_head_write``        1       ``cov_enc_err_doorbell``             3
+``cov_enc_err_apb``               32
+================================= ======= ==================================== =======
+
+Six covers rest on one or two hits: the descriptor read error, the output, header and head
+write errors, and the aborts in the queue and in rate matching. A change in the timing of
+the tests that hit them can lose them, which the run then reports.
 
 Not measured
 ------------

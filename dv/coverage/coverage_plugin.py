@@ -15,7 +15,8 @@ BUILD_ROOT = ROOT / "build"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 # cover modules bound into a unit, added to every build that compiles the unit's source
-BIND_FILES = {"bt_rrec_bank.sv": HERE / "tb_cover_rrec_bank.sv", "bt_dsched_fill.sv": HERE / "tb_cover_dsched_fill.sv"}
+BIND_FILES = {"bt_rrec_bank.sv": HERE / "tb_cover_rrec_bank.sv", "bt_dsched_fill.sv": HERE / "tb_cover_dsched_fill.sv",
+              "bt_enc_top.sv": HERE / "tb_cover_enc.sv"}
 MAKE_JOBS = int(os.environ.get("BT_COVERAGE_MAKE_JOBS", "1"))
 TOP_MAKE_JOBS = int(os.environ.get("BT_COVERAGE_TOP_JOBS", str(MAKE_JOBS)))
 
@@ -44,8 +45,8 @@ def coverage_build(self, *args, **kwargs):
         key = "sources" if kwargs.get("sources") else "verilog_sources"
         kwargs[key] = sources + binds
 
-    # the top build is the longest, so it gets more compilers than a unit bench
-    jobs = TOP_MAKE_JOBS if kwargs.get("hdl_toplevel") == "tb_top" else MAKE_JOBS
+    # the top builds are the longest, so they get more compilers than a unit bench
+    jobs = TOP_MAKE_JOBS if kwargs.get("hdl_toplevel") in ("tb_top", "tb_enc_top") else MAKE_JOBS
     cocotb_runner._get_max_parallel_build_jobs = lambda: jobs
     return original_build(self, **kwargs)
 

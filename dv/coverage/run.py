@@ -16,16 +16,17 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 OUTPUT = Path(os.environ.get("BT_COVERAGE_DIR", ROOT / "build" / "coverage")).resolve()
-TOP_FILE_LIST = "rtl/bt_top.f"
-TEST_PLAN = ROOT / "doc" / "test_plan.rst"
+TOP_FILE_LISTS = ["rtl/bt_top.f", "rtl/bt_enc_top.f"]
+TEST_PLANS = [ROOT / "doc" / "test_plan.rst", ROOT / "doc" / "enc_test_plan.rst"]
 TARGET = 90.0
 TIMEOUT_SECONDS = 120 * 60
 
 # folders under dv/unit that simulate no RTL
 NOT_BENCHES = {"model", "bg_pkg", "order", "regs"}
 
-# the top level and the core bench already build the full-width decoder
-DESELECTED = ["dv/unit/dec/test_dec.py::test_full_size"]
+# the top level and the core bench already build the full-width decoder, and the round trip
+# builds the decoder's top a second time for a run that the encoder's other tests contain
+DESELECTED = ["dv/unit/dec/test_dec.py::test_full_size", "dv/enc/test_enc_top.py::test_enc_round_trip"]
 
 BRANCH_ARMS = {"if", "else", "cond_then", "cond_else"}
 SECTIONS = ["Runs", "Total", "Units", "Modules", "Files not measured", "Exclusions", "Cover points", "Uncovered"]
@@ -133,7 +134,7 @@ def excluded_line(path, line, exclusions):
 def bench_folders():
     benches = sorted(folder for folder in (ROOT / "dv" / "unit").iterdir()
                      if folder.is_dir() and folder.name not in NOT_BENCHES and any(folder.glob("test_*.py")))
-    return ["dv/top"] + [str(folder.relative_to(ROOT)) for folder in benches]
+    return ["dv/top", "dv/enc"] + [str(folder.relative_to(ROOT)) for folder in benches]
 
 
 def folder_of(name, targets):
@@ -283,33 +284,47 @@ def has_code(path):
     return re.search(r"\b(always\w*|initial|function|task)\b|\?", text) is not None
 
 
+def unit_of(path):
+    """The unit of an RTL file: its folder, or for the encoder the unit named after bt_enc_."""
+    parts = path.split("/")
+    if parts[1] == "enc":
+        return "enc_" + Path(path).stem.split("_")[2]
+    return parts[1]
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def planned_groups(problems):
-    """Covergroup names listed in the Cover points section of the test plan."""
-    text = TEST_PLAN.read_text() if TEST_PLAN.exists() else ""
-    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text, re.M | re.S)
-    if not match:
-        problems.append("doc/test_plan.rst has no Cover points section")
-        return []
-    names = re.findall(r"^``(cg_\w+)``", match.group(1), re.M)
-    if not names:
-        problems.append("the Cover points section of doc/test_plan.rst names no covergroup")
+def planned_covers(problems):
+    """Covergroup and cover property names listed in the Cover points sections of the test plans."""
+    names = []
+    for plan in TEST_PLANS:
+        title = plan.relative_to(ROOT)
+        text = plan.read_text() if plan.exists() else ""
+        match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text, re.M | re.S)
+        if not match:
+            problems.append(f"{title} has no Cover points section")
+            continue
+        found = re.findall(r"^``((?:cg|cov)_\w+)``", match.group(1), re.M)
+        if not found:
+            problems.append(f"the Cover points section of {title} names no covergroup or cover property")
+        names += found
     return names
 
 
 def cover_points(points, problems):
-    """Every covergroup bin with its count, summed over all runs."""
+    """Every covergroup bin and cover property with its count, summed over all runs."""
     bins = {}
     for point in points:
         if point.kind == "covergroup":
             bins[point.hierarchy] = bins.get(point.hierarchy, 0) + point.count
+        elif point.kind == "user" and point.file.startswith("dv/"):
+            bins[point.arm] = bins.get(point.arm, 0) + point.count
     groups = {name.split(".")[0] for name in bins}
-    for name in planned_groups(problems):
+    for name in planned_covers(problems):
         if name not in groups:
-            problems.append(f"covergroup {name} is in no coverage data")
+            problems.append(f"cover {name} is in no coverage data")
     for name, count in sorted(bins.items()):
         if count == 0:
             problems.append(f"cover bin {name} was not hit")
@@ -390,10 +405,13 @@ def main():
     for tool in ("verilator", "verilator_coverage"):
         if shutil.which(tool) is None:
             raise SystemExit(f"coverage: {tool} is not installed")
-    universe = file_list(TOP_FILE_LIST)
-    for path in universe:
-        if not (ROOT / path).exists():
-            problems.append(f"{TOP_FILE_LIST} names {path}, which does not exist")
+    universe = []
+    for name in TOP_FILE_LISTS:
+        for path in file_list(name):
+            if not (ROOT / path).exists():
+                problems.append(f"{name} names {path}, which does not exist")
+            elif path not in universe:
+                universe.append(path)
     exclusions = read_exclusions(problems)
 
     report_problems = []
@@ -421,11 +439,11 @@ def main():
     # a file without points must be a package or hold nothing but instances and plain assigns
     unmeasured = [path for path, figure in figures.items()
                   if not figure["lines"] and not figure["branches"] and not figure["excluded"] and has_code(path)]
-    unmeasured += [path for path in file_list(TOP_FILE_LIST) if not (ROOT / path).exists()]
+    unmeasured += [path for name in TOP_FILE_LISTS for path in file_list(name) if not (ROOT / path).exists()]
     problems += [f"{path} has no coverage data" for path in unmeasured]
     units = defaultdict(lambda: [0, 0, 0, 0])
     for path, figure in figures.items():
-        unit = path.split("/")[1]
+        unit = unit_of(path)
         units[unit] = [a + b for a, b in zip(units[unit], module_figure(figure))]
     total = [sum(figure[index] for figure in units.values()) for index in range(4)]
     line_percent, branch_percent = percent(total[0], total[1]), percent(total[2], total[3])
