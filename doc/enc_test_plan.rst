@@ -156,9 +156,55 @@ same write made 20 cycles later.
 
 The round trip runs in two simulations. The encoder's run checks its jobs against the model
 and leaves the transport blocks and output bytes in ``build/enc_top/round_trip``. The
-decoder's run, a build of ``tb_top`` of its own in ``build/enc_top/dec_top``, places the
-output as soft bits and requires ``tb_pass``, every block passed, the transport block as
-output and the decoder's scoreboard.
+decoder's run uses the decoder's own top-level build in ``build/top``, which ``make test``
+builds for ``dv/top`` anyway, places the output as soft bits and requires ``tb_pass``, every
+block passed, the transport block as output and the decoder's scoreboard.
+
+Cover points
+------------
+
+``dv/coverage/tb_cover_enc.sv`` is bound into ``bt_enc_top`` by ``make coverage`` and holds
+a covergroup and cover properties. Jobs are sampled as the segmenter takes them, and every
+cover below must be hit by the top-level tests.
+
+================================ ============================================================
+Cover                            Hit by
+================================ ============================================================
+``cg_enc_lifting``               every lifting size of base graph 1 (51) and the 44 that base
+                                 graph 2 reaches from a whole number of bytes
+``cov_enc_bg1_one_block``        a base graph 1 job with C = 1
+``cov_enc_bg1_blocks``           a base graph 1 job with C > 1
+``cov_enc_bg2_one_block``        a base graph 2 job with C = 1
+``cov_enc_bg2_blocks``           a base graph 2 job with C > 1
+``cov_enc_crc16_largest``        a CRC16 job with A above 3816
+``cov_enc_crc24a_smallest``      a CRC24A job with A up to 3832
+``cov_enc_bg2_kb6``              base graph 2 at Kb = 6
+``cov_enc_bg2_kb8``              base graph 2 at Kb = 8
+``cov_enc_bg2_kb9``              base graph 2 at Kb = 9
+``cov_enc_bg2_kb10``             base graph 2 at Kb = 10
+``cov_enc_bg2_short_after_wide`` base graph 2 with Kb below 10 right after a job with more
+                                 info columns
+``cov_enc_rv3_wrap_filler``      RV 3 with filler, where E reaches past Ncb into the filler
+``cov_enc_repetition``           E above Ncb - F
+``cov_enc_limited_buffer``       Ncb below N
+``cov_enc_qm6``                  Qm = 6
+``cov_enc_e_not_bytes``          a block record with E not a multiple of 8
+``cov_enc_g_not_bytes``          a job with G not a multiple of 8
+``cov_enc_abort_queued``         an abort that finds a job whose read was issued and that the
+                                 segmenter has not taken
+``cov_enc_abort_seg``            an abort of the job in segmentation
+``cov_enc_abort_ldpc``           an abort of the job in the LDPC encoder
+``cov_enc_abort_rm``             an abort of the job in rate matching
+``cov_enc_abort_out``            an abort of the job open in the output unit
+``cov_enc_err_desc_field``       a job with ``desc_err``
+``cov_enc_err_desc_read``        an error response on a descriptor read
+``cov_enc_err_tb_read``          an error beat of a transport block
+``cov_enc_err_out_write``        an error response on an output data write
+``cov_enc_err_header_write``     an error response on a header write
+``cov_enc_err_head_write``       an error response on a ring head write
+``cov_enc_err_doorbell``         ``tail_err`` raised by a doorbell
+``cov_enc_err_apb``              PSLVERR
+================================ ============================================================
 
 Performance
 -----------
@@ -179,13 +225,14 @@ Runs
 ----
 
 The figures above come from one run of ``python3 -m pytest -n 2
-dv/unit/model/test_encoder.py dv/enc`` on the encoder's first integration, before the round
-trip moved to ``make perf``. All 80 tests passed in 7 minutes, the round trip among them. A
-later run of the 25 top-level tests then in ``dv/enc`` passed in 97 seconds with the same
-three figures, and ``test_reserved_fields``, added after it, passed on its own.
-``test_random_jobs`` also ran at seeds 1 to 8 and ``test_random_aborts`` at seeds 1 to 5,
-and every seed passed. The encoder's top-level tests have not been run on the second
-simulator, and no line, branch or functional coverage has been collected for the encoder.
+dv/unit/model/test_encoder.py dv/enc`` on the encoder's first integration. All 80 tests
+passed in 7 minutes, the round trip among them. A later run of the 25 top-level tests then in
+``dv/enc`` passed in 97 seconds with the same three figures, and ``test_reserved_fields``,
+added after it, passed on its own. The round trip passed again with the decoder's shared
+build. ``test_random_jobs`` also ran at seeds 1 to 8 and ``test_random_aborts`` at seeds 1
+to 5, and every seed passed. ``make test-sim2-enc`` runs every top-level test of
+``dv/enc`` on the second simulator, and ``make coverage`` measures the encoder (Coverage
+chapter).
 
 Known issues
 ------------
@@ -197,5 +244,3 @@ Known issues
 * The rows of the Encoder interface chapter's table of requests that meet are not driven by
   a test of their own, apart from the overlap of the abort and the end of a block, which the
   abort tests accept either way.
-* The round trip needs a build of the decoder's top of its own, about ten minutes at two
-  compile jobs, so it runs in ``make perf`` and not in CI.

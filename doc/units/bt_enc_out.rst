@@ -181,6 +181,9 @@ test_reset_mid_traffic      reset with bursts in flight, then a record taken in 
 test_word_boundaries        jobs, drops and aborts that end exactly on a 256-bit word, the last
                             at the end of traffic
 test_throughput             16 blocks of 6,000 bits in full beats, no stalls
+test_flush_held             48 jobs of one or two blocks of 2,000 to 6,000 bits behind a
+                            write channel that stalls in 90% of cycles, so that a job's flush
+                            waits for the burst former
 =========================== ===================================================================
 
 Measured by ``test_throughput`` in ``make test``, the unit takes 0.988 bit beats per cycle

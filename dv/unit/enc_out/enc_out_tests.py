@@ -581,3 +581,14 @@ async def test_throughput(dut):
     rate = len(bench.bits_cycles) / span
     dut._log.info(f"{len(bench.bits_cycles)} bit beats in {span} cycles, {rate:.3f} per cycle")
     assert rate >= 0.95, f"bit beats taken in {rate:.3f} of cycles"
+
+
+@cocotb.test()
+async def test_flush_held(dut):
+    """Jobs behind a write channel that stalls in 90% of cycles, so the burst former fills and a
+    job's last word waits in the packer before its flush."""
+    bench = await start(dut, 71, stall=0.9, gap=0.0)
+    for _ in range(48):
+        bench.add_job(blocks=bench.rng.randint(1, 2), e_range=(2000, 6000))
+    await bench.drain()
+    bench.check()

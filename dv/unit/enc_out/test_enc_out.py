@@ -21,6 +21,7 @@ TESTS = [
     "test_reset_mid_traffic",
     "test_word_boundaries",
     "test_throughput",
+    "test_flush_held",
 ]
 PACKAGES = [
     "rtl/pkg/bt_pkg.sv",
