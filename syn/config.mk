@@ -50,9 +50,11 @@ macro_halo_rrec = 4 2
 macro_halo_harq = 4 2
 macro_halo_core = 4 2
 # bt_enc_jobq and bt_enc_ldpc overflowed by one or two M6 tracks at the pin column of a
-# fakeregfile_64x64 with 2 um, so the encoder keeps 4 um there throughout
+# fakeregfile_64x64 with 2 um, and bt_enc_rm where the write data of one fakeregfile_128x64
+# crossed its neighbour, so the encoder keeps 4 um there throughout
 macro_halo_enc_jobq = 4 2
 macro_halo_enc_ldpc = 4 2
+macro_halo_enc_rm = 4 2
 macro_halo_enc_top = 4 2
 export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
 
