@@ -153,6 +153,27 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 83 killed (1 of them only through a simulator fault), 9 proved equivalent, 2 waived, 4 survive | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 73 minutes on `9a8f6a0` at a load average of 14 to 22 | `.ci/run` |
 
+### Encoder
+
+The encoder's figures were measured on the commits that added it, on a machine shared with
+other runs, as the last column gives.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Encode time at Zc = 384, first info-column read to last parity position written, BG1 | 316 cycles or fewer | 273 | `make test` (`dv/unit/enc_ldpc`, `test_encode_time`) |
+| Encode time at Zc = 384, BG2 | 197 cycles or fewer | 160 | `make test` (`dv/unit/enc_ldpc`, `test_encode_time`) |
+| Rate-matching rate while a block is read, Zc = 384, E = 25,344 | 64 bits a cycle (60 at Qm = 6) | Qm 1: 63.84; Qm 2 and 4: 64.00 aligned, 63.84 not aligned; Qm 6: 59.92; Qm 8: 64.00 aligned, 63.52 not aligned | `make test` (`dv/unit/enc_rm`, `test_rates`) |
+| Large blocks: 48 blocks of K = 8,448, QPSK, E = 25,344, 300-cycle latency, 10% backpressure | 25,600 cycles or fewer from the doorbell | 18,952 | `make test` (`dv/enc`, `test_throughput_large`) |
+| High rate: the same blocks at Qm = 8, E = 9,392 | 20,320 cycles or fewer | 13,755 | `make test` (`dv/enc`, `test_throughput_high_rate`) |
+| Small jobs: 64 jobs of BG2, A = 1,000, Qm = 2, G = 3,000 | 16,800 cycles or fewer | 12,322 | `make test` (`dv/enc`, `test_throughput_small`) |
+| Line and branch coverage, every encoder unit | 90% each | every encoder unit 97.6% or more of lines and branches (`bt_enc_ldpc` 97.6%, the others 100%), all 31 cover properties and the lifting-size covergroup hit | `make coverage` (data of one full run, reported again with the final exclusions) |
+| Slack at 2,500 ps, slow corner, every encoder unit, estimate and WC setup | 0 ps or more | met in all six units: estimate +0.4 ps (`bt_enc_rm`) to +155 ps, WC setup +100 ps or more | `make synth` (`synth-enc_<unit>`) |
+| Whole encoder at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +33 ps, WC setup +421 ps, 173,627 cells and 30 macros; the target exits with an error in its macro check (known issues) | `make synth-enc_top` |
+| Encoder unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit, or the whole encoder | all six units clean with the current port timing | `make pnr-enc` (as `make pnr-run PNR_UNIT=enc_<unit>`) |
+| Whole encoder laid out clean | no target beyond the units | not clean after three attempts: every net routed, no DRC violation, 1 track of overflow, hold -1.6 ps at BC | `make pnr-run PNR_UNIT=enc_top PNR_SYNTH=0` |
+| Encoder unit netlists proved equal to their RTL | every unit | all six synthesized netlists; routed netlists of the earlier layouts and the current `bt_enc_ldpc` layout | `make equiv`, `make equiv-routed` |
+| Encoder netlists through reset from unknown state | every control output known | all six units and the whole encoder | `make gate-reset` |
+
 ## Known issues
 
 Each line names the issue and its reason or best figure.
@@ -281,3 +302,49 @@ Each line names the issue and its reason or best figure.
   out of order. That case rests on the HARQ bench and the top-level test.
 - The unit benches run in Verilator, which has no unknown values, so unknowns are only
   seen at the top level on the second simulator.
+
+Encoder:
+
+- The rate-matching rate misses 64 bits a cycle by a little where a row's segment does not
+  end on a 64-bit boundary, because each such end costs one short beat. At Zc = 384 and
+  E = 25,344 the worst figure is 63.52 bits a cycle (Qm = 8, not aligned), and Qm = 6 gives
+  59.92 against 60 (`dv/unit/enc_rm`, `test_rates`). A jump that lands near the end of a
+  word stalls one cycle, because each row keeps a two-word window. The tiny spans of
+  limited buffers at A = 24 were not measured. Blocks are 5 to 12 cycles apart, because the
+  windows fill only once a block starts.
+- `make synth-enc_top` exits with an error in its macro check. In the whole encoder one of
+  the eight `fakeregfile_64x64` of the job queue's scheduler (`u_jobq.u_sched.u_jobs`) is
+  removed, because it holds decoder-only fields of the shared job record that the encoder's
+  parser sets to 0 and nothing reads. The unit build keeps all eight. The timing figures of
+  that run stand, and its layout runs from the kept netlist (`PNR_SYNTH=0`).
+- The whole encoder is not laid out clean after three attempts (1 track of overflow at a
+  macro of `u_ldpc`, and hold -1.6 ps at BC at a macro pin of `u_jobq` in the third). Every
+  unit is clean, which the requirement accepts in place of the whole block. The two
+  `bt_enc_hand` instances and the encoder's `bt_ingest` are laid out only inside the whole
+  encoder.
+- `bt_enc_rm` meets its estimate by 0.4 ps and `bt_enc_out` by 1 ps, on paths from an input
+  straight to an output, which have 20 % of the period in the unit constraints.
+- Coverage: in `bt_enc_ldpc` the stall of the solve behind the last core step (lines 214 to
+  216) is not reached, and by reading the step list it cannot be, because the list always
+  puts two extension steps between them. No assertion states that yet. The stall for a full
+  column queue to the packer (lines 221 and 222) is not reached either, and no test or
+  assertion settles whether it can be.
+- The Encoder interface chapter does not give the time from a completion's last write
+  response to its `IRQ_STATUS` bit. The tests allow 200 cycles and saw 4.
+- The rows of the Encoder interface chapter's table of requests that meet have no test of
+  their own, except an abort that meets the end of a block, which the abort tests accept
+  either way. The stage that held a job when an abort found it cannot be seen at the ports,
+  so the abort tests sweep its time, and the cover points infer the stage from the units'
+  state.
+- `BUSY_CYCLES` is checked only to count while jobs run and to stop while idle.
+- `bt_enc_seg` relies on `bt_ingest` delivering exactly `A / 8` bytes for each job's read.
+  A short or long stream is caught only by assertions, and would misalign later jobs.
+- Base graph 2 lifting sizes 2 to 6, 9 and 13 are reached by no job, so only the model's
+  direct test and the LDPC unit's own bench cover them.
+- py3gpp's row-by-row LDPC encoder reads a shift of `Zc - 105 = -1` as an empty circulant,
+  so at Zc = 104 on base graph 1 it leaves row 3 unsatisfied. The project uses it only for
+  base graph 2, where no lifting size meets the case. `nrRateMatchLDPC` takes one layer and
+  `Ncb = N` only, so the model test uses its per-block core for the other cases.
+- The gate-level targets `gate-smoke` and `gate-replay` are built around the decoder's
+  top-level bench and have not run on an encoder netlist. The encoder's netlists have only
+  been taken through reset from unknown state.
