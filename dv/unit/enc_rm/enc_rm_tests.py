@@ -109,6 +109,44 @@ async def test_limited_buffer_and_repetition(dut):
 
 
 @cocotb.test()
+async def test_long_rows_on_large_buffers(dut):
+    """Long rows on buffers of 2^14 positions or more, full and limited, checked against py3gpp where Ncb = N."""
+    rng = np.random.default_rng(18)
+    # 32 (Ncb - F) overflows 19 bits on these buffers, and every row is longer than what is left
+    cases = [
+        BlockParams(False, 256, 5632, 66 * 256, 0, 1, 20000),
+        BlockParams(False, 256, 5600, 66 * 256, 2, 2, 2 * 17000),
+        BlockParams(False, 256, 5632, 16500, 3, 4, 4 * 5000),
+    ]
+    blocks = []
+    for params in cases:
+        block = make_block(f"long rows {len(blocks)}", params, rng, r=len(blocks))
+        if params.ncb == params.n:
+            reference = py3gpp_rate_match(np.array(_buffer_bits(block)), params)
+            assert np.array_equal(block.expected, reference), f"{block.name}: model and py3gpp differ"
+        blocks.append(block)
+    await run_blocks(dut, blocks, 18, 40000)
+
+
+@cocotb.test()
+async def test_start_in_filler_that_ends_buffer(dut):
+    """k0 at the first filler position of a buffer that ends with its filler, so selection starts at 0."""
+    rng = np.random.default_rng(19)
+    # base graph 2 jobs with Kb = 6 and 8, K' = Kb Zc and Ncb = K - 2 Zc, as a TBS_LBRM can give
+    cases = [
+        BlockParams(True, 20, 120, 160, 2, 2, 2 * 300),
+        BlockParams(True, 32, 192, 256, 2, 6, 6 * 100),
+        BlockParams(True, 40, 320, 320, 3, 4, 4 * 500),
+        BlockParams(True, 40, 320, 320, 3, 1, 1500),
+    ]
+    blocks = []
+    for params in cases:
+        assert params.k0 == params.kp - 2 * params.zc and params.ncb == params.k - 2 * params.zc
+        blocks.append(make_block(f"k0 on filler {len(blocks)}", params, rng, r=len(blocks)))
+    await run_blocks(dut, blocks, 19, 20000)
+
+
+@cocotb.test()
 async def test_backpressure_and_drops(dut):
     """Random stalls on both outputs and on the writer, with dropped and aborted records between blocks."""
     rng = np.random.default_rng(13)

@@ -23,6 +23,8 @@ TESTS = [
     "test_reset_mid_block",
     "test_abort_mid_block",
     "test_rates",
+    "test_long_rows_on_large_buffers",
+    "test_start_in_filler_that_ends_buffer",
 ]
 SHARED = [
     "rtl/pkg/bt_pkg.sv",
