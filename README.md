@@ -173,6 +173,7 @@ other runs, as the last column gives.
 | Whole encoder laid out clean | no target beyond the units | not clean after three attempts: every net routed, no DRC violation, 1 track of overflow, hold -1.6 ps at BC | `make pnr-run PNR_UNIT=enc_top PNR_SYNTH=0` |
 | Encoder unit netlists proved equal to their RTL | every unit | all six synthesized netlists; routed netlists of the earlier layouts and the current `bt_enc_ldpc` layout | `make equiv`, `make equiv-routed` |
 | Encoder netlists through reset from unknown state | every control output known | all six units and the whole encoder | `make gate-reset` |
+| Encoder mutants killed or proved equivalent | every row | 36 rows, six per unit: 31 killed (M143 only through a simulator fault), 5 proved equivalent (M128, M129, M137, M138 by sby, M151 by eqy), none surviving, no waiver | `make mutants`, `python3 dv/mutants/mutants.py prove` |
 
 ## Known issues
 
@@ -348,3 +349,10 @@ Encoder:
 - The gate-level targets `gate-smoke` and `gate-replay` are built around the decoder's
   top-level bench and have not run on an encoder netlist. The encoder's netlists have only
   been taken through reset from unknown state.
+- Encoder mutants: M143 (a loop in `bt_enc_rm_fetch` run one row too far) is killed only
+  because Verilator 5.052 writes an index past a packed vector into its lowest element. By
+  the language rules it is equivalent, which was not proved (eqy finished 197 of 4,211
+  partitions, none failing). M137's proof shows the changed read enable harmless only with
+  the reading of the code that the shifter's result is used under `x3_valid_r`. M134 is
+  killed only by the encode-time check and M133 only by the segmentation bench's throughput
+  check, so they need another test if those limits change.
