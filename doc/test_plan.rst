@@ -398,6 +398,23 @@ M91   a BG1 lane one past the last circulant reads the table     sby: the schedu
                                                                  never selects a lane at or
                                                                  past the last circulant
 M95   ROM entries past the last circulant read as all ones       as M91
+M151  the encoder's header loop runs once more, past the job     eqy: writes out of range are
+      slots                                                      dropped
+M128  the encoder packer's done flag is set in reset             sby: the segmenter is never in
+                                                                 its drain state in the cycle
+                                                                 after a reset
+M129  the segmenter's error flag is set in reset                 sby: every record push follows
+                                                                 a job take, which clears it
+M137  the encoder reads an info column at every taken step       sby: the info word is used
+                                                                 only in the cycle after its
+                                                                 read; that the shifter's
+                                                                 result is used only under
+                                                                 ``x3_valid_r`` is read from
+                                                                 the code
+M138  a parity step issues while a core step is in the shifter   sby: no core step is in the
+                                                                 shifter's first two stages
+                                                                 while a parity step is
+                                                                 offered (k-induction)
 ===== ========================================================== ===========================
 
 M41, the scheduler writing a job's entry time without its ready term, was proved with the

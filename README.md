@@ -326,8 +326,9 @@ Encoder:
 - `bt_enc_rm` meets its estimate by 0.4 ps and `bt_enc_out` by 1 ps, on paths from an input
   straight to an output, which have 20 % of the period in the unit constraints.
 - Coverage: in `bt_enc_ldpc` the stall of the solve behind the last core step (lines 214 to
-  216) is not reached, and by reading the step list it cannot be, because the list always
-  puts two extension steps between them. No assertion states that yet. The stall for a full
+  216) is not reached. The sby proof of mutant M138 shows that no core step is in the
+  shifter's first two stages while a parity step is offered, so the stall cannot be taken,
+  but the RTL carries no assertion of it. The stall for a full
   column queue to the packer (lines 221 and 222) is not reached either, and no test or
   assertion settles whether it can be.
 - The Encoder interface chapter does not give the time from a completion's last write
