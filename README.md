@@ -97,6 +97,7 @@ lists the tests that run outside CI and the cases that CI runs shorter.
 | `make model` | the HARQ ordering models (Murphi) |
 | `make mutants` | planted one-line faults (`dv/mutants/mutants.csv`, deliberate test bugs applied to a copy of `rtl/`) against their tests |
 | `make synth`, `make synth-top` | every unit, and the whole top, synthesized with its macros and timed at both corners |
+| `make synth-enc_top`, `make pnr-enc` | the whole encoder synthesized flat and timed, and the encoder's units laid out one by one (`make synth` and `make equiv` include the encoder's units) |
 | `make equiv`, `make equiv-routed` | each synthesized or routed unit netlist proved equal to its RTL |
 | `make gate-smoke`, `make gate-replay`, `make gate-reset` | `test_smoke` with a unit's netlist in place of its RTL, the same test recorded on the RTL and replayed on the netlist, and every netlist through reset from unknown state |
 | `make pnr` | layout of every unit small enough to lay out whole, with `syn/config.mk` and `syn/bt_top.sdc`; `make pnr-run PNR_UNIT=core` lays out one core, and `make pnr-stage` times a stopped layout at its last finished stage |
