@@ -100,8 +100,8 @@ bt_core, bt_out      rob_*             reorder-buffer write of slot, word index 
 bt_core, bt_disp     done_*            ``core_done_t``, per core
 bt_disp, bt_out      status_*          reorder slot and ``cb_status_t`` fields of the core
 bt_disp, bt_harq     wb_*              write-back request with reorder slot, core, buffer,
-                                       cancel and aborted, accepted in the same cycle as
-                                       the done, when bt_harq latches the slot's entry
+                                       cancel and aborted, offered in the cycle the done is
+                                       taken, together with the status
 bt_harq, bt_core     wbrd_*            start (buffer, beat count) and a ``pos_beat_t``
                                        read-out stream of the buffer, last
 bt_harq, bt_disp     release_*         core and buffer free again
@@ -117,12 +117,43 @@ bt_csr, bt_harq      slot_*            selected slot and its state, generation a
 bt_harq, bt_csr      harq_wr_err_*     slot of an error response on a HARQ write
 bt_core, bt_csr      busy, iter_pulse  counter inputs, with a block pulse at each accepted
                                        done
+bt_disp, bt_harq,    abort_mask        jobs aborted and not yet returned, for blocks that
+bt_core                                arrive after their job's abort
+bt_jobq, bt_out      abort_lookup      abort lookup running, which holds job headers
 ==================== ================= ======================================================
 
 Inside a core, ``bt_load`` holds the two input buffers (66 columns of ``LANES`` values
 each). ``bt_dec`` reads them one column per request with a read latency of two cycles, and
 reports hard decisions, CRC requests and the block end to ``bt_chk``, whose ports the
 decoder chapter lists.
+
+Unit boundaries
+---------------
+
+Every signal from one unit to another leaves a register of the sending unit, or passes a
+register slice or a pipeline register in ``bt_top``, so that no path runs through the logic
+of two units. Every valid/ready stream between units (tasks, descriptor requests,
+dispatched blocks to each receiver, LLRs, sums, the combined stream, write-back starts and
+read-out, reorder-buffer words, dones, status, write-back requests, head writes and
+base-graph ROM requests) passes a ``bt_reg_slice``, which keeps one transfer per cycle and
+adds a cycle of latency. Pulses and levels (descriptor beats, the abort broadcast and the
+lookup answer, job free, header issue, job end, job done, slot returns, head-write and
+write-error responses, the job queue's idle level and the counter inputs) pass one
+register each.
+
+The extra cycles change three orders that the units relied on:
+
+- A core's done is taken only once its last reorder-buffer word has left the slice into
+  ``bt_out``, because the status, which follows the done, lets the drain read the slot.
+- The abort broadcast reaches every unit in the same cycle, one cycle after the lookup.
+  ``bt_out`` holds job headers in the lookup cycle and the next, so that a header issued
+  in that window cannot miss an abort that the lookup found.
+- A block can be dispatched before its job's abort and reach ``bt_harq`` or its core
+  after it. Both then take the abort from the dispatch abort mask.
+
+The software view of a HARQ slot leaves ``bt_harq`` from a register, and ``bt_csr`` writes
+``SLOT_SEL`` in the setup phase of its transfer, so a read right after the write still
+sees the new slot without a wait state.
 
 Ordering inside the front end
 -----------------------------

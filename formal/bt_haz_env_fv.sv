@@ -138,6 +138,7 @@ module bt_haz_env_fv
       .i_jobend_pass,
       .i_abort_valid,
       .i_abort_job,
+      .i_abort_mask('0),
       .i_slot_sel('0),
       .o_slot_state(),
       .o_slot_gen(),

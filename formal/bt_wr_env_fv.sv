@@ -104,6 +104,7 @@ module bt_wr_env_fv
       .o_wbeat_ready(wbeat_ready),
       .i_wbeat(wbeat),
       .i_hdr_valid,
+      .i_hdr_hold(1'b0),
       .o_hdr_ready(),
       .i_hdr_addr('0),
       .i_hdr_data('0),

@@ -34,7 +34,8 @@ Aborts
 block at its start port and to the next block it holds, but not to blocks still in the
 command queue or being filled. The core therefore keeps, per input buffer, the job of the
 block queued for it and a flag set by an abort of that job, including an abort in the cycle
-of the dispatch. While a flagged block is offered to the decoder, the abort is repeated on
+the block arrives and an earlier one that the dispatch abort mask (``i_abort_mask``) still
+holds. While a flagged block is offered to the decoder, the abort is repeated on
 the decoder's abort port in every cycle until the decoder takes the block, which it then
 ends at once with ``aborted`` set. A live abort of another job has the port to itself, so a
 flagged start that has not yet been offered waits one cycle for it. An offered start is
@@ -77,6 +78,7 @@ i_done_ready         in     1              completion taken
 o_done               out    core_done_t    completion record
 i_abort_valid        in     1              abort broadcast
 i_abort_job          in     job_id_t       aborted job
+i_abort_mask         in     16             dispatch abort mask, one bit per job
 o_rom_req            out    1              base-graph ROM request
 o_rom_bg2            out    1              graph of the request
 o_rom_ils            out    ILS_W          set index

@@ -81,8 +81,9 @@ and index, sets busy, clears found and done, and pulses ``o_abort_req_valid`` in
 cycle. A write while busy is ignored. ``i_abort_rsp_valid`` clears busy, sets done and
 loads found.
 
-``SLOT_SEL`` drives ``o_slot_sel``, and ``bt_harq`` must present the selected slot's state
-on ``i_slot_*`` within two cycles of a change, the shortest time to the next read. A write
+``SLOT_SEL`` drives ``o_slot_sel``. It is written in the setup phase of its write, and
+``bt_harq`` must present the selected slot's state on ``i_slot_*`` within two cycles of a
+change, the shortest time to the access phase of the next read. A write
 of 1 to ``SLOT_CMD`` bit 0 pulses ``o_slot_clear_valid`` for the selected slot in the
 next cycle. ``HARQ_ERR`` keeps the slot of the first HARQ write error until bit 0 is
 cleared, and every HARQ write error sets ``IRQ_STATUS`` bit 8.

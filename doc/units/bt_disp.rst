@@ -67,7 +67,8 @@ The abort mask has one bit per job identifier. A bit is set by the abort broadca
 also applies to a task presented in the same cycle, and it is cleared when ``bt_out``
 returns the identifier at job completion. An abort of a job that is still queued in
 ``bt_jobq`` is therefore kept until its tasks arrive, which clearing at the first task
-would lose.
+would lose. The mask leaves on ``o_abort_mask``, so that ``bt_harq`` and the cores apply
+an abort to a block that was dispatched before the abort but reaches them after it.
 
 Ports
 -----
@@ -83,6 +84,7 @@ i_abort_valid            in     1               abort broadcast
 i_abort_job              in     4
 i_job_free_valid         in     1               identifier returned by ``bt_out``
 i_job_free_id            in     4
+o_abort_mask             out    16              abort mask, one bit per job identifier
 o_blk                    out    blk_t           dispatched block, shared by every receiver
 o_ingest_blk_valid       out    1               to ``bt_ingest``
 i_ingest_blk_ready       in     1

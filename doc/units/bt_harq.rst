@@ -70,7 +70,7 @@ Port group                        Dir    Content
 ``o_wbrd_start_*``, ``i_wbrd_*``  both   input-buffer read-out of each core
 ``o_release_*``                   out    buffer release to ``bt_disp``
 ``i_jobend_*``                    in     job end from ``bt_out``
-``i_abort_*``                     in     abort broadcast
+``i_abort_*``                     in     abort broadcast and the dispatch abort mask
 ``i_slot_sel``, ``o_slot_*``      both   software view of one slot, ``i_slot_clear_*``
 ``o_harq_wr_err_*``               out    HARQ write error, to ``HARQ_ERR``
 ``o_harq_*``, ``i_harq_*``        both   512-bit AXI4 port, ID 0
@@ -87,6 +87,10 @@ retire, so a decision blocked by it always sees the retire's update.
 
 After reset the slot table is swept for 256 cycles, one slot per cycle. Blocks are refused
 meanwhile, and the software view shows every slot not yet swept as INVALID at generation 0.
+The view is registered before ``o_slot_*``, so it shows the slot selected two cycles
+earlier. A job's first block takes the job's abort from the dispatch abort mask
+(``i_abort_mask``) or from a broadcast in the cycle it is accepted, because the abort can
+reach the unit while the block is still on its way from dispatch.
 Soft-bit and HARQ read errors make the slot INVALID when the block's last beat is combined,
 which is after its read stage. An abort whose job still has writes in flight marks the
 slot INVALID at job end, because the job's identifier can be reused once its header is

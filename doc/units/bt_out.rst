@@ -75,7 +75,11 @@ reads a word only when both queues have room for every word in its pipeline. Dat
 therefore reach 256 bits per cycle (0.946 beats per cycle over a 264-beat job, measured by
 the unit bench's ``test_throughput`` in ``make test``).
 
-The address channel serves head writes first, then job headers, then data bursts. Write
+The address channel serves head writes first, then job headers, then data bursts. A header
+is held in the cycle of an abort lookup (``i_abort_lookup``) and the next one, together
+with the bursts behind it. The lookup sees a header issued two cycles earlier at the
+latest, and the broadcast of its answer reaches the header image in the second cycle, so
+the two agree on whether the job is complete. Write
 data follows the address order through a four-entry order queue. Headers and head writes
 are single beats. Up to 64 writes may be outstanding, and a tag per write records the job,
 the ring, its kind and whether it is the job's last data or status write. AW and W leave
@@ -160,6 +164,7 @@ i_gen_job            in     4
 i_gen                in     5
 i_abort_valid        in     1                   abort broadcast
 i_abort_job          in     4
+i_abort_lookup       in     1                   abort lookup running in ``bt_jobq``
 o_rob_free_valid     out    1                   oldest slot returned to ``bt_disp``
 o_job_done_valid     out    1                   to ``bt_csr``
 o_job_done           out    job_done_t

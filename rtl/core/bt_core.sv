@@ -37,6 +37,7 @@ module bt_core
     // abort
     input  logic                         i_abort_valid,
     input  job_id_t                      i_abort_job,
+    input  logic       [  JOB_SLOTS-1:0] i_abort_mask,
     // shared base-graph rom
     output logic                         o_rom_req,
     output logic                         o_rom_bg2,
@@ -186,7 +187,8 @@ module bt_core
         aborted_r[buffer] <= 1'b0;
       end else if (push_here) begin
         queued_r[buffer]  <= 1'b1;
-        aborted_r[buffer] <= i_abort_valid && i_abort_job == i_blk.task_info.job.job;
+        aborted_r[buffer] <= i_abort_mask[i_blk.task_info.job.job]
+            || (i_abort_valid && i_abort_job == i_blk.task_info.job.job);
       end else if (leave_here) begin
         queued_r[buffer]  <= 1'b0;
         aborted_r[buffer] <= 1'b0;

@@ -216,8 +216,8 @@ module bt_csr
     end
   end
 
-  // The slot view of bt_harq follows o_slot_sel a cycle late, so it is read in the access
-  // phase, as a read right after a SLOT_SEL write would otherwise see the old slot.
+  // The slot view is read in the access phase, as a read right after a SLOT_SEL write would
+  // otherwise see the old slot.
   always_comb begin
     slot_rdata = '0;
     if (info_read_r) slot_rdata = {15'd0, i_slot_rec_valid, 3'd0, i_slot_gen, 6'd0, i_slot_state};
@@ -236,15 +236,23 @@ module bt_csr
       enable_r <= 1'b0;
       age_limit_r <= AGE_LIMIT_RESET;
       irq_enable_r <= '0;
-      slot_sel_r <= '0;
     end else if (write && global_hit_r) begin
       case (offset_r)
         REG_CTRL: enable_r <= merged[0];
         REG_AGE_LIMIT: age_limit_r <= merged;
         REG_IRQ_ENABLE: irq_enable_r <= merged[IRQ_W-1:0];
-        REG_SLOT_SEL: slot_sel_r <= merged[SLOT_W-1:0];
         default: ;
       endcase
+    end
+  end
+
+  // SLOT_SEL is written in the setup phase, because the slot view of bt_harq arrives two
+  // cycles after it and is read in the access phase of the next transfer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_sel_r <= '0;
+    end else if (setup && i_apb_pwrite && global_hit && offset == REG_SLOT_SEL) begin
+      slot_sel_r <= SLOT_W'(merge(32'(slot_sel_r), i_apb_pwdata, i_apb_pstrb));
     end
   end
 

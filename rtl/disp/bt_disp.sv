@@ -14,6 +14,7 @@ module bt_disp
     input job_id_t i_abort_job,
     input logic    i_job_free_valid,
     input job_id_t i_job_free_id,
+    output logic [JOB_SLOTS-1:0] o_abort_mask,
 
     // dispatched block, one valid per receiver, raised only when every receiver is ready
     output blk_t                 o_blk,
@@ -150,6 +151,8 @@ module bt_disp
   assign o_rrec_blk_valid = dispatch_normal;
   assign o_harq_blk_valid = dispatch_normal;
   assign o_core_blk_valid = dispatch_normal ? core_grant : '0;
+
+  assign o_abort_mask = abort_r;
 
   // slot count and buffer ownership
   always_ff @(posedge i_clk) begin

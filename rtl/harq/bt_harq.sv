@@ -57,8 +57,9 @@ module bt_harq
     input job_id_t i_jobend_job,
     input logic    i_jobend_pass,
 
-    input logic    i_abort_valid,
-    input job_id_t i_abort_job,
+    input logic                 i_abort_valid,
+    input job_id_t              i_abort_job,
+    input logic [JOB_SLOTS-1:0] i_abort_mask,
 
     input  slot_t                   i_slot_sel,
     output slot_state_e             o_slot_state,
@@ -184,6 +185,7 @@ module bt_harq
   logic result_valid;
   slot_result_t result;
   slot_info_t view;
+  slot_info_t view_r;
 
   comb_cmd_t stage_comb;
   logic comb_cmd_valid;
@@ -395,9 +397,11 @@ module bt_harq
             - BLOCKS_W'(stage_pop && stage_cmd.job == job_id_t'(j));
       end
 
+      // a first block can arrive after its job's abort, which the dispatch mask still holds
       if (accept && blk_cmd.first) begin
         job_live_r[blk_cmd.job] <= blk_cmd.harq_en;
-        abort_pending_r[blk_cmd.job] <= 1'b0;
+        abort_pending_r[blk_cmd.job] <= blk_cmd.harq_en && (i_abort_mask[blk_cmd.job]
+            || (i_abort_valid && i_abort_job == blk_cmd.job));
         invalid_pending_r[blk_cmd.job] <= 1'b0;
       end
 
@@ -544,11 +548,21 @@ module bt_harq
   );
 
   assign sweeping = !op_ready;
-  assign o_slot_state = view.state;
-  assign o_slot_gen = view.gen;
-  assign o_slot_rec_valid = view.rec_valid;
-  assign o_slot_rec_c = view.rec_c;
-  assign o_slot_rec_ncb = view.rec_ncb;
+
+  // the software view leaves from a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      view_r <= '{gen: '0, state: SLOT_INVALID, default: '0};
+    end else begin
+      view_r <= view;
+    end
+  end
+
+  assign o_slot_state = view_r.state;
+  assign o_slot_gen = view_r.gen;
+  assign o_slot_rec_valid = view_r.rec_valid;
+  assign o_slot_rec_c = view_r.rec_c;
+  assign o_slot_rec_ncb = view_r.rec_ncb;
 
   // reads and combining
   bt_harq_read reads (

@@ -35,6 +35,7 @@ module bt_out
 
     input logic    i_abort_valid,
     input job_id_t i_abort_job,
+    input logic    i_abort_lookup,
 
     output logic o_rob_free_valid,
 
@@ -82,6 +83,8 @@ module bt_out
   out_blk_t blk_in;
   out_blk_t blk_head;
   logic blk_head_valid;
+  logic abort_lookup_r;
+  logic hdr_hold;
   logic blk_pop;
   logic blk_accept;
   logic [$clog2(ROB_SLOTS+1)-1:0] blk_count;
@@ -280,6 +283,7 @@ module bt_out
       .o_wbeat_ready(wbeat_ready),
       .i_wbeat(wbeat),
       .i_hdr_valid(hdr_valid),
+      .i_hdr_hold(hdr_hold),
       .o_hdr_ready(hdr_ready),
       .i_hdr_addr(hdr_addr),
       .i_hdr_data(hdr_data),
@@ -309,6 +313,18 @@ module bt_out
       .i_sys_bvalid,
       .o_sys_bready
   );
+
+  // No header is issued in the cycle of an abort lookup or the next, when the broadcast
+  // arrives, because the lookup no longer sees headers issued in those two cycles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_lookup_r <= 1'b0;
+    end else begin
+      abort_lookup_r <= i_abort_lookup;
+    end
+  end
+
+  assign hdr_hold = i_abort_lookup || abort_lookup_r;
 
   // the header image is fixed here, so the job is complete for an abort from this cycle on
   assign o_hdr_issue_valid = hdr_valid && hdr_ready;

@@ -15,6 +15,7 @@ module bt_out_wr
 
     // job headers
     input  logic                     i_hdr_valid,
+    input  logic                     i_hdr_hold,
     output logic                     o_hdr_ready,
     input  addr_t                    i_hdr_addr,
     input  logic    [SYS_DATA_W-1:0] i_hdr_data,
@@ -91,11 +92,12 @@ module bt_out_wr
   logic [$clog2(WR_OUTSTANDING+1)-1:0] tag_count;
   logic [LANE_BITS-3:0] hwb_lane;
 
-  // address channel: head writes first, then headers, then drain bursts
+  // address channel: head writes first, then headers, then drain bursts; a held header
+  // keeps the bursts behind it
   assign pick_hwb = i_hwb_valid;
-  assign pick_hdr = !i_hwb_valid && i_hdr_valid;
+  assign pick_hdr = !i_hwb_valid && i_hdr_valid && !i_hdr_hold;
   assign pick_burst = !i_hwb_valid && !i_hdr_valid && i_burst_valid;
-  assign aw_valid = (i_hwb_valid || i_hdr_valid || i_burst_valid) && order_ready && tag_ready;
+  assign aw_valid = (pick_hwb || pick_hdr || pick_burst) && order_ready && tag_ready;
   assign aw_accept = aw_valid && aw_slice_ready;
   assign o_hwb_ready = aw_accept && pick_hwb;
   assign o_hdr_ready = aw_accept && pick_hdr;

@@ -215,6 +215,111 @@ module bt_top
   logic                                                      wr_err_valid;
   ring_t                                                     wr_err_ring;
 
+  // receiving side of the unit boundaries
+  logic                                                      disp_task_valid;
+  logic                                                      disp_task_ready;
+  task_t                                                     disp_task;
+  logic                                                      ingest_req_valid;
+  logic                                                      ingest_req_ready;
+  addr_t                                                     ingest_req_addr;
+  logic                                                      jobq_rsp_valid_r;
+  logic        [            SYS_DATA_W-1:0]                  jobq_rsp_data_r;
+  logic                                                      jobq_rsp_last_r;
+  logic                                                      jobq_rsp_err_r;
+  logic                                                      ingest_cmd_valid;
+  logic                                                      ingest_cmd_ready;
+  blk_t                                                      ingest_cmd;
+  logic                                                      rrec_cmd_valid;
+  logic                                                      rrec_cmd_ready;
+  blk_t                                                      rrec_cmd;
+  logic                                                      harq_cmd_valid;
+  logic                                                      harq_cmd_ready;
+  blk_t                                                      harq_cmd;
+  logic                                                      out_cmd_valid;
+  logic                                                      out_cmd_ready;
+  blk_t                                                      out_cmd;
+  logic                                                      out_cmd_skip;
+  logic        [             NUM_CORES-1:0]                  core_cmd_valid;
+  logic        [             NUM_CORES-1:0]                  core_cmd_ready;
+  blk_t        [             NUM_CORES-1:0]                  core_cmd;
+  logic                                                      rrec_llr_valid;
+  logic                                                      rrec_llr_ready;
+  llr_beat_t                                                 rrec_llr;
+  logic        [$clog2(LLR_PER_BEAT+1)-1:0]                  rrec_llr_count;
+  logic                                                      rrec_llr_last;
+  logic                                                      rrec_llr_err;
+  logic                                                      harq_sum_valid;
+  logic                                                      harq_sum_ready;
+  acc_beat_t                                                 harq_sum;
+  logic                                                      harq_sum_last;
+  logic                                                      harq_sum_err;
+  logic                                                      core_fill_valid;
+  core_t                                                     core_fill_core;
+  logic                                                      core_fill_ready_any;
+  pos_beat_t                                                 core_fill_data;
+  logic                                                      core_fill_last;
+  logic        [             NUM_CORES-1:0]                  core_start_valid;
+  logic        [             NUM_CORES-1:0]                  core_start_ready;
+  logic        [             NUM_CORES-1:0]                  core_start_buffer;
+  logic        [             NUM_CORES-1:0][    HBEAT_W-1:0] core_start_beats;
+  logic        [             NUM_CORES-1:0]                  harq_wbrd_valid;
+  logic        [             NUM_CORES-1:0]                  harq_wbrd_ready;
+  pos_beat_t   [             NUM_CORES-1:0]                  harq_wbrd_data;
+  logic        [             NUM_CORES-1:0]                  harq_wbrd_last;
+  logic        [             NUM_CORES-1:0]                  core_rob_valid;
+  logic        [             NUM_CORES-1:0]                  core_rob_ready;
+  rob_t        [             NUM_CORES-1:0]                  core_rob_slot;
+  logic        [             NUM_CORES-1:0][     ROBW_W-1:0] core_rob_word;
+  rob_word_t   [             NUM_CORES-1:0]                  core_rob_data;
+  logic        [             NUM_CORES-1:0]                  done_slice_ready;
+  logic        [             NUM_CORES-1:0]                  disp_done_valid;
+  logic        [             NUM_CORES-1:0]                  disp_done_ready;
+  core_done_t  [             NUM_CORES-1:0]                  disp_done;
+  logic                                                      out_status_valid;
+  logic                                                      out_status_ready;
+  rob_t                                                      out_status_rob;
+  cb_status_t                                                out_status;
+  logic                                                      harq_wb_valid;
+  logic                                                      harq_wb_ready;
+  rob_t                                                      harq_wb_rob;
+  core_t                                                     harq_wb_core;
+  logic                                                      harq_wb_buffer;
+  logic                                                      harq_wb_cancel;
+  logic                                                      harq_wb_aborted;
+  logic                                                      out_hwb_valid;
+  logic                                                      out_hwb_ready;
+  addr_t                                                     out_hwb_addr;
+  logic        [                      31:0]                  out_hwb_data;
+  logic        [             NUM_CORES-1:0]                  rom_req_valid;
+  logic        [             NUM_CORES-1:0]                  rom_req_bg2;
+  logic        [             NUM_CORES-1:0][      ILS_W-1:0] rom_req_ils;
+  logic        [             NUM_CORES-1:0][ROM_INDEX_W-1:0] rom_req_index;
+  logic        [             NUM_CORES-1:0]                  rom_req_ready;
+  logic                                                      abort_lookup;
+  logic                                                      abort_valid_r;
+  job_id_t                                                   abort_job_r;
+  logic                                                      abort_rsp_valid_r;
+  logic                                                      abort_rsp_found_r;
+  logic        [             JOB_SLOTS-1:0]                  abort_mask;
+  logic                                                      jobq_idle_r;
+  logic                                                      job_free_valid_r;
+  job_id_t                                                   job_free_id_r;
+  logic                                                      hdr_issue_valid_r;
+  job_id_t                                                   hdr_issue_job_r;
+  logic                                                      jobend_valid_r;
+  job_id_t                                                   jobend_job_r;
+  logic                                                      jobend_pass_r;
+  logic                                                      job_done_valid_r;
+  job_done_t                                                 job_done_r;
+  logic                                                      rob_free_valid_r;
+  logic                                                      hwb_done_valid_r;
+  logic                                                      hwb_done_err_r;
+  logic                                                      wr_err_valid_r;
+  ring_t                                                     wr_err_ring_r;
+  logic        [             NUM_CORES-1:0]                  core_busy_r;
+  logic        [             NUM_CORES-1:0]                  core_iter_pulse_r;
+  logic        [             NUM_CORES-1:0]                  core_block_pulse_r;
+
   // harq slots
   slot_t                                                     slot_sel;
   slot_state_e                                               slot_state;
@@ -262,12 +367,12 @@ module bt_top
       .o_ring_halted      (ring_halted),
       .i_desc_rd_err_valid(desc_rd_err_valid),
       .i_desc_rd_err_ring (desc_rd_err_ring),
-      .i_idle             (jobq_idle),
+      .i_idle             (jobq_idle_r),
       .o_abort_req_valid  (abort_req_valid),
       .o_abort_req_ring   (abort_req_ring),
       .o_abort_req_index  (abort_req_index),
-      .i_abort_rsp_valid  (abort_rsp_valid),
-      .i_abort_rsp_found  (abort_rsp_found),
+      .i_abort_rsp_valid  (abort_rsp_valid_r),
+      .i_abort_rsp_found  (abort_rsp_found_r),
       .o_slot_sel         (slot_sel),
       .i_slot_state       (slot_state),
       .i_slot_gen         (slot_gen),
@@ -278,19 +383,19 @@ module bt_top
       .o_slot_clear_slot  (slot_clear_slot),
       .i_harq_err_valid   (harq_err_valid),
       .i_harq_err_slot    (harq_err_slot),
-      .i_job_done_valid   (job_done_valid),
-      .i_job_done         (job_done),
-      .i_wr_err_valid     (wr_err_valid),
-      .i_wr_err_ring      (wr_err_ring),
+      .i_job_done_valid   (job_done_valid_r),
+      .i_job_done         (job_done_r),
+      .i_wr_err_valid     (wr_err_valid_r),
+      .i_wr_err_ring      (wr_err_ring_r),
       .o_hwb_valid        (hwb_valid),
       .i_hwb_ready        (hwb_ready),
       .o_hwb_addr         (hwb_addr),
       .o_hwb_data         (hwb_data),
-      .i_hwb_done_valid   (hwb_done_valid),
-      .i_hwb_done_err     (hwb_done_err),
-      .i_core_busy        (core_busy),
-      .i_core_iter_pulse  (core_iter_pulse),
-      .i_core_block_pulse (core_block_pulse),
+      .i_hwb_done_valid   (hwb_done_valid_r),
+      .i_hwb_done_err     (hwb_done_err_r),
+      .i_core_busy        (core_busy_r),
+      .i_core_iter_pulse  (core_iter_pulse_r),
+      .i_core_block_pulse (core_block_pulse_r),
       .o_irq              (o_irq)
   );
 
@@ -315,14 +420,14 @@ module bt_top
       .o_desc_req_valid   (desc_req_valid),
       .i_desc_req_ready   (desc_req_ready),
       .o_desc_req_addr    (desc_req_addr),
-      .i_desc_rsp_valid   (desc_rsp_valid),
-      .i_desc_rsp_data    (desc_rsp_data),
-      .i_desc_rsp_last    (desc_rsp_last),
-      .i_desc_rsp_err     (desc_rsp_err),
-      .i_job_free_valid   (job_free_valid),
-      .i_job_free_id      (job_free_id),
-      .i_hdr_issue_valid  (hdr_issue_valid),
-      .i_hdr_issue_job    (hdr_issue_job),
+      .i_desc_rsp_valid   (jobq_rsp_valid_r),
+      .i_desc_rsp_data    (jobq_rsp_data_r),
+      .i_desc_rsp_last    (jobq_rsp_last_r),
+      .i_desc_rsp_err     (jobq_rsp_err_r),
+      .i_job_free_valid   (job_free_valid_r),
+      .i_job_free_id      (job_free_id_r),
+      .i_hdr_issue_valid  (hdr_issue_valid_r),
+      .i_hdr_issue_job    (hdr_issue_job_r),
       .o_task_valid       (task_valid),
       .i_task_ready       (task_ready),
       .o_task             (task_info),
@@ -338,13 +443,14 @@ module bt_top
   bt_disp u_disp (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_task_valid      (task_valid),
-      .o_task_ready      (task_ready),
-      .i_task            (task_info),
-      .i_abort_valid     (abort_valid),
-      .i_abort_job       (abort_job),
-      .i_job_free_valid  (job_free_valid),
-      .i_job_free_id     (job_free_id),
+      .i_task_valid      (disp_task_valid),
+      .o_task_ready      (disp_task_ready),
+      .i_task            (disp_task),
+      .i_abort_valid     (abort_valid_r),
+      .i_abort_job       (abort_job_r),
+      .i_job_free_valid  (job_free_valid_r),
+      .i_job_free_id     (job_free_id_r),
+      .o_abort_mask      (abort_mask),
       .o_blk             (blk),
       .o_ingest_blk_valid(ingest_blk_valid),
       .i_ingest_blk_ready(ingest_blk_ready),
@@ -357,13 +463,13 @@ module bt_top
       .o_out_blk_valid   (out_blk_valid),
       .i_out_blk_ready   (out_blk_ready),
       .o_out_blk_skip    (out_blk_skip),
-      .i_rob_free_valid  (rob_free_valid),
+      .i_rob_free_valid  (rob_free_valid_r),
       .i_release_valid   (release_valid),
       .i_release_core    (release_core),
       .i_release_buffer  (release_buffer),
-      .i_done_valid      (done_valid),
-      .o_done_ready      (done_ready),
-      .i_done            (done),
+      .i_done_valid      (disp_done_valid),
+      .o_done_ready      (disp_done_ready),
+      .i_done            (disp_done),
       .o_status_valid    (status_valid),
       .i_status_ready    (status_ready),
       .o_status_rob      (status_rob),
@@ -393,16 +499,16 @@ module bt_top
       .i_sys_rlast     (i_sys_rlast),
       .i_sys_rvalid    (i_sys_rvalid),
       .o_sys_rready    (sys_rready_unit),
-      .i_desc_req_valid(desc_req_valid),
-      .o_desc_req_ready(desc_req_ready),
-      .i_desc_req_addr (desc_req_addr),
+      .i_desc_req_valid(ingest_req_valid),
+      .o_desc_req_ready(ingest_req_ready),
+      .i_desc_req_addr (ingest_req_addr),
       .o_desc_rsp_valid(desc_rsp_valid),
       .o_desc_rsp_data (desc_rsp_data),
       .o_desc_rsp_last (desc_rsp_last),
       .o_desc_rsp_err  (desc_rsp_err),
-      .i_blk_valid     (ingest_blk_valid),
-      .o_blk_ready     (ingest_blk_ready),
-      .i_blk           (blk),
+      .i_blk_valid     (ingest_cmd_valid),
+      .o_blk_ready     (ingest_cmd_ready),
+      .i_blk           (ingest_cmd),
       .o_llr_valid     (llr_valid),
       .i_llr_ready     (llr_ready),
       .o_llr           (llr),
@@ -414,15 +520,15 @@ module bt_top
   bt_rrec u_rrec (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_blk_valid(rrec_blk_valid),
-      .o_blk_ready(rrec_blk_ready),
-      .i_blk      (blk),
-      .i_llr_valid(llr_valid),
-      .o_llr_ready(llr_ready),
-      .i_llr      (llr),
-      .i_llr_count(llr_count),
-      .i_llr_last (llr_last),
-      .i_llr_err  (llr_err),
+      .i_blk_valid(rrec_cmd_valid),
+      .o_blk_ready(rrec_cmd_ready),
+      .i_blk      (rrec_cmd),
+      .i_llr_valid(rrec_llr_valid),
+      .o_llr_ready(rrec_llr_ready),
+      .i_llr      (rrec_llr),
+      .i_llr_count(rrec_llr_count),
+      .i_llr_last (rrec_llr_last),
+      .i_llr_err  (rrec_llr_err),
       .o_sum_valid(sum_valid),
       .i_sum_ready(sum_ready),
       .o_sum      (sum),
@@ -433,14 +539,14 @@ module bt_top
   bt_harq u_harq (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_blk_valid        (harq_blk_valid),
-      .o_blk_ready        (harq_blk_ready),
-      .i_blk              (blk),
-      .i_sum_valid        (sum_valid),
-      .o_sum_ready        (sum_ready),
-      .i_sum              (sum),
-      .i_sum_last         (sum_last),
-      .i_sum_err          (sum_err),
+      .i_blk_valid        (harq_cmd_valid),
+      .o_blk_ready        (harq_cmd_ready),
+      .i_blk              (harq_cmd),
+      .i_sum_valid        (harq_sum_valid),
+      .o_sum_ready        (harq_sum_ready),
+      .i_sum              (harq_sum),
+      .i_sum_last         (harq_sum_last),
+      .i_sum_err          (harq_sum_err),
       .o_fill_valid       (fill_valid),
       .o_fill_core        (fill_core),
       .i_fill_ready       (fill_ready),
@@ -452,29 +558,30 @@ module bt_top
       .o_gen_valid        (gen_valid),
       .o_gen_job          (gen_job),
       .o_gen              (gen),
-      .i_wb_valid         (wb_valid),
-      .o_wb_ready         (wb_ready),
-      .i_wb_rob           (wb_rob),
-      .i_wb_core          (wb_core),
-      .i_wb_buffer        (wb_buffer),
-      .i_wb_cancel        (wb_cancel),
-      .i_wb_aborted       (wb_aborted),
+      .i_wb_valid         (harq_wb_valid),
+      .o_wb_ready         (harq_wb_ready),
+      .i_wb_rob           (harq_wb_rob),
+      .i_wb_core          (harq_wb_core),
+      .i_wb_buffer        (harq_wb_buffer),
+      .i_wb_cancel        (harq_wb_cancel),
+      .i_wb_aborted       (harq_wb_aborted),
       .o_wbrd_start_valid (wbrd_start_valid),
       .i_wbrd_start_ready (wbrd_start_ready),
       .o_wbrd_start_buffer(wbrd_start_buffer),
       .o_wbrd_start_beats (wbrd_start_beats),
-      .i_wbrd_valid       (wbrd_valid),
-      .o_wbrd_ready       (wbrd_ready),
-      .i_wbrd_data        (wbrd_data),
-      .i_wbrd_last        (wbrd_last),
+      .i_wbrd_valid       (harq_wbrd_valid),
+      .o_wbrd_ready       (harq_wbrd_ready),
+      .i_wbrd_data        (harq_wbrd_data),
+      .i_wbrd_last        (harq_wbrd_last),
       .o_release_valid    (release_valid),
       .o_release_core     (release_core),
       .o_release_buffer   (release_buffer),
-      .i_jobend_valid     (jobend_valid),
-      .i_jobend_job       (jobend_job),
-      .i_jobend_pass      (jobend_pass),
-      .i_abort_valid      (abort_valid),
-      .i_abort_job        (abort_job),
+      .i_jobend_valid     (jobend_valid_r),
+      .i_jobend_job       (jobend_job_r),
+      .i_jobend_pass      (jobend_pass_r),
+      .i_abort_valid      (abort_valid_r),
+      .i_abort_job        (abort_job_r),
+      .i_abort_mask       (abort_mask),
       .i_slot_sel         (slot_sel),
       .o_slot_state       (slot_state),
       .o_slot_gen         (slot_gen),
@@ -516,16 +623,14 @@ module bt_top
       .o_harq_bready      (harq_bready_unit)
   );
 
-  // fill stream to the selected core
-  assign fill_ready = core_fill_ready[fill_core];
 
   bt_bg_rom u_bg_rom (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_req  (rom_req),
-      .i_bg2  (rom_bg2),
-      .i_ils  (rom_ils),
-      .i_index(rom_index),
+      .i_req  (rom_req_valid),
+      .i_bg2  (rom_req_bg2),
+      .i_ils  (rom_req_ils),
+      .i_index(rom_req_index),
       .o_gnt  (rom_gnt),
       .o_valid(rom_valid),
       .o_data (rom_data)
@@ -537,36 +642,37 @@ module bt_top
     ) u_core (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
-        .i_blk_valid        (core_blk_valid[core]),
-        .o_blk_ready        (core_blk_ready[core]),
-        .i_blk              (blk),
-        .i_fill_valid       (fill_valid && fill_core == core_t'(core)),
+        .i_blk_valid        (core_cmd_valid[core]),
+        .o_blk_ready        (core_cmd_ready[core]),
+        .i_blk              (core_cmd[core]),
+        .i_fill_valid       (core_fill_valid && core_fill_core == core_t'(core)),
         .o_fill_ready       (core_fill_ready[core]),
-        .i_fill_data        (fill_data),
-        .i_fill_last        (fill_last),
-        .i_wbrd_start_valid (wbrd_start_valid[core]),
-        .o_wbrd_start_ready (wbrd_start_ready[core]),
-        .i_wbrd_start_buffer(wbrd_start_buffer),
-        .i_wbrd_start_beats (wbrd_start_beats),
+        .i_fill_data        (core_fill_data),
+        .i_fill_last        (core_fill_last),
+        .i_wbrd_start_valid (core_start_valid[core]),
+        .o_wbrd_start_ready (core_start_ready[core]),
+        .i_wbrd_start_buffer(core_start_buffer[core]),
+        .i_wbrd_start_beats (core_start_beats[core]),
         .o_wbrd_valid       (wbrd_valid[core]),
         .i_wbrd_ready       (wbrd_ready[core]),
         .o_wbrd_data        (wbrd_data[core]),
         .o_wbrd_last        (wbrd_last[core]),
-        .o_rob_valid        (rob_valid[core]),
-        .i_rob_ready        (rob_ready[core]),
-        .o_rob_slot         (rob_slot[core]),
-        .o_rob_word         (rob_word[core]),
-        .o_rob_data         (rob_data[core]),
+        .o_rob_valid        (core_rob_valid[core]),
+        .i_rob_ready        (core_rob_ready[core]),
+        .o_rob_slot         (core_rob_slot[core]),
+        .o_rob_word         (core_rob_word[core]),
+        .o_rob_data         (core_rob_data[core]),
         .o_done_valid       (done_valid[core]),
         .i_done_ready       (done_ready[core]),
         .o_done             (done[core]),
-        .i_abort_valid      (abort_valid),
-        .i_abort_job        (abort_job),
+        .i_abort_valid      (abort_valid_r),
+        .i_abort_job        (abort_job_r),
+        .i_abort_mask       (abort_mask),
         .o_rom_req          (rom_req[core]),
         .o_rom_bg2          (rom_bg2[core]),
         .o_rom_ils          (rom_ils[core]),
         .o_rom_index        (rom_index[core]),
-        .i_rom_gnt          (rom_gnt[core]),
+        .i_rom_gnt          (rom_req_ready[core]),
         .i_rom_valid        (rom_valid[core]),
         .i_rom_data         (rom_data),
         .o_busy             (core_busy[core]),
@@ -579,27 +685,28 @@ module bt_top
   bt_out u_out (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_blk_valid      (out_blk_valid),
-      .o_blk_ready      (out_blk_ready),
-      .i_blk            (blk),
-      .i_blk_skip       (out_blk_skip),
+      .i_blk_valid      (out_cmd_valid),
+      .o_blk_ready      (out_cmd_ready),
+      .i_blk            (out_cmd),
+      .i_blk_skip       (out_cmd_skip),
       .i_rob_valid      (rob_valid),
       .o_rob_ready      (rob_ready),
       .i_rob_slot       (rob_slot),
       .i_rob_word       (rob_word),
       .i_rob_data       (rob_data),
-      .i_status_valid   (status_valid),
-      .o_status_ready   (status_ready),
-      .i_status_rob     (status_rob),
-      .i_status         (status),
+      .i_status_valid   (out_status_valid),
+      .o_status_ready   (out_status_ready),
+      .i_status_rob     (out_status_rob),
+      .i_status         (out_status),
       .i_flags_valid    (flags_valid),
       .i_flags_rob      (flags_rob),
       .i_flags          (flags),
       .i_gen_valid      (gen_valid),
       .i_gen_job        (gen_job),
       .i_gen            (gen),
-      .i_abort_valid    (abort_valid),
-      .i_abort_job      (abort_job),
+      .i_abort_valid    (abort_valid_r),
+      .i_abort_job      (abort_job_r),
+      .i_abort_lookup   (abort_lookup),
       .o_rob_free_valid (rob_free_valid),
       .o_job_done_valid (job_done_valid),
       .o_job_done       (job_done),
@@ -610,10 +717,10 @@ module bt_top
       .o_jobend_pass    (jobend_pass),
       .o_hdr_issue_valid(hdr_issue_valid),
       .o_hdr_issue_job  (hdr_issue_job),
-      .i_hwb_valid      (hwb_valid),
-      .o_hwb_ready      (hwb_ready),
-      .i_hwb_addr       (hwb_addr),
-      .i_hwb_data       (hwb_data),
+      .i_hwb_valid      (out_hwb_valid),
+      .o_hwb_ready      (out_hwb_ready),
+      .i_hwb_addr       (out_hwb_addr),
+      .i_hwb_data       (out_hwb_data),
       .o_hwb_done_valid (hwb_done_valid),
       .o_hwb_done_err   (hwb_done_err),
       .o_wr_err_valid   (wr_err_valid),
@@ -635,6 +742,325 @@ module bt_top
       .i_sys_bvalid     (i_sys_bvalid),
       .o_sys_bready     (sys_bready_unit)
   );
+
+  // Every stream between two units passes a register slice, and every pulse or level a
+  // pipeline flop, so that no path runs through the logic of two units.
+
+  // job queue to dispatch and ingest
+  bt_reg_slice #(
+      .WIDTH($bits(task_t))
+  ) u_task_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(task_valid),
+      .o_ready(task_ready),
+      .i_data (task_info),
+      .o_valid(disp_task_valid),
+      .i_ready(disp_task_ready),
+      .o_data (disp_task)
+  );
+
+  bt_reg_slice #(
+      .WIDTH($bits(addr_t))
+  ) u_desc_req_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(desc_req_valid),
+      .o_ready(desc_req_ready),
+      .i_data (desc_req_addr),
+      .o_valid(ingest_req_valid),
+      .i_ready(ingest_req_ready),
+      .o_data (ingest_req_addr)
+  );
+
+  // descriptor beats have no ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jobq_rsp_valid_r <= 1'b0;
+    end else begin
+      jobq_rsp_valid_r <= desc_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    jobq_rsp_data_r <= desc_rsp_data;
+    jobq_rsp_last_r <= desc_rsp_last;
+    jobq_rsp_err_r  <= desc_rsp_err;
+  end
+
+  // dispatched blocks, one slice per receiver
+  bt_reg_slice #(
+      .WIDTH($bits(blk_t))
+  ) u_ingest_blk_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ingest_blk_valid),
+      .o_ready(ingest_blk_ready),
+      .i_data (blk),
+      .o_valid(ingest_cmd_valid),
+      .i_ready(ingest_cmd_ready),
+      .o_data (ingest_cmd)
+  );
+
+  bt_reg_slice #(
+      .WIDTH($bits(blk_t))
+  ) u_rrec_blk_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rrec_blk_valid),
+      .o_ready(rrec_blk_ready),
+      .i_data (blk),
+      .o_valid(rrec_cmd_valid),
+      .i_ready(rrec_cmd_ready),
+      .o_data (rrec_cmd)
+  );
+
+  bt_reg_slice #(
+      .WIDTH($bits(blk_t))
+  ) u_harq_blk_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(harq_blk_valid),
+      .o_ready(harq_blk_ready),
+      .i_data (blk),
+      .o_valid(harq_cmd_valid),
+      .i_ready(harq_cmd_ready),
+      .o_data (harq_cmd)
+  );
+
+  bt_reg_slice #(
+      .WIDTH($bits(blk_t) + 1)
+  ) u_out_blk_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_blk_valid),
+      .o_ready(out_blk_ready),
+      .i_data ({out_blk_skip, blk}),
+      .o_valid(out_cmd_valid),
+      .i_ready(out_cmd_ready),
+      .o_data ({out_cmd_skip, out_cmd})
+  );
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_blk
+    bt_reg_slice #(
+        .WIDTH($bits(blk_t))
+    ) u_slice (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(core_blk_valid[core]),
+        .o_ready(core_blk_ready[core]),
+        .i_data (blk),
+        .o_valid(core_cmd_valid[core]),
+        .i_ready(core_cmd_ready[core]),
+        .o_data (core_cmd[core])
+    );
+  end
+
+  // front-end streams
+  bt_reg_slice #(
+      .WIDTH($bits(llr_beat_t) + $clog2(LLR_PER_BEAT + 1) + 2)
+  ) u_llr_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(llr_valid),
+      .o_ready(llr_ready),
+      .i_data ({llr, llr_count, llr_last, llr_err}),
+      .o_valid(rrec_llr_valid),
+      .i_ready(rrec_llr_ready),
+      .o_data ({rrec_llr, rrec_llr_count, rrec_llr_last, rrec_llr_err})
+  );
+
+  bt_reg_slice #(
+      .WIDTH($bits(acc_beat_t) + 2)
+  ) u_sum_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sum_valid),
+      .o_ready(sum_ready),
+      .i_data ({sum, sum_last, sum_err}),
+      .o_valid(harq_sum_valid),
+      .i_ready(harq_sum_ready),
+      .o_data ({harq_sum, harq_sum_last, harq_sum_err})
+  );
+
+  // combined stream, steered to its core after the slice
+  bt_reg_slice #(
+      .WIDTH($bits(core_t) + $bits(pos_beat_t) + 1)
+  ) u_fill_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fill_valid),
+      .o_ready(fill_ready),
+      .i_data ({fill_core, fill_data, fill_last}),
+      .o_valid(core_fill_valid),
+      .i_ready(core_fill_ready_any),
+      .o_data ({core_fill_core, core_fill_data, core_fill_last})
+  );
+
+  assign core_fill_ready_any = core_fill_ready[core_fill_core];
+
+  // write-back read-out and block completion, per core
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_link
+    bt_reg_slice #(
+        .WIDTH(1 + HBEAT_W)
+    ) u_start_slice (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(wbrd_start_valid[core]),
+        .o_ready(wbrd_start_ready[core]),
+        .i_data ({wbrd_start_buffer, wbrd_start_beats}),
+        .o_valid(core_start_valid[core]),
+        .i_ready(core_start_ready[core]),
+        .o_data ({core_start_buffer[core], core_start_beats[core]})
+    );
+
+    bt_reg_slice #(
+        .WIDTH($bits(pos_beat_t) + 1)
+    ) u_wbrd_slice (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(wbrd_valid[core]),
+        .o_ready(wbrd_ready[core]),
+        .i_data ({wbrd_data[core], wbrd_last[core]}),
+        .o_valid(harq_wbrd_valid[core]),
+        .i_ready(harq_wbrd_ready[core]),
+        .o_data ({harq_wbrd_data[core], harq_wbrd_last[core]})
+    );
+
+    bt_reg_slice #(
+        .WIDTH($bits(rob_t) + ROBW_W + $bits(rob_word_t))
+    ) u_rob_slice (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(core_rob_valid[core]),
+        .o_ready(core_rob_ready[core]),
+        .i_data ({core_rob_slot[core], core_rob_word[core], core_rob_data[core]}),
+        .o_valid(rob_valid[core]),
+        .i_ready(rob_ready[core]),
+        .o_data ({rob_slot[core], rob_word[core], rob_data[core]})
+    );
+
+    // A done waits until the core's last word has left the slice for the reorder buffer,
+    // because the output unit can read the slot as soon as the status arrives.
+    assign done_ready[core] = done_slice_ready[core] && !rob_valid[core];
+
+    bt_reg_slice #(
+        .WIDTH($bits(core_done_t))
+    ) u_done_slice (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(done_valid[core] && !rob_valid[core]),
+        .o_ready(done_slice_ready[core]),
+        .i_data (done[core]),
+        .o_valid(disp_done_valid[core]),
+        .i_ready(disp_done_ready[core]),
+        .o_data (disp_done[core])
+    );
+
+    bt_reg_slice #(
+        .WIDTH(1 + ILS_W + ROM_INDEX_W)
+    ) u_rom_slice (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(rom_req[core]),
+        .o_ready(rom_req_ready[core]),
+        .i_data ({rom_bg2[core], rom_ils[core], rom_index[core]}),
+        .o_valid(rom_req_valid[core]),
+        .i_ready(rom_gnt[core]),
+        .o_data ({rom_req_bg2[core], rom_req_ils[core], rom_req_index[core]})
+    );
+  end
+
+  // completion routing out of dispatch
+  bt_reg_slice #(
+      .WIDTH($bits(rob_t) + $bits(cb_status_t))
+  ) u_status_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(status_valid),
+      .o_ready(status_ready),
+      .i_data ({status_rob, status}),
+      .o_valid(out_status_valid),
+      .i_ready(out_status_ready),
+      .o_data ({out_status_rob, out_status})
+  );
+
+  bt_reg_slice #(
+      .WIDTH($bits(rob_t) + $bits(core_t) + 3)
+  ) u_wb_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wb_valid),
+      .o_ready(wb_ready),
+      .i_data ({wb_rob, wb_core, wb_buffer, wb_cancel, wb_aborted}),
+      .o_valid(harq_wb_valid),
+      .i_ready(harq_wb_ready),
+      .o_data ({harq_wb_rob, harq_wb_core, harq_wb_buffer, harq_wb_cancel, harq_wb_aborted})
+  );
+
+  // ring head writes
+  bt_reg_slice #(
+      .WIDTH($bits(addr_t) + 32)
+  ) u_hwb_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(hwb_valid),
+      .o_ready(hwb_ready),
+      .i_data ({hwb_addr, hwb_data}),
+      .o_valid(out_hwb_valid),
+      .i_ready(out_hwb_ready),
+      .o_data ({out_hwb_addr, out_hwb_data})
+  );
+
+  // The abort lookup answers a cycle after the request and is broadcast a cycle later. The
+  // output unit holds job headers while the lookup runs, so that the header image and the
+  // lookup agree on whether the job is complete.
+  assign abort_lookup = abort_rsp_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_valid_r      <= 1'b0;
+      abort_rsp_valid_r  <= 1'b0;
+      abort_rsp_found_r  <= 1'b0;
+      jobq_idle_r        <= 1'b1;
+      job_free_valid_r   <= 1'b0;
+      hdr_issue_valid_r  <= 1'b0;
+      jobend_valid_r     <= 1'b0;
+      job_done_valid_r   <= 1'b0;
+      rob_free_valid_r   <= 1'b0;
+      hwb_done_valid_r   <= 1'b0;
+      wr_err_valid_r     <= 1'b0;
+      core_busy_r        <= '0;
+      core_iter_pulse_r  <= '0;
+      core_block_pulse_r <= '0;
+    end else begin
+      abort_valid_r      <= abort_valid;
+      abort_rsp_valid_r  <= abort_rsp_valid;
+      abort_rsp_found_r  <= abort_rsp_found;
+      jobq_idle_r        <= jobq_idle;
+      job_free_valid_r   <= job_free_valid;
+      hdr_issue_valid_r  <= hdr_issue_valid;
+      jobend_valid_r     <= jobend_valid;
+      job_done_valid_r   <= job_done_valid;
+      rob_free_valid_r   <= rob_free_valid;
+      hwb_done_valid_r   <= hwb_done_valid;
+      wr_err_valid_r     <= wr_err_valid;
+      core_busy_r        <= core_busy;
+      core_iter_pulse_r  <= core_iter_pulse;
+      core_block_pulse_r <= core_block_pulse;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    abort_job_r     <= abort_job;
+    job_free_id_r   <= job_free_id;
+    hdr_issue_job_r <= hdr_issue_job;
+    jobend_job_r    <= jobend_job;
+    jobend_pass_r   <= jobend_pass;
+    job_done_r      <= job_done;
+    hwb_done_err_r  <= hwb_done_err;
+    wr_err_ring_r   <= wr_err_ring;
+  end
 
   // no transfer is offered or accepted while the block is in reset
   assign o_apb_pready   = apb_pready_unit && i_rst_n;

@@ -127,6 +127,7 @@ module tb_core
       .o_done             (done),
       .i_abort_valid      (abort_valid),
       .i_abort_job        (abort_job),
+      .i_abort_mask       ('0),
       .o_rom_req          (rom_req),
       .o_rom_bg2          (rom_bg2),
       .o_rom_ils          (rom_ils),

@@ -110,6 +110,7 @@ module tb_bt_disp
       .i_abort_job(abort_job),
       .i_job_free_valid(job_free_valid),
       .i_job_free_id(job_free_id),
+      .o_abort_mask(),
       .o_blk(blk),
       .o_ingest_blk_valid(ingest_blk_valid),
       .i_ingest_blk_ready(ingest_blk_ready),

@@ -197,6 +197,7 @@ module tb_harq
       .i_jobend_pass      (jobend_pass),
       .i_abort_valid      (abort_valid),
       .i_abort_job        (abort_job),
+      .i_abort_mask       ('0),
       .i_slot_sel         (slot_sel),
       .o_slot_state       (state),
       .o_slot_gen         (slot_gen),

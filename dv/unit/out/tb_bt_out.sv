@@ -165,6 +165,7 @@ module tb_bt_out
       .i_gen(gen),
       .i_abort_valid(abort_valid),
       .i_abort_job(abort_job),
+      .i_abort_lookup(1'b0),
       .o_rob_free_valid(rob_free_valid),
       .o_job_done_valid(job_done_valid),
       .o_job_done(job_done),
