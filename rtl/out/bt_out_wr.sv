@@ -270,9 +270,10 @@ module bt_out_wr
   ) && $stable(
       i_hwb_data
   ));
+  // a held header takes the aborted bit of the lookup that holds it
   a_hdr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_hdr_valid && !o_hdr_ready |=> i_hdr_valid && $stable(
+    i_hdr_valid && !o_hdr_ready && !i_hdr_hold |=> i_hdr_valid && $stable(
       i_hdr_addr
   ) && $stable(
       i_hdr_data
