@@ -203,68 +203,65 @@ Whole top
 
 ``make synth-top`` synthesizes ``bt_top`` once, with each core kept as a module of its own
 (the four differ in ``CORE_ID``), and times the netlist at both corners. It is the only run
-that times the paths between units.
+that times the paths between units. Every signal between two units leaves a register of the
+sending unit or passes a register slice or pipeline register of ``bt_top`` (Microarchitecture
+chapter, section Unit boundaries), so a path that crosses units runs through the logic of
+the receiving unit only.
 
 ================================= ==========================
 Figure                            ``make synth-top``
 ================================= ==========================
-cells, macros included            2,626,346
-registers                         570,906
-area (µm²)                        914,122
+cells, macros included            2,703,459
+registers                         587,565
+area (µm²)                        920,593
 macros                            1,157
-macro area (µm²)                  528,041
-estimate (ps)                     6
-unrepaired (ps)                   -141
-WC setup (ps)                     21
-BC setup (ps)                     963
-WC hold (ps)                      6
-BC hold (ps)                      -7
-synthesis time, peak memory       902 s of CPU, 6.1 GB (earlier run)
+estimate (ps)                     -4.8
+unrepaired (ps)                   -78.3
+WC setup, BC setup, hold (ps)     not measured
+synthesis time, peak memory       738 s of CPU, 3.3 GB
 ================================= ==========================
 
-The top meets its target, by 6 ps on the estimate and 21 ps on the WC setup figure. These
-are the figures of the final RTL. The worst unrepaired path (-141 ps, wire loads by fan-out)
-runs from the header unit's done queue (``u_out.hdr.done_fifo.write_ptr_r``) to the next
-block register of a core's decoder control (``u_dec.u_dsched.u_ctrl.next_blk_r``). In the
-run before the decoder's pass-result change, the worst path by both netlist figures ran
-from ``u_harq.writes.eng_entry_r`` to the read-out gap counter (``u_load.u_readout.gap_r``)
-of every core, with 3 ps of WC setup slack and -1,101 ps unrepaired, because two inverters
-on it drive their whole fan-out without a buffer tree. Layout must buffer such nets, and
-the table below is that of the earlier run.
+The top misses its target by 5 ps on the estimate and by 78 ps unrepaired. No failing path
+runs through the logic of two units. The estimate fails on two paths into a core, where the
+core's own logic after the port takes nearly the whole period: from the dispatch abort mask
+(``u_disp.abort_r``), whose registers drive four cores and ``bt_harq``, to the abort-mask
+input of core 3 (-4.8 ps), and from the ROM's valid register to core 0 (-0.8 ps). By wire
+loads by fan-out the worst paths lie inside one unit or start at a port: in the scheduler of
+``bt_jobq`` from ``now_r`` to ``wait_r`` (-78 ps) and from ``i_harq_arready`` to the
+landing-space count ``u_harq.reads.free_r`` (-76 ps). With the same RTL for those two units
+the run before the boundary change gave them +9 and +212 ps, so one run's unrepaired
+figures move by up to 290 ps on paths the change did not touch. The timing of the netlist at
+both corners was not run on this netlist.
 
-The table gives the worst path between each pair of units, by the unrepaired figure, from
-``build/syn/top/endpoints.rpt``. Paths that start at a port of the top take the 40 % of the
-period that the constraints give a port, so they are judged against the same budget as the
-units.
+Before the boundary change the top met its estimate by 6 ps and missed by 141 ps unrepaired,
+on a path from the header unit's done queue (``u_out.hdr.done_fifo.write_ptr_r``) through
+the abort lookup of ``bt_jobq`` to the next-block register of a core's decoder control.
 
-==================================== ================================================== =========
-Start                                End                                                Slack
-==================================== ================================================== =========
-``u_harq.writes.eng_entry_r``        ``g_core[1].u_core`` ``u_load.u_readout.gap_r``    -1,101
-``u_out.hdr.done_fifo.write_ptr_r``  ``u_harq.before_stage_r``                          48
-``u_out.hdr.done_fifo.write_ptr_r``  ``u_jobq.u_emit.last_r``                           61
-``u_out.hdr.done_fifo.write_ptr_r``  ``u_ingest.u_issue.u_commands`` storage            87
-``u_out.hdr.done_fifo.write_ptr_r``  ``u_rrec.u_blk_queue`` storage                     111
-``u_out.hdr.done_fifo.write_ptr_r``  ``g_core[3].u_core`` ``u_cmd`` storage             168
-``u_out.hdr.done_fifo.write_ptr_r``  ``u_disp.used_r``                                  179
-``u_out.wr.tag_fifo.read_ptr_r``     ``u_csr.g_ring[0].ring_regs.counted_r``            304
-any core                             ``u_csr.count.busy_r``                             808
-==================================== ================================================== =========
+The table gives the worst unrepaired path between each pair of units, and from ports, from
+``build/syn/top/endpoints.rpt``. A slice or pipeline register of ``bt_top`` counts as the
+receiving side. Paths that start at a port of the top take the 40 % of the period that the
+constraints give a port, so they are judged against the same budget as the units.
 
-The paths from ``bt_harq`` to cores 0, 2 and 3 are as late as that to core 1, within 57 ps.
+========================================= ================================================ =====
+Start                                     End                                              Slack
+========================================= ================================================ =====
+``i_harq_arready``                        ``u_harq.reads.free_r``                          -76
+``i_apb_pstrb``                           ``u_csr`` ring tail register                     77
+``u_out.hdr.rec_fifo.read_ptr_r``         ``u_hwb_slice``                                  124
+``u_harq.writes.eng_entry_r``             ``g_core_link[3].u_wbrd_slice``                  451
+``u_harq_blk_slice``                      ``u_harq.alloc_end_r``                           482
+``u_out.hdr.rec_fifo.read_ptr_r``         ``hdr_issue_valid_r``                            548
+``abort_job_r``                           ``u_task_slice``                                 744
+``g_core_link[3].u_start_slice``          ``g_core[3].u_core`` ``u_load.u_readout.gap_r``  845
+``g_core_link[0].u_rob_slice``            ``u_out.rob`` write address                      888
+``u_csr.age_limit_r``                     ``u_jobq.u_sched.aged_r``                        1,095
+========================================= ================================================ =====
 
 ``bt_out_wr`` registers the write response at the port (``i_sys_bvalid`` and
-``bready_r``), so the job free, the abort lookup in ``bt_jobq`` and the flush of that job in
-every unit start at a register of ``bt_out``. The latest of these paths starts at the head
-of the header's done FIFO, which gives the freed job identifier. The job free and the
-completion count come one cycle after the response, and no rule of the interface chapter
-depends on that cycle.
-
-The netlist timing of the top (``build/syn/top/sta_wc_crossings.rpt``) lists the pairs of
-units among its 20,000 worst setup paths. By pin loads alone, ``bt_harq`` to the cores has
-3 to 21 ps at the slow corner. The ports of the top to ``bt_csr``, ``bt_harq`` and
-``bt_out`` and the paths from ``bt_out`` to ``bt_harq`` and ``bt_ingest`` follow with 480 to
-674 ps.
+``bready_r``), so the job free and the header issue start at a register of ``bt_out`` and
+reach ``bt_jobq`` and ``bt_disp`` through a pipeline register. The abort broadcast leaves
+``bt_jobq``'s lookup through another, so the flush of an aborted job in every unit starts
+at a register of ``bt_top``. No rule of the interface chapter depends on these cycles.
 
 Equivalence
 -----------

@@ -398,15 +398,42 @@ M91   a BG1 lane one past the last circulant reads the table     sby: the schedu
                                                                  never selects a lane at or
                                                                  past the last circulant
 M95   ROM entries past the last circulant read as all ones       as M91
+M45   the soft-bit stream resets ``s1_valid_r`` to 1             sby: after reset
+                                                                 ``previous_r`` is loaded
+                                                                 before any beat that uses it
+M94   the ROM word loop runs one entry past a word               sby miter: the original and
+                                                                 the mutated ROM agree
 ===== ========================================================== ===========================
 
-M41, the scheduler writing a job's entry time without its ready term, was proved with the
-sat strategy on a wrapper that gates the offer with the scheduler's ready on both sides. The
-sby strategy proved 1,941 of that wrapper's 8,085 partitions, none failing, and was stopped
-after an hour, so M41 now counts as surviving. The wrapper would in any case match the
-design only while the scheduler's ``enqueue_has_room`` assertion holds, which every
-simulation checks but no proof covers. M13 and M28 are waived with the reasons given in
-their rows.
+M45 assumes that every block given to the
+stream has at least one buffer beat, which the segmentation's ``lengths_fit`` assertion
+(a nonzero ``E`` for every block) gives in simulation. Under that assumption ``previous_r``
+is loaded in the first read of every block, which emits no beat, so the mutant's extra loads
+in reset and in the cycle after it are overwritten before they are used.
+
+M94 is proved with a miter. The script elaborates the original and the mutated module,
+flattens both into one miter that asserts equal outputs, lets synthesis merge the logic
+that the two share, makes every undefined constant a free value and starts every register
+at zero in both halves. abc's PDR then proves the assertion for every input sequence. The
+extra loop pass writes past the ROM word and is dropped at elaboration, so the two halves
+merge into one. A copy whose ROM loop stops one entry early fails the same script. M13 and M28
+are waived with the reasons given in their rows.
+
+M41, the scheduler writing a job's entry time without its ready term, survives. The
+mutated line differs only when the job queue offers a job to a full scheduler queue, which
+the scheduler's ``enqueue_has_room`` assertion rules out in every simulation. eqy's sby
+strategy proved 1,941 of 8,085 partitions of a wrapper before it was stopped after an hour.
+``dv/mutants/sby/M41.sby`` states that assertion as an invariant of the whole of
+``bt_jobq`` with the RAM outputs left free, and abc's PDR had not finished after 40 minutes.
+The same invariant on the scheduler alone, given that no job is offered twice before it is
+picked, had not finished after 18 minutes.
+
+M67, the hard-decision loop of ``bt_dpath`` run one lane past its vector, survives as well.
+By the language rules the extra write is dropped. ``dv/mutants/sby/M67.sby`` builds the same
+miter as M94 with the register-file macros as black boxes and the data path's own arrays
+mapped to registers, but three of the miter's output comparisons stay after the merge, and
+the proof had not finished after 30 minutes. eqy had not finished the row's partitions in
+30 minutes either.
 
 The HARQ bench stops a run after 20,000 cycles without a handshake at its ports, far above
 its longest decode of 1,500 cycles. A mutant that hangs the unit then ends at that
@@ -423,19 +450,19 @@ Unit          Rows Killed Equivalent Waived Survived Ran on
 ``common``    6    5      1          0      0        cda2e72
 ``bt_dsched`` 7    6      0          1      0        cda2e72
 ``bt_dpath``  7    5      1          0      1        cda2e72
-``bt_bg_rom`` 6    3      2          0      1        cda2e72, 043a2fb
+``bt_bg_rom`` 6    3      3          0      0        cda2e72, 043a2fb
 ``bt_chk``    6    5      1          0      0        d8bb059
 ``bt_core``   6    6      0          0      0        d8bb059
 ``bt_rrec``   7    7      0          0      0        d8bb059
 ``bt_load``   6    5      1          0      0        d8bb059
-``bt_ingest`` 6    5      0          0      1        d8bb059
+``bt_ingest`` 6    5      1          0      0        d8bb059
 ``bt_harq``   8    6      1          1      0        cda2e72, d8bb059
 ``bt_top``    6    6      0          0      0        d8bb059, 40b9628
 ``bt_disp``   7    7      0          0      0        0e6cb89
 ``bt_csr``    6    6      0          0      0        0e6cb89
 ``bt_out``    7    7      0          0      0        d8bb059
 ``bt_jobq``   7    4      2          0      1        cda2e72, d8bb059
-all           98   83     9          2      4
+all           98   83     11         2      2
 ============= ==== ====== ========== ====== ======== ================
 
 Every row has a result on the final RTL. The rows ran on commits cda2e72 and d8bb059, whose
@@ -445,13 +472,11 @@ the same on all three commits. M93 ran again on 043a2fb and M103 to M107 on 40b9
 the checks named above, and the proofs ran on e9168b5. The ``rtl/`` of these three commits
 is also that of the release.
 
-The four survivors are listed among the README's known issues with the test that should
-have caught each. M45, M67 and M94 are equivalent by reasoning, which was not proved. M45
-only lets ``previous_r``, which has no reset, load in reset or in the cycle after it, and
-every block loads that register again before a beat that uses it leaves. M67 and M94 run a
-loop one element past a vector, whose writes the language drops. eqy did not finish M94's
-ROM tables in 98 minutes, nor M67's data path in 30 minutes at 384 lanes or 14 minutes at
-16 lanes. M41 survives because its proof was not finished with the sby strategy.
+M41 and M67 are listed among the README's known issues. The proofs of M45 and M94 ran on
+the RTL with registered unit boundaries, whose ``rtl/ingest`` and ``rtl/dec`` are those of
+the release.
+The boundary change moved the lines of M36, M37, M76, M102 to M107 and M113, which were
+repointed to the same text and not run again.
 
 Where tests run
 ---------------

@@ -92,7 +92,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `make accuracy` | `704c9d3` (same model and script) | all four gaps within 0.25 dB, 29 minutes |
 | `make coverage` | `9a8f6a0` | passed, 107 bench tests, 27 minutes on three workers |
 | `make regress SEEDS=20` | `39273d9` | every seed passed, 11 minutes |
-| `make mutants` | rows on the commits the table records, all with the release RTL | 83 killed, 9 proved equivalent, 2 waived, 4 survive |
+| `make mutants` | rows on the commits the table records, with the release RTL or, for the last four proofs, the RTL with registered unit boundaries | 83 killed, 11 proved equivalent, 2 waived, 2 survive |
 | `make synth` | `3aa4c85` for the nine units laid out, earlier for `bt_dec` and `bt_core` (same RTL, SDC and synthesis script) | every unit meets 2,500 ps |
 | `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists, settings of `39273d9` | clean for 5 of 9 units, misses below |
 | `make model` | `39273d9` | no error in either model |
@@ -111,12 +111,12 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.6% over all units; every unit 98.0% or more; all 127 cover bins hit; 107 bench tests passed | `make coverage` |
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
-| Whole top at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +6 ps; WC setup +21 ps, hold +6 ps (WC) and -7 ps (BC) | `make synth-top` |
+| Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest, bt_out; bt_chk, bt_rrec and bt_load route with no DRC and meet timing but overflow by 1, 21 and 6,740 tracks; bt_harq overflows by 644 tracks and misses setup by 15 ps (WC) and hold by 17 ps (BC); bt_core failed in global routing (after the clock tree: setup met, hold -1 ps at BC); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists not checked on the current layouts | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
-| Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged on the final RTL: 83 killed (1 of them only through a simulator fault), 9 proved equivalent, 2 waived, 4 survive | `make mutants` |
+| Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged: 83 killed (1 of them only through a simulator fault), 11 proved equivalent, 2 waived, 2 survive (M41, M67) | `make mutants`, `python3 dv/mutants/mutants.py prove` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 73 minutes on `9a8f6a0` at a load average of 14 to 22 | `.ci/run` |
 
 ## Known issues
@@ -134,13 +134,19 @@ Each line names the issue and its reason or best figure.
 - Coverage leaves 23 lines and 19 branches unreached, each listed with the case that would
   reach it in the coverage chapter. Two cannot be reached by construction at the built
   sizes (`bt_dpath` line 485, `bt_jobq_segment` line 325), and no assertion states that yet.
-- Timing at 2,500 ps is met with little margin. The whole top meets its estimate by 6 ps
-  and its WC setup figure by 21 ps, and by wire loads by fan-out its worst path, from the
-  header unit's done queue to a core's next-block register, misses by 141 ps
-  (`make synth-top`). `bt_disp` meets its estimate with 0 ps to spare, `bt_jobq` with 2 ps
-  and `bt_harq` with 7 ps, which is why `bt_harq` is synthesized without the buffer trees
-  that cost it 12 ps there (`make synth`). The worst paths listed in the implementation
-  chapter are partly those of the run before the decoder's last change.
+- The whole top misses 2,500 ps at the slow corner by 4.8 ps on the estimate and by
+  78.3 ps by wire loads by fan-out (`make synth-top`), although every signal between units
+  now leaves a register. The estimate fails on paths into a core whose own logic after the
+  port takes nearly the whole period (from the dispatch abort mask to core 3, and from the
+  ROM's valid register to core 0 by 0.8 ps). Unrepaired, the worst paths lie inside the job
+  queue's scheduler (`now_r` to `wait_r`) and run from `i_harq_arready` to the HARQ landing
+  count (-75.7 ps). Both met the target in the run before the boundary change with the same
+  RTL for their units, so one run's figures move by up to 290 ps on untouched paths. The
+  timing of this netlist at the two corners was not run. `bt_disp` meets its estimate with
+  0 ps to spare, `bt_jobq` with 2 ps and `bt_harq` with 7 ps, which is why `bt_harq` is
+  synthesized without the buffer trees that cost it 12 ps there (`make synth`). The worst
+  paths listed in the implementation chapter are partly those of the run before the
+  decoder's last change.
 - Layout (`make pnr`) is clean for `bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and
   `bt_out`. Every unit laid out whole now routes without a DRC violation, since
   `fakeregfile_128x64` is read from a copy of its abstract whose M4 rails keep the spacing
@@ -184,25 +190,27 @@ Each line names the issue and its reason or best figure.
   answers every write within 8 cycles, or covers any answer time only while fewer than 64
   writes are outstanding. `wr_queue` is the longest proof in CI, with its induction step
   checked one assertion at a time by the team's own script on the model that sby writes.
-- Mutants: every row of `dv/mutants/mutants.csv` has a result on the final RTL: 83 killed,
-  9 proved equivalent, 2 waived and 4 surviving (`make mutants`). The `bt_disp` and
-  `bt_csr` rows were judged on an earlier commit whose RTL is the same for those units,
-  with a lint of their own module only, where later rows lint the whole top.
-- Mutants surviving, each with the test that should have caught it: M41 (`bt_jobq_sched`
-  entry time written without the ready term, `dv/unit/jobq`), M45 (`bt_ingest_stream`
-  reset of `s1_valid_r`, `dv/unit/ingest`), M67 (`bt_dpath` line 300, a loop one lane past
-  a vector, `dv/unit/dec/test_dec.py::test_small`) and M94 (`bt_bg_rom` line 35, a loop one
-  entry past a word, `test_small`). M67 and M94 were not run with `test_full_size`. M45,
-  M67 and M94 are equivalent by reasoning, which was not proved. M45 only lets a register
-  without reset load in reset or in the cycle after it, and every block loads it again
-  before a beat uses it. M67 and M94 only write past a vector, which the language drops,
-  and eqy did not finish their partitions in 30 and 98 minutes.
+- Mutants: every row of `dv/mutants/mutants.csv` has a result: 83 killed, 11 proved
+  equivalent, 2 waived and 2 surviving (`make mutants`). The `bt_disp` and `bt_csr` rows were judged on
+  an earlier commit whose RTL is the same for those units, with a lint of their own module
+  only, where later rows lint the whole top. The registered unit boundaries moved the lines
+  of M36, M37, M76, M102 to M107 and M113, which were repointed to their unchanged text and
+  not run again on the new RTL.
+- Mutants surviving: M41 (`bt_jobq_sched` entry time written without the ready term,
+  `dv/unit/jobq`). It changes behaviour only if the job queue offers a job to a full
+  scheduler queue, which the scheduler's `enqueue_has_room` assertion rules out in every
+  simulation. No test can reach that, and the proof of the assertion on the whole job queue
+  (`dv/mutants/sby/M41.sby`) had not finished after 40 minutes. M67 (`bt_dpath` line 300,
+  a loop one lane past a vector, `dv/unit/dec/test_dec.py::test_small`) is equivalent by the
+  language rules, which was not proved: its miter (`dv/mutants/sby/M67.sby`) keeps three
+  output comparisons after merging the two halves and had not finished.
+- Mutants: the proof of M45 assumes that every block reaches the soft-bit stream with at
+  least one buffer beat, which the segmentation's `lengths_fit` assertion gives in
+  simulation and no proof covers. M94 is proved by a miter of the original and the mutated
+  ROM from equal power-up states (every register at zero).
 - Mutants: eqy's sat strategy passed a one-register design that loads `x` against the same
   design loading `!x`, so every eqy proof was run again with its sby strategy. M29, M32,
-  M43 and M99 hold under it. M41's run was stopped after 1,941 of its 8,085 partitions,
-  none failing, so M41 counts as surviving. Its proof would in any case hold only while the
-  scheduler's `enqueue_has_room` assertion holds, which simulation checks and no proof
-  covers.
+  M43 and M99 hold under it.
 - Mutants: M57, M65, M70, M91 and M95 change behaviour only in states the design never
   reaches. sby proves on the original RTL the invariant that hides each change
   (`dv/mutants/sby`), and a negated copy of each fails. For M91 and M95 the proof covers
