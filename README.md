@@ -104,8 +104,8 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Rate recovery input, Zc = 384, every Qm | 32 LLRs per cycle | 31.94 to 32.00 | `make test` (`dv/unit/rrec`) |
 | Rate recovery read-out | 64 positions per cycle | 64.00 | `make test` (`dv/unit/rrec`) |
 | Soft-bit ingest, 300-cycle latency | 32 LLRs per cycle | 32.00 aligned, 31.95 at byte offset 7 | `make test` (`dv/unit/ingest`) |
-| Cores busy, 48 blocks K = 8448, 8 iterations, half at RV2, sustained window | 90% or more | 95.6% | `make perf` (`test_throughput`) |
-| Cores busy, same run, first doorbell to last completion | no target | 90.8% | `make perf` (`test_throughput`) |
+| Cores busy, 48 blocks K = 8448, 8 iterations, half at RV2, sustained window | 90% or more | 95.6% on the release, not measured with registered unit boundaries | `make perf` (`test_throughput`) |
+| Cores busy, same run, first doorbell to last completion | no target | 90.8% on the release, not measured with registered unit boundaries | `make perf` (`test_throughput`) |
 | Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
 | Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
 | Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.6% over all units; every unit 98.0% or more; all 127 cover bins hit; 107 bench tests passed | `make coverage` |
@@ -122,6 +122,19 @@ random tests, the mutant table, the layout's macro halos and the documents.
 ## Known issues
 
 Each line names the issue and its reason or best figure.
+
+- Registered unit boundaries are only partly tested. `make lint` and `make elab` pass.
+  `make test` on `9f2a82f` was stopped with 35 of its 222 tests finished: 34 passed, 14 of
+  the 29 top-level tests among them, and `test_abort_after_header` failed on the write port's header stability check, because a
+  header held for an abort lookup now takes the aborted bit on purpose. `4e7e185` lets the
+  held cycles out of that check. The remaining top-level tests (`test_harq_multiblock`,
+  `test_harq_newdata_behind_retx`, `test_irq_after_head_write`, `test_header_after_data`,
+  `test_reset_mid_traffic`, `test_core_counters`,
+  `test_harq_abort_writeback_after_header`, `test_harq_clear_before_read_stage`,
+  `test_abort_at_handover`, `test_bg1_smallest_lifting`, `test_harq_read_error`,
+  `test_head_write_error`, `test_reset_quiet_ports`, `test_cores_finish_together`),
+  `make perf`, `make test-sim2`, `make formal` and `make coverage` have not been run on
+  the new RTL.
 
 - The CI run misses its 20-minute aim after two attempts. `.ci/run` took 35 minutes on a
   clean clone of the release with an empty HOME on an otherwise idle eight-core machine:
