@@ -125,11 +125,14 @@ Each line names the issue and its reason or best figure.
 
 - Registered unit boundaries are only partly tested. `make lint` and `make elab` pass.
   `make test` on `9f2a82f` was stopped with 35 of its 222 tests finished: 34 passed, 14 of
-  the 29 top-level tests among them, and `test_abort_after_header` failed on the write port's header stability check, because a
-  header held for an abort lookup now takes the aborted bit on purpose. `4e7e185` lets the
-  held cycles out of that check. The remaining top-level tests (`test_harq_multiblock`,
-  `test_harq_newdata_behind_retx`, `test_irq_after_head_write`, `test_header_after_data`,
-  `test_reset_mid_traffic`, `test_core_counters`,
+  the 29 top-level tests among them, and `test_abort_after_header` failed on the write
+  port's header stability check, because a header held for an abort lookup now takes the
+  aborted bit on purpose. `4e7e185` lets the held cycles out of that check. On `4e7e185`
+  every test of `make test` outside the top level passed (193 tests, `test_full_size` with
+  348 and 232 cycles per iteration), but the top-level model was still being rebuilt, so
+  `test_abort_after_header` has not run again. The other top-level tests
+  (`test_harq_multiblock`, `test_harq_newdata_behind_retx`, `test_irq_after_head_write`,
+  `test_header_after_data`, `test_reset_mid_traffic`, `test_core_counters`,
   `test_harq_abort_writeback_after_header`, `test_harq_clear_before_read_stage`,
   `test_abort_at_handover`, `test_bg1_smallest_lifting`, `test_harq_read_error`,
   `test_head_write_error`, `test_reset_quiet_ports`, `test_cores_finish_together`),
