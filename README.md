@@ -129,8 +129,8 @@ Each line names the issue and its reason or best figure.
   port's header stability check, because a header held for an abort lookup now takes the
   aborted bit on purpose. `4e7e185` lets the held cycles out of that check. On `4e7e185`
   every test of `make test` outside the top level passed (193 tests, `test_full_size` with
-  348 and 232 cycles per iteration), but the top-level model was still being rebuilt, so
-  `test_abort_after_header` has not run again. The other top-level tests
+  348 and 232 cycles per iteration), and so did `test_abort_after_header`. The other
+  top-level tests
   (`test_harq_multiblock`, `test_harq_newdata_behind_retx`, `test_irq_after_head_write`,
   `test_header_after_data`, `test_reset_mid_traffic`, `test_core_counters`,
   `test_harq_abort_writeback_after_header`, `test_harq_clear_before_read_stage`,
