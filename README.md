@@ -123,21 +123,14 @@ random tests, the mutant table, the layout's macro halos and the documents.
 
 Each line names the issue and its reason or best figure.
 
-- Registered unit boundaries are only partly tested. `make lint` and `make elab` pass.
-  `make test` on `9f2a82f` was stopped with 35 of its 222 tests finished: 34 passed, 14 of
-  the 29 top-level tests among them, and `test_abort_after_header` failed on the write
-  port's header stability check, because a header held for an abort lookup now takes the
-  aborted bit on purpose. `4e7e185` lets the held cycles out of that check. On `4e7e185`
-  every test of `make test` outside the top level passed (193 tests, `test_full_size` with
-  348 and 232 cycles per iteration), and so did `test_abort_after_header`. The other
-  top-level tests
-  (`test_harq_multiblock`, `test_harq_newdata_behind_retx`, `test_irq_after_head_write`,
-  `test_header_after_data`, `test_reset_mid_traffic`, `test_core_counters`,
-  `test_harq_abort_writeback_after_header`, `test_harq_clear_before_read_stage`,
-  `test_abort_at_handover`, `test_bg1_smallest_lifting`, `test_harq_read_error`,
-  `test_head_write_error`, `test_reset_quiet_ports`, `test_cores_finish_together`),
-  `make perf`, `make test-sim2`, `make formal` and `make coverage` have not been run on
-  the new RTL.
+- Registered unit boundaries are tested by `make test` in two parts, not in one run.
+  `make lint` and `make elab` pass. `make test` on `9f2a82f` was stopped with 35 of its
+  222 tests finished: 34 passed, and `test_abort_after_header` failed on the write port's
+  header stability check, because a header held for an abort lookup now takes the aborted
+  bit on purpose. `4e7e185` lets the held cycles out of that check. On `4e7e185` the 193
+  tests outside the top level passed (`test_full_size` with 348 and 232 cycles per
+  iteration), and so did all 29 top-level tests, run in three groups. `make test-sim2`,
+  `make formal` and `make coverage` have not been run on the new RTL.
 
 - The CI run misses its 20-minute aim after two attempts. `.ci/run` took 35 minutes on a
   clean clone of the release with an empty HOME on an otherwise idle eight-core machine:
