@@ -129,8 +129,10 @@ Each line names the issue and its reason or best figure.
   header stability check, because a header held for an abort lookup now takes the aborted
   bit on purpose. `4e7e185` lets the held cycles out of that check. On `4e7e185` the 193
   tests outside the top level passed (`test_full_size` with 348 and 232 cycles per
-  iteration), and so did all 29 top-level tests, run in three groups. `make test-sim2`,
-  `make formal` and `make coverage` have not been run on the new RTL.
+  iteration), and so did `test_abort_after_header` and the 14 top-level tests that the
+  stopped run had not reached. The other 14 top-level tests passed on `9f2a82f`, whose RTL
+  differs only in that check. `make test-sim2`, `make formal` and `make coverage` have not
+  been run on the new RTL.
 
 - The CI run misses its 20-minute aim after two attempts. `.ci/run` took 35 minutes on a
   clean clone of the release with an empty HOME on an otherwise idle eight-core machine:
