@@ -104,8 +104,8 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Rate recovery input, Zc = 384, every Qm | 32 LLRs per cycle | 31.94 to 32.00 | `make test` (`dv/unit/rrec`) |
 | Rate recovery read-out | 64 positions per cycle | 64.00 | `make test` (`dv/unit/rrec`) |
 | Soft-bit ingest, 300-cycle latency | 32 LLRs per cycle | 32.00 aligned, 31.95 at byte offset 7 | `make test` (`dv/unit/ingest`) |
-| Cores busy, 48 blocks K = 8448, 8 iterations, half at RV2, sustained window | 90% or more | 95.6% on the release, not measured with registered unit boundaries | `make perf` (`test_throughput`) |
-| Cores busy, same run, first doorbell to last completion | no target | 90.8% on the release, not measured with registered unit boundaries | `make perf` (`test_throughput`) |
+| Cores busy, 48 blocks K = 8448, 8 iterations, half at RV2, sustained window | 90% or more | 95.6% (40,628 cycles), the same as the release | `make perf` (`test_throughput`) |
+| Cores busy, same run, first doorbell to last completion | no target | 90.8% (42,764 cycles) | `make perf` (`test_throughput`) |
 | Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
 | Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
 | Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.6% over all units; every unit 98.0% or more; all 127 cover bins hit; 107 bench tests passed | `make coverage` |
