@@ -178,19 +178,22 @@ module bt_csr
     end
   end
 
-  // The slot view of bt_harq follows o_slot_sel a cycle late, so it is read in the access
-  // phase, as a read right after a SLOT_SEL write would otherwise see the old slot.
+  // The slot view is read in the access phase, as a read right after a SLOT_SEL write would
+  // otherwise see the old slot.
   always_comb begin
     slot_rdata = '0;
     if (info_read_r) slot_rdata = {15'd0, i_slot_rec_valid, 3'd0, i_slot_gen, 6'd0, i_slot_state};
     if (record_read_r) slot_rdata = {1'b0, i_slot_rec_ncb, 8'd0, i_slot_rec_c};
   end
 
+  // SLOT_SEL is written in the setup phase, because the slot view of bt_harq arrives two
+  // cycles after it and is read in the access phase of the next transfer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_sel_r <= '0;
-    end else if (global_write && offset_r == REG_SLOT_SEL) begin
-      slot_sel_r <= merged[SLOT_W-1:0];
+    end else if (i_apb_psel && !i_apb_penable && i_apb_pwrite
+                 && i_apb_paddr == APB_ADDR_W'(REG_SLOT_SEL)) begin
+      slot_sel_r <= SLOT_W'(merge(32'(slot_sel_r), i_apb_pwdata, i_apb_pstrb));
     end
   end
 

@@ -321,6 +321,7 @@ module bt_enc_out
       .o_wbeat_ready(wbeat_ready),
       .i_wbeat      (wbeat),
       .i_hdr_valid  (hdr_valid),
+      .i_hdr_hold   (1'b0),
       .o_hdr_ready  (hdr_ready),
       .i_hdr_addr   (hdr_addr),
       .i_hdr_data   (hdr_data),
