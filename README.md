@@ -181,16 +181,14 @@ other runs, as the last column gives.
 
 Each line names the issue and its reason or best figure.
 
-- Registered unit boundaries are tested by `make test` in two parts, not in one run.
-  `make lint` and `make elab` pass. `make test` on `9f2a82f` was stopped with 35 of its
-  222 tests finished: 34 passed, and `test_abort_after_header` failed on the write port's
-  header stability check, because a header held for an abort lookup now takes the aborted
-  bit on purpose. `4e7e185` lets the held cycles out of that check. On `4e7e185` the 193
-  tests outside the top level passed (`test_full_size` with 348 and 232 cycles per
-  iteration), and so did `test_abort_after_header` and the 14 top-level tests that the
-  stopped run had not reached. The other 14 top-level tests passed on `9f2a82f`, whose RTL
-  differs only in that check. `make test-sim2`, `make formal` and `make coverage` have not
-  been run on the new RTL.
+- Registered unit boundaries were tested in parts before they joined the encoder, not in
+  one `make test` run on their own commit. On `4e7e185` the 193 tests outside the top level
+  passed (`test_full_size` with 348 and 232 cycles per iteration) with the 14 top-level
+  tests that an earlier stopped run had not reached, and the other 14 passed on `9f2a82f`,
+  whose RTL differs only in the write port's header check. With the encoder merged in, the
+  top-level tests of both blocks, the round trip and the benches of every unit that either
+  change touched passed (125 tests), as did `make lint`, `make elab`, `make formal` and
+  `make test-sim2` on both blocks. `make coverage` has not been run on that RTL.
 
 - The CI run misses its 20-minute aim after two attempts. `.ci/run` took 35 minutes on a
   clean clone of the release with an empty HOME on an otherwise idle eight-core machine:
