@@ -110,7 +110,9 @@ The block is laid out unit by unit, from one config and one SDC, whose port budg
 the clock tree from clock tree synthesis on. Five of the nine units laid out whole are
 clean, and the other four meet timing at both corners but miss by overflow in global routing
 or by a few DRC violations. One core has been taken as far as global routing. The whole top
-(about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out.
+(about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out. The
+encoder's six units are laid out clean from the same config and SDC, and the whole encoder
+(about 210,000 cells and 30 macros after placement) routes with one track of overflow.
 
 ## Measured results
 
