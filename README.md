@@ -125,6 +125,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 |---|---|---|
 | `.ci/run` on a clean clone, empty HOME | `39273d9` | passed in 35 minutes on an idle eight-core machine |
 | `.ci/run` on a clean clone, empty HOME, with the encoder | `5b1bd80` | passed in 75 minutes on the eight-core machine at a load average of 20 to 30 from other runs (`make test` 356 tests in 42 minutes, `make test-sim2` 29 decoder and 26 encoder tests, `make formal`); not measured on an idle machine |
+| `.ci/run` on a clean clone, empty HOME, both blocks with registered unit boundaries | `0f3c1ad` | passed in 32 minutes on the eight-core machine with no other run (`make test` 359 tests in 11 minutes, `make test-sim2` 29 decoder tests in 16 minutes and 26 encoder tests in 31 s after its build, `make formal`) |
 | `make perf` | `9a8f6a0` | 23 tests passed in 17 minutes |
 | `make accuracy` | `704c9d3` (same model and script) | all four gaps within 0.25 dB, 29 minutes |
 | `make coverage` | `9a8f6a0` | passed, 107 bench tests, 27 minutes on three workers |
@@ -201,8 +202,8 @@ Each line names the issue and its reason or best figure.
   full-width decoder (the top level, the core bench and the 384-lane decoder bench), each
   built once for its bench, set the time. A two-core machine has not been tried. With the
   encoder, `.ci/run` passed in 75 minutes on a clean clone on the same eight-core machine,
-  but under a load average of 20 to 30 from other runs, so the half-hour aim is missed by
-  that figure and the run's time on an idle machine has not been measured. The encoder adds
+  under a load average of 20 to 30 from other runs, and in 32 minutes on a clean clone of
+  `0f3c1ad` with no other run, so the half-hour aim is missed by 2 minutes. The encoder adds
   its unit benches, 26 top-level tests (44 s on the second simulator after its build), the
   round trip, which shares the decoder's top-level build, and two proofs.
 - Coverage leaves 23 lines and 19 branches unreached, each listed with the case that would
