@@ -2,26 +2,15 @@ import logging
 import os
 from dataclasses import dataclass, field
 
-import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiBus
+from cocotb.triggers import ClockCycles
 
 import btmodel
 from btmodel import encoder
 from env import regs
-from env.axi_mem import SlowAxiRam, high
+from env.ring_bench import OUT_AREA, POISON, RING_AREA, RING_WB_AREA, SYS_MEMORY, RingBench
 
-RING_AREA = 0x0100_0000
-RING_WB_AREA = 0x0180_0000
 IN_AREA = 0x0200_0000
-OUT_AREA = 0x0800_0000
-STATUS_AREA = 0x0C00_0000
-SYS_MEMORY = 0x1000_0000
-CLOCK_NS = 2.5
-POISON = 0xA5
 SPARE = 64
 
 ENC_ID_VALUE = 0x4254_454E
@@ -65,97 +54,17 @@ class EncJob:
         return -(-self.desc.g // 8)
 
 
-class EncBench:
+class EncBench(RingBench):
+    POLL = 20
+    SETTLE = 200
+    IDLE_LIMIT = 400_000
+
     def __init__(self, dut, seed=1, latency=300, stall=0.1, watchdog=2_000_000):
-        self.dut = dut
         self.rng = np.random.default_rng(seed)
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        dut.rst_n.value = 0
-        self.sys = SlowAxiRam(AxiBus.from_prefix(dut, "sys"), dut.clk, dut.rst_n, SYS_MEMORY,
-                              latency=latency, stall=stall, seed=seed, name="sys")
-        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
-        self.apb.return_int = True
-        self.apb.log.setLevel(logging.WARNING)
-        for name in ("cocotb.tb_enc_top.sys", "cocotb.tb_enc_top"):
-            logging.getLogger(name).setLevel(logging.WARNING)
-        self.cycles = 0
-        self.watchdog_limit = watchdog
-        self.ring_size = [0] * 4
-        self.ring_tail = [0] * 4
-        self.ring_sequence = [0] * 4
-        self.ring_wb = [True] * 4
+        super().__init__(dut, (("sys", SYS_MEMORY),), RESET_QUIET, latency, stall, seed, watchdog)
         self.in_next = IN_AREA
-        self.out_next = OUT_AREA
-        self.status_next = STATUS_AREA
-        self.irq_log = []
-        self.reset_faults = []
-        self.jobs = []
         self.tag = 0
         self.failures = []
-        cocotb.start_soon(self._monitor())
-
-    async def _monitor(self):
-        irq = False
-        reset_edges = 0
-        quiet = [getattr(self.dut, name) for name in RESET_QUIET]
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycles += 1
-            assert self.cycles < self.watchdog_limit, f"cycle watchdog expired at {self.cycles} cycles"
-            level = high(self.dut.irq)
-            if level != irq:
-                self.irq_log.append((self.cycles, level))
-                irq = level
-
-            # a synchronous reset shows from the second edge it is held
-            if high(self.dut.rst_n):
-                reset_edges = 0
-                continue
-            reset_edges += 1
-            if reset_edges >= 2:
-                for signal in quiet:
-                    if str(signal.value) != "0" and len(self.reset_faults) < 16:
-                        self.reset_faults.append((self.cycles, signal._name, str(signal.value)))
-
-    # registers
-
-    async def reset(self, cycles=10):
-        self.dut.rst_n.value = 0
-        self.sys.flush()
-        await ClockCycles(self.dut.clk, cycles)
-        self.dut.rst_n.value = 1
-        self.ring_tail = [0] * 4
-
-    async def write(self, address, value, strobes=-1, error=False):
-        await self.apb.write(address, value, strb=strobes, error_expected=error)
-
-    async def read(self, address, error=False):
-        return int(await self.apb.read(address, error_expected=error))
-
-    def ring_base(self, ring):
-        return RING_AREA + ring * 0x10000
-
-    def ring_wb_address(self, ring):
-        return RING_WB_AREA + ring * 0x40
-
-    async def start_ring(self, ring, size=64, wb=True, irq_count=1, irq_timer=0, enable=True):
-        base = self.ring_base(ring)
-        await self.write(regs.ring(ring, regs.RING_CTRL), 0)
-        await self.write(regs.ring(ring, regs.RING_BASE_LO), base & 0xFFFFFFC0)
-        await self.write(regs.ring(ring, regs.RING_BASE_HI), base >> 32)
-        await self.write(regs.ring(ring, regs.RING_SIZE), size)
-        wb_address = self.ring_wb_address(ring)
-        self.sys.write(wb_address, bytes(4))
-        await self.write(regs.ring(ring, regs.RING_WB_LO), wb_address & 0xFFFFFFFC)
-        await self.write(regs.ring(ring, regs.RING_WB_HI), wb_address >> 32)
-        await self.write(regs.ring(ring, regs.IRQ_COUNT), irq_count)
-        await self.write(regs.ring(ring, regs.IRQ_TIMER), irq_timer)
-        await self.write(regs.ring(ring, regs.RING_CTRL), 1 | (2 if wb else 0))
-        self.ring_size[ring] = size
-        self.ring_tail[ring] = 0
-        self.ring_wb[ring] = wb
-        if enable:
-            await self.write(regs.CTRL, 1)
 
     # jobs
 
@@ -183,59 +92,14 @@ class EncBench:
         return desc, bytes(data)
 
     async def submit(self, ring, desc, data, doorbell=True):
-        index = self.ring_tail[ring]
-        self.sys.write(self.ring_base(ring) + 64 * index, desc.pack())
-        self.ring_tail[ring] = (index + 1) % self.ring_size[ring]
-        job = EncJob(ring, index, desc, data, sequence=self.ring_sequence[ring])
-        self.ring_sequence[ring] += 1
-        self.jobs.append(job)
-        if doorbell:
-            await self.doorbell(ring)
-        job.doorbell_cycle = self.cycles
-        return job
+        def make_job(index, sequence):
+            return EncJob(ring, index, desc, data, sequence=sequence)
+
+        return await self.post(ring, desc, make_job, doorbell)
 
     async def run(self, ring, *args, **kwargs):
         desc, data = self.prepare(*args, **kwargs)
         return await self.submit(ring, desc, data)
-
-    async def doorbell(self, ring):
-        await self.write(regs.ring(ring, regs.RING_TAIL), self.ring_tail[ring])
-
-    def ring_head_in_memory(self, ring):
-        return int.from_bytes(self.sys.read(self.ring_wb_address(ring), 4), "little")
-
-    async def ring_head(self, ring):
-        if self.ring_wb[ring]:
-            return self.ring_head_in_memory(ring)
-        return await self.read(regs.ring(ring, regs.RING_HEAD)) & 0xFFFF
-
-    async def wait_head(self, ring, head, limit=1_000_000):
-        start = self.cycles
-        while await self.ring_head(ring) != head:
-            await ClockCycles(self.dut.clk, 20)
-            assert self.cycles - start < limit, f"ring {ring} head stuck at {await self.ring_head(ring)}"
-
-    async def wait_jobs(self, jobs, limit=1_000_000):
-        last = {}
-        for job in jobs:
-            if job.ring not in last or job.sequence > last[job.ring].sequence:
-                last[job.ring] = job
-        for ring, job in last.items():
-            await self.wait_head(ring, (job.index + 1) % self.ring_size[ring], limit)
-
-    async def quiesce(self, settle=200, limit=400_000):
-        start = self.cycles
-        quiet_since = None
-        while True:
-            idle = (await self.read(regs.STATUS)) & 1 and self.sys.idle()
-            if idle:
-                quiet_since = self.cycles if quiet_since is None else quiet_since
-                if self.cycles - quiet_since >= settle:
-                    return
-            else:
-                quiet_since = None
-            assert self.cycles - start < limit, "encoder did not become idle"
-            await ClockCycles(self.dut.clk, 20)
 
     async def abort(self, ring, index, limit=20_000):
         await self.write(regs.ABORT, 1 << 31 | ring << 16 | index)

@@ -2,7 +2,7 @@ import json
 import os
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import btmodel
 from btmodel import encoder
@@ -10,6 +10,7 @@ from btmodel.tables import LIFTING_SIZES
 from enc_env import (BLOCKS, BUSY_CYCLES, ENC_ID_VALUE, JOBS, LOG, RING_STATUS_DESC_RD_ERR,
                      RING_STATUS_HALTED, RING_STATUS_TAIL_ERR, RING_STATUS_WR_ERR, bring_up, run_seed, valid_job)
 from env import regs
+from env.apb_pins import apb_access_after_reset
 from env.axi_mem import high
 
 QM_VALUES = (1, 2, 4, 6, 8)
@@ -663,28 +664,6 @@ async def test_random_aborts(dut):
     aborted = [job for job in jobs if job.abort_found]
     LOG.info("%d aborts found their job, first dropped blocks %s", len(aborted),
              [job.checked.get("dropped_from") for job in aborted])
-
-
-async def apb_access_after_reset(bench, address, write=None):
-    """Releases reset and starts an APB access in the same cycle, so its setup phase is the first cycle."""
-    dut = bench.dut
-    await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
-    dut.apb_psel.value = 1
-    dut.apb_penable.value = 0
-    dut.apb_pwrite.value = int(write is not None)
-    dut.apb_paddr.value = address
-    dut.apb_pwdata.value = write or 0
-    dut.apb_pstrb.value = 0xF
-    await RisingEdge(dut.clk)
-    dut.apb_penable.value = 1
-    await FallingEdge(dut.clk)
-    ready, error, data = str(dut.apb_pready.value), str(dut.apb_pslverr.value), int(dut.apb_prdata.value)
-    await RisingEdge(dut.clk)
-    dut.apb_psel.value = 0
-    dut.apb_penable.value = 0
-    dut.apb_pwrite.value = 0
-    return ready == "1" and error == "0", data
 
 
 async def hold_reset(bench, cycles=8):

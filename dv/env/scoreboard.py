@@ -6,7 +6,8 @@ import numpy as np
 
 import btmodel
 from env import regs
-from env.tb import OUT_AREA, RING_AREA, RING_WB_AREA, SOFT_AREA
+from env.ring_bench import OUT_AREA, RING_AREA, RING_WB_AREA
+from env.tb import SOFT_AREA
 
 ABORT_FROM_DUT = -1
 HARQ_BEAT = 64

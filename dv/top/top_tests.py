@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import btmodel
 from env import regs, stimulus
+from env.apb_pins import apb_access_after_reset
 from env.axi_mem import high
 from env.desc import Descriptor
 from env.scoreboard import ABORT_FROM_DUT, Scoreboard
@@ -775,28 +776,6 @@ async def test_header_after_data(dut):
     assert data_b and len(header_aw) == 1
     assert header_aw[0] > max(data_b), f"header AW at {header_aw[0]}, last data response at {max(data_b)}"
     await bench.sb.check([job])
-
-
-async def apb_access_after_reset(tb, address, write=None):
-    """Releases reset and starts an APB access in the same cycle, so its setup phase is the first cycle."""
-    dut = tb.dut
-    await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
-    dut.apb_psel.value = 1
-    dut.apb_penable.value = 0
-    dut.apb_pwrite.value = int(write is not None)
-    dut.apb_paddr.value = address
-    dut.apb_pwdata.value = write or 0
-    dut.apb_pstrb.value = 0xF
-    await RisingEdge(dut.clk)
-    dut.apb_penable.value = 1
-    await FallingEdge(dut.clk)
-    ready, error, data = str(dut.apb_pready.value), str(dut.apb_pslverr.value), int(dut.apb_prdata.value)
-    await RisingEdge(dut.clk)
-    dut.apb_psel.value = 0
-    dut.apb_penable.value = 0
-    dut.apb_pwrite.value = 0
-    return ready == "1" and error == "0", data
 
 
 @cocotb.test()
