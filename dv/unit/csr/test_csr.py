@@ -58,7 +58,8 @@ def test_register_header(tmp_path):
     import shutil
     import subprocess
 
-    from bench_csr import GLOBAL, RING
+    from bench_csr import GLOBAL
+    from env.csr_bench import RING
 
     compiler = shutil.which("cc") or shutil.which("gcc")
     assert compiler, "no C compiler to check sw/bt_regs.h"

@@ -1,0 +1,547 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotbext.apb import ApbBus, ApbMaster
+
+from env.apb_pins import access
+
+NUM_RINGS = 4
+ADDR_W = 40
+
+# offset, access, reset value, writable bits of one ring's registers (interface chapter)
+RING = {
+    "RING_BASE_LO": (0x00, "RW", 0, 0xFFFF_FFC0),
+    "RING_BASE_HI": (0x04, "RW", 0, 0xFF),
+    "RING_SIZE": (0x08, "RW", 0, 0xFFFF),
+    "RING_TAIL": (0x0C, "RW", 0, 0xFFFF),
+    "RING_HEAD": (0x10, "RO", 0, 0),
+    "RING_WB_LO": (0x14, "RW", 0, 0xFFFF_FFFC),
+    "RING_WB_HI": (0x18, "RW", 0, 0xFF),
+    "RING_CTRL": (0x1C, "RW", 0, 0x3),
+    "RING_STATUS": (0x20, "W1C", 0, 0xE),
+    "IRQ_COUNT": (0x24, "RW", 0, 0xFF),
+    "IRQ_TIMER": (0x28, "RW", 0, 0xFFFF_FFFF),
+}
+
+# inputs held at 0 from the start, besides those the peer drives every cycle
+QUIET_INPUTS = ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "apb_pstrb", "apb_pprot",
+                "desc_rd_err_ring", "wr_err_ring", "abort_rsp_found", "hwb_done_err", "job_done_ring",
+                "job_done_ring_index")
+
+
+def ring_addr(ring, name):
+    return 0x100 + 0x40 * ring + RING[name][0]
+
+
+class Peer:
+    """Drives the register block's non-APB inputs, plays the head-write path and records the block's requests.
+
+    A bench subclasses it for the inputs its block alone has: the counter pulses, and the
+    decoder's slot view.
+    """
+
+    PULSES = ("job_done_valid", "wr_err_valid", "desc_rd_err_valid", "abort_rsp_valid", "hwb_done_valid")
+
+    def __init__(self, dut, registers, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cnt_ctrl = registers["CNT_CTRL"][0]
+        self.cycle = 0
+        self.done_queue = []
+        self.pulses = []
+        self.hwb_latency = 20
+        self.hwb_ready_delay = 0
+        self.hwb_ready_rate = 1.0
+        self.hwb_wait = 0
+        self.hwb_error = set()
+        self.hwb_requests = []
+        self.hwb_pending = []
+        self.hwb_responses = []
+        self.irq_cycles = []
+        self.abort_reqs = []
+        self.restarts = []
+        self.violations = []
+        self.counts = self.zero_counts()
+
+    def zero_counts(self):
+        return []
+
+    def done_index(self):
+        return 0
+
+    def drive_counters(self):
+        pass
+
+    def count(self):
+        pass
+
+    def sample_unit(self):
+        pass
+
+    def after_edge(self):
+        pass
+
+    def forget(self):
+        """A reset abandons every head write in flight and every queued event."""
+        self.done_queue.clear()
+        self.pulses.clear()
+        self.hwb_pending.clear()
+
+    def drive(self):
+        dut = self.dut
+        now = self.cycle
+        for name in self.PULSES:
+            getattr(dut, name).value = 0
+        if self.done_queue and self.done_queue[0][0] <= now:
+            _, ring = self.done_queue.pop(0)
+            dut.job_done_valid.value = 1
+            dut.job_done_ring.value = ring
+            dut.job_done_ring_index.value = self.done_index()
+        for entry in list(self.pulses):
+            at, name, values = entry
+            if at <= now:
+                self.pulses.remove(entry)
+                getattr(dut, name).value = 1
+                for key, value in values.items():
+                    getattr(dut, key).value = value
+        dut.hwb_ready.value = int(now >= self.hwb_wait and self.rng.random() < self.hwb_ready_rate)
+        if self.hwb_pending and self.hwb_pending[0][0] <= now:
+            _, err = self.hwb_pending.pop(0)
+            dut.hwb_done_valid.value = 1
+            dut.hwb_done_err.value = err
+        self.drive_counters()
+
+    def sample(self):
+        dut = self.dut
+        now = self.cycle
+        if not int(dut.rst_n.value):
+            return
+        self.sample_unit()
+        if int(dut.hwb_valid.value) and int(dut.hwb_ready.value):
+            index = len(self.hwb_requests)
+            self.hwb_requests.append((now, int(dut.hwb_addr.value), int(dut.hwb_data.value)))
+            at = max([now + self.hwb_latency] + [t + 1 for t, _ in self.hwb_pending])
+            self.hwb_pending.append((at, int(index in self.hwb_error)))
+            self.hwb_wait = now + 1 + self.hwb_ready_delay
+        if int(dut.hwb_done_valid.value):
+            self.hwb_responses.append(now)
+        if int(dut.irq.value):
+            self.irq_cycles.append(now)
+        if int(dut.abort_req_valid.value):
+            self.abort_reqs.append((now, int(dut.abort_req_ring.value), int(dut.abort_req_index.value)))
+        restart = int(dut.ring_restart.value)
+        if restart:
+            self.restarts.append((now, restart))
+        access = int(dut.apb_psel.value) and int(dut.apb_penable.value)
+        if access and not int(dut.apb_pready.value):
+            self.violations.append(f"cycle {now}: wait state")
+        self.count()
+
+        # a clear in the cycle of a count wins
+        if access and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) == self.cnt_ctrl \
+                and int(dut.apb_pwdata.value) & 1 and int(dut.apb_pstrb.value) & 1:
+            self.counts = self.zero_counts()
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            self.drive()
+            await ReadOnly()
+            self.sample()
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            self.after_edge()
+
+
+async def reset(dut, cycles=4):
+    dut.rst_n.value = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.apb_pready.value), "PREADY high in reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+async def start(dut, peer, inputs=()):
+    """Clock, reset and the peer; returns the APB master."""
+    cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
+    dut.idle.value = 1
+    for name in QUIET_INPUTS + tuple(inputs):
+        getattr(dut, name).value = 0
+    peer.drive()
+    await reset(dut)
+    cocotb.start_soon(peer.run())
+    apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+    apb.return_int = True
+    await RisingEdge(dut.clk)
+    return apb
+
+
+async def read(apb, addr, error=False):
+    return await apb.read(addr, error_expected=error)
+
+
+async def wait_cycles(dut, count):
+    for _ in range(count):
+        await RisingEdge(dut.clk)
+
+
+def finish(peer, errors):
+    errors = errors + peer.violations
+    for line in errors[:40]:
+        peer.dut._log.error(line)
+    assert not errors, f"{len(errors)} mismatches"
+
+
+async def setup_ring(apb, registers, ring, size=8, count=0, timer=0, wb=False, wb_addr=0x12_3456_7890):
+    await apb.write(ring_addr(ring, "RING_SIZE"), size)
+    await apb.write(ring_addr(ring, "IRQ_COUNT"), count)
+    await apb.write(ring_addr(ring, "IRQ_TIMER"), timer)
+    await apb.write(ring_addr(ring, "RING_WB_LO"), wb_addr & 0xFFFF_FFFF)
+    await apb.write(ring_addr(ring, "RING_WB_HI"), wb_addr >> 32)
+    await apb.write(ring_addr(ring, "RING_CTRL"), 1 | (2 if wb else 0))
+    offset, _, _, every_irq = registers["IRQ_ENABLE"]
+    await apb.write(offset, every_irq)
+
+
+async def complete(dut, peer, ring, count, gap=3):
+    for index in range(count):
+        peer.done_queue.append((peer.cycle + 1 + index * gap, ring))
+    while peer.done_queue:
+        await RisingEdge(dut.clk)
+    await wait_cycles(dut, 2)
+
+
+async def first_access(dut, write, addr, data=0):
+    """One APB access whose setup phase is the first cycle after a reset; returns (ready, rdata, slverr)."""
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await wait_cycles(dut, 3)
+    dut.rst_n.value = 1
+    ready, slverr, rdata = await access(dut, write, addr, data)
+    return int(ready), rdata, int(slverr)
+
+
+async def check_reset_values(dut, apb, registers, errors, where="after reset"):
+    for name, (offset, _, value, _) in registers.items():
+        got = await read(apb, offset)
+        if got != value:
+            errors.append(f"{where}: {name} {got:#x}, expected {value:#x}")
+    for ring in range(NUM_RINGS):
+        for name, (_, _, value, _) in RING.items():
+            got = await read(apb, ring_addr(ring, name))
+            if got != value:
+                errors.append(f"{where}: ring {ring} {name} {got:#x}, expected {value:#x}")
+    if int(dut.age_limit.value) != 4096 or int(dut.enable.value) or int(dut.ring_enable.value):
+        errors.append(f"{where}: outputs not at their reset values")
+    if int(dut.hwb_valid.value) or int(dut.irq.value) or int(dut.abort_req_valid.value):
+        errors.append(f"{where}: request or interrupt after reset")
+
+
+async def check_access_types(dut, apb, peer, registers, errors):
+    """Every access type of the map, up to the ring status bits and the halt they leave."""
+    rng = random.Random(5)
+    rw = [(name, offset, mask) for name, (offset, kind, _, mask) in registers.items() if kind == "RW"]
+    for ring in range(NUM_RINGS):
+        rw += [(f"ring {ring} {name}", ring_addr(ring, name), mask) for name, (_, kind, _, mask) in RING.items()
+               if kind == "RW" and name not in ("RING_TAIL", "RING_CTRL")]
+    for name, offset, mask in rw:
+        for value in (0xFFFF_FFFF, 0, rng.randrange(1 << 32)):
+            await apb.write(offset, value)
+            got = await read(apb, offset)
+            if got != value & mask:
+                errors.append(f"{name}: wrote {value:#x}, read {got:#x}")
+        await apb.write(offset, 0)
+        await apb.write(offset, 0xFFFF_FFFF, strb=0b0101)
+        got = await read(apb, offset)
+        if got != 0x00FF_00FF & mask:
+            errors.append(f"{name}: partial write read {got:#x}")
+        await apb.write(offset, 0)
+    await apb.write(registers["AGE_LIMIT"][0], 4096)
+
+    # read-only registers keep their value
+    for name, (offset, kind, value, _) in registers.items():
+        if kind != "RO":
+            continue
+        await apb.write(offset, 0x5A5A_5A5A)
+        got = await read(apb, offset)
+        if got != value:
+            errors.append(f"{name}: {got:#x} after a write")
+    await apb.write(ring_addr(2, "RING_HEAD"), 0x1234)
+    if await read(apb, ring_addr(2, "RING_HEAD")):
+        errors.append("RING_HEAD written")
+
+    # write-only registers read 0
+    for name, (offset, kind, _, _) in registers.items():
+        if kind != "WO":
+            continue
+        await apb.write(offset, 0x7FFF_FFFE)
+        if await read(apb, offset):
+            errors.append(f"{name} reads non-zero")
+
+    # RING_CTRL and RING_TAIL, with the ring's size set
+    for ring in range(NUM_RINGS):
+        await apb.write(ring_addr(ring, "RING_SIZE"), 0xFFFF)
+        await apb.write(ring_addr(ring, "RING_CTRL"), 0xFFFF_FFFF)
+        if await read(apb, ring_addr(ring, "RING_CTRL")) != 3:
+            errors.append(f"ring {ring} RING_CTRL")
+        for value in (0xFFFE, 0x1234, 0):
+            await apb.write(ring_addr(ring, "RING_TAIL"), value)
+            if await read(apb, ring_addr(ring, "RING_TAIL")) != value:
+                errors.append(f"ring {ring} RING_TAIL {value:#x}")
+        await apb.write(ring_addr(ring, "RING_CTRL"), 0)
+
+    # write one to clear
+    for ring in range(NUM_RINGS):
+        await apb.write(ring_addr(ring, "RING_SIZE"), 4)
+        await apb.write(ring_addr(ring, "RING_TAIL"), 4)
+        peer.pulses.append((peer.cycle, "wr_err_valid", {"wr_err_ring": ring}))
+        peer.pulses.append((peer.cycle + 1, "desc_rd_err_valid", {"desc_rd_err_ring": ring}))
+        await wait_cycles(dut, 4)
+        got = await read(apb, ring_addr(ring, "RING_STATUS"))
+        if got != 0xF:
+            errors.append(f"ring {ring} RING_STATUS {got:#x}, expected 0xf")
+        await apb.write(ring_addr(ring, "RING_STATUS"), 0x4)
+        got = await read(apb, ring_addr(ring, "RING_STATUS"))
+        if got != 0xB:
+            errors.append(f"ring {ring} RING_STATUS {got:#x} after clearing bit 2")
+        await apb.write(ring_addr(ring, "RING_STATUS"), 0xF)
+        got = await read(apb, ring_addr(ring, "RING_STATUS"))
+        if got != 0x1:
+            errors.append(f"ring {ring} RING_STATUS {got:#x}, halted must stay until re-enable")
+
+
+async def check_unmapped(dut, apb, peer, registers, unmapped, errors):
+    await apb.write(registers["AGE_LIMIT"][0], 0x1234)
+    for offset in unmapped:
+        await apb.write(offset, 0xFFFF_FFFF, error_expected=True)
+        got = await read(apb, offset, error=True)
+        if got:
+            errors.append(f"{offset:#x}: read {got:#x} with PSLVERR")
+    if await read(apb, registers["AGE_LIMIT"][0]) != 0x1234:
+        errors.append("an unmapped write changed AGE_LIMIT")
+    for offset, *_ in registers.values():
+        await read(apb, offset)
+    if int(dut.irq.value) or int(dut.ring_enable.value) or int(dut.enable.value) or peer.abort_reqs:
+        errors.append("an unmapped write had an effect")
+
+
+async def check_doorbell(dut, apb, registers, ring, errors):
+    irq_status = registers["IRQ_STATUS"][0]
+    every_irq = registers["IRQ_ENABLE"][3]
+    await setup_ring(apb, registers, ring, size=8)
+    await apb.write(ring_addr(ring, "RING_TAIL"), 7)
+    await wait_cycles(dut, 2)
+    tail = (int(dut.ring_tail.value) >> (16 * ring)) & 0xFFFF
+    if tail != 7:
+        errors.append(f"ring {ring} tail output {tail}")
+    if await read(apb, irq_status):
+        errors.append(f"ring {ring} interrupt on a good doorbell")
+    await apb.write(ring_addr(ring, "RING_TAIL"), 8)
+    if await read(apb, ring_addr(ring, "RING_TAIL")) != 7:
+        errors.append(f"ring {ring} out-of-range tail taken")
+    if await read(apb, ring_addr(ring, "RING_STATUS")) != 0x2:
+        errors.append(f"ring {ring} tail_err not set")
+    if await read(apb, irq_status) != 1 << (4 + ring):
+        errors.append(f"ring {ring} error interrupt not set")
+    await wait_cycles(dut, 2)
+    if not int(dut.irq.value):
+        errors.append(f"ring {ring} o_irq low")
+    if int(dut.ring_halted.value):
+        errors.append(f"ring {ring} halted by a tail error")
+    await apb.write(ring_addr(ring, "RING_STATUS"), 0x2)
+    await apb.write(irq_status, every_irq)
+    await wait_cycles(dut, 3)
+    if int(dut.irq.value):
+        errors.append(f"ring {ring} o_irq stays high after the clear")
+    await apb.write(ring_addr(ring, "RING_TAIL"), 0xFFFF, strb=0b0010)
+    if await read(apb, ring_addr(ring, "RING_TAIL")) != 7:
+        errors.append(f"ring {ring} partial doorbell above the size taken")
+    await apb.write(ring_addr(ring, "RING_STATUS"), 0x2)
+    await apb.write(irq_status, every_irq)
+
+
+async def check_coalescing_count(dut, apb, peer, registers, ring, group, errors):
+    """Two groups of IRQ_COUNT completions on a ring of five entries, then IRQ_COUNT 0."""
+    irq_status = registers["IRQ_STATUS"][0]
+    await setup_ring(apb, registers, ring, size=5, count=group)
+    await complete(dut, peer, ring, group - 1)
+    if await read(apb, irq_status):
+        errors.append(f"ring {ring} interrupt before IRQ_COUNT completions")
+    if await read(apb, ring_addr(ring, "RING_HEAD")) != (group - 1) % 5:
+        errors.append(f"ring {ring} head not advanced")
+    await complete(dut, peer, ring, 1)
+    if await read(apb, irq_status) != 1 << ring:
+        errors.append(f"ring {ring} no interrupt at IRQ_COUNT completions")
+    await wait_cycles(dut, 1)
+    if not int(dut.irq.value):
+        errors.append(f"ring {ring} o_irq low with an enabled bit set")
+    await apb.write(irq_status, 1 << ring)
+    await complete(dut, peer, ring, group - 1)
+    if await read(apb, ring_addr(ring, "RING_HEAD")) != (2 * group - 1) % 5:
+        errors.append(f"ring {ring} head did not wrap at RING_SIZE in the second group")
+    if await read(apb, irq_status):
+        errors.append(f"ring {ring} the count was not reset when the bit was set")
+    await complete(dut, peer, ring, 1)
+    if await read(apb, irq_status) != 1 << ring:
+        errors.append(f"ring {ring} no interrupt at the second group")
+    if await read(apb, ring_addr(ring, "RING_HEAD")) != (2 * group) % 5:
+        errors.append(f"ring {ring} head did not wrap at RING_SIZE")
+    await apb.write(ring_addr(ring, "IRQ_COUNT"), 0)
+    await apb.write(irq_status, 1 << ring)
+    await complete(dut, peer, ring, 1)
+    if await read(apb, irq_status) != 1 << ring:
+        errors.append(f"ring {ring} IRQ_COUNT 0 does not signal every completion")
+    await apb.write(irq_status, 1 << ring)
+
+
+async def check_coalescing_timer(dut, apb, peer, registers, ring, timer, status_probe, errors):
+    """One completion short of IRQ_COUNT must raise the ring's bit IRQ_TIMER cycles later."""
+    irq_status = registers["IRQ_STATUS"][0]
+    await setup_ring(apb, registers, ring, size=100, count=50, timer=timer)
+    peer.done_queue.append((peer.cycle + 2, ring))
+    done_at = None
+    set_at = None
+    for _ in range(timer + 40):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if done_at is None and int(dut.job_done_valid.value):
+            done_at = peer.cycle
+        if set_at is None and int(status_probe.value) & (1 << ring):
+            set_at = peer.cycle
+    if done_at is None or set_at is None:
+        errors.append(f"ring {ring} completion at {done_at}, interrupt at {set_at}")
+    elif not timer <= set_at - done_at <= timer + 2:
+        errors.append(f"ring {ring} interrupt {set_at - done_at} cycles after the completion, IRQ_TIMER {timer}")
+    await RisingEdge(dut.clk)
+    await apb.write(irq_status, 1 << ring)
+    await wait_cycles(dut, 2 * timer)
+    if await read(apb, irq_status):
+        errors.append(f"ring {ring} timer fired with nothing pending")
+    await apb.write(ring_addr(ring, "RING_CTRL"), 0)
+
+
+async def interrupt_cycles(dut, peer, status_probe, cycles):
+    """The first cycle in which each ring's IRQ_STATUS bit is seen set."""
+    set_at = {}
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        status = int(status_probe.value)
+        for ring in range(NUM_RINGS):
+            if status >> ring & 1 and ring not in set_at:
+                set_at[ring] = peer.cycle
+    return set_at
+
+
+def check_head_writes(peer, set_at, last_heads, errors):
+    """Each interrupt follows the response of the head write that covers its last completion.
+
+    last_heads maps a ring to its write-back address and the head its last completion leaves.
+    """
+    requests = peer.hwb_requests
+    responses = peer.hwb_responses
+    for ring, (address, last) in last_heads.items():
+        covering = [index for index, (_, addr, head) in enumerate(requests) if addr == address and head == last]
+        if not covering or covering[0] >= len(responses) or ring not in set_at:
+            errors.append(f"ring {ring}: no covering head write or no interrupt")
+        elif set_at[ring] <= responses[covering[0]]:
+            errors.append(f"ring {ring}: interrupt at {set_at[ring]}, head write response at {responses[covering[0]]}")
+        heads = [head for _, addr, head in requests if addr == address]
+        if not heads or heads != sorted(heads) or heads[-1] != last:
+            errors.append(f"ring {ring}: heads written {heads}")
+
+
+async def check_head_write_error(dut, apb, peer, registers, errors):
+    """A failing head write halts ring 1 alone and raises its error and completion bits."""
+    irq_status = registers["IRQ_STATUS"][0]
+    await apb.write(ring_addr(1, "IRQ_COUNT"), 1)
+    await apb.write(irq_status, registers["IRQ_ENABLE"][3])
+    peer.hwb_error.add(len(peer.hwb_requests))
+    await complete(dut, peer, 1, 1)
+    await wait_cycles(dut, 400)
+    if await read(apb, ring_addr(1, "RING_STATUS")) != 0x9:
+        errors.append("head write error not reported in RING_STATUS")
+    if int(dut.ring_halted.value) != 2:
+        errors.append(f"halted rings {int(dut.ring_halted.value):#x}, expected ring 1")
+    if await read(apb, irq_status) != (1 << 5) | (1 << 1):
+        errors.append("error and completion bits after a failed head write")
+
+
+async def halt_ring(dut, apb, peer, registers, ring):
+    """Two completions on the ring, then a descriptor read error that halts it."""
+    await setup_ring(apb, registers, ring, size=8)
+    await apb.write(ring_addr(ring, "RING_TAIL"), 5)
+    await complete(dut, peer, ring, 2)
+    peer.pulses.append((peer.cycle, "desc_rd_err_valid", {"desc_rd_err_ring": ring}))
+    await wait_cycles(dut, 3)
+
+
+async def check_restart(dut, apb, peer, ring, halted, errors):
+    """Disables and re-enables a halted ring; halted is the mask of rings that must stay halted after it."""
+    await apb.write(ring_addr(ring, "RING_CTRL"), 0)
+    if not int(dut.ring_halted.value) >> ring & 1:
+        errors.append("disable cleared the halt")
+    restarts = len(peer.restarts)
+    await apb.write(ring_addr(ring, "RING_CTRL"), 1)
+    await wait_cycles(dut, 2)
+    if len(peer.restarts) != restarts + 1 or peer.restarts[-1][1] != 1 << ring:
+        errors.append(f"restart pulses {peer.restarts}")
+    if int(dut.ring_halted.value) != halted:
+        errors.append(f"halted rings {int(dut.ring_halted.value):#x} after re-enable, expected {halted:#x}")
+    for name in ("RING_HEAD", "RING_TAIL"):
+        if await read(apb, ring_addr(ring, name)):
+            errors.append(f"{name} not reset by enable")
+    base = 0xAB_CDEF_0040
+    await apb.write(ring_addr(ring, "RING_BASE_LO"), base & 0xFFFF_FFFF)
+    await apb.write(ring_addr(ring, "RING_BASE_HI"), base >> 32)
+    await wait_cycles(dut, 2)
+    if (int(dut.ring_base.value) >> (ADDR_W * ring)) & ((1 << ADDR_W) - 1) != base:
+        errors.append("ring base output")
+
+
+async def check_abort_command(dut, apb, peer, registers, errors):
+    abort = registers["ABORT"][0]
+    abort_status = registers["ABORT_STATUS"][0]
+    await apb.write(abort, (1 << 31) | (2 << 16) | 0x1234)
+    await apb.write(abort, (1 << 31) | (1 << 16) | 0x0055)
+    status = await read(apb, abort_status)
+    if status != 1:
+        errors.append(f"ABORT_STATUS {status:#x} while busy")
+    if [(r, i) for _, r, i in peer.abort_reqs] != [(2, 0x1234)]:
+        errors.append(f"abort requests {peer.abort_reqs}")
+    peer.pulses.append((peer.cycle, "abort_rsp_valid", {"abort_rsp_found": 1}))
+    await wait_cycles(dut, 3)
+    if await read(apb, abort_status) != 0x6:
+        errors.append("ABORT_STATUS after a found abort")
+    await apb.write(abort, 0x0001_0007)
+    if len(peer.abort_reqs) != 1:
+        errors.append("abort without start bit")
+    await apb.write(abort, (1 << 31) | (3 << 16) | 7)
+    if await read(apb, abort_status) != 1:
+        errors.append("second abort not busy")
+    peer.pulses.append((peer.cycle, "abort_rsp_valid", {"abort_rsp_found": 0}))
+    await wait_cycles(dut, 3)
+    if await read(apb, abort_status) != 0x4:
+        errors.append("ABORT_STATUS after an abort that found nothing")
+    if [(r, i) for _, r, i in peer.abort_reqs] != [(2, 0x1234), (3, 7)]:
+        errors.append(f"abort requests {peer.abort_reqs}")
+
+
+async def check_first_write(dut, apb, registers, errors):
+    """A write of CTRL whose setup phase is the first cycle after a reset that follows register writes."""
+    await apb.write(registers["AGE_LIMIT"][0], 77)
+    await setup_ring(apb, registers, 0, size=4)
+    ready, _, slverr = await first_access(dut, True, registers["CTRL"][0], 1)
+    if not ready or slverr:
+        errors.append("first write after reset not completed")
+    await RisingEdge(dut.clk)
+    if not int(dut.enable.value):
+        errors.append("write in the first access after reset lost")
+    if await read(apb, registers["AGE_LIMIT"][0]) != 4096:
+        errors.append("AGE_LIMIT not reset")
+    if await read(apb, ring_addr(0, "RING_SIZE")) or int(dut.ring_enable.value):
+        errors.append("ring registers not reset")
