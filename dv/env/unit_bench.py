@@ -1,11 +1,12 @@
 import os
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
-from env.flist import read_file_list
+from env.flist import read_file_list, shared_build
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -45,3 +46,21 @@ def run_unit_bench(unit, here, expected):
     total, failed = get_results(results)
     assert total == expected, f"{total} cocotb tests ran, {expected} expected"
     assert failed == 0, f"{failed} of {total} cocotb tests failed"
+
+
+def build_unit_model(toplevel, sources, build_dir):
+    """Builds a unit's model in build_dir/model for a bench that runs its cocotb tests one pytest case each."""
+    checks = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-UNUSEDSIGNAL", "-Wno-UNUSEDPARAM"]
+    return shared_build(get_runner("verilator"), build_dir / "model", sources=sources, hdl_toplevel=toplevel,
+                        build_args=checks + ["-j", "2"], timescale=("1ns", "1ps"))
+
+
+def run_unit_test(runner, toplevel, module, name, build_dir, seed):
+    """Runs one cocotb test in build_dir/name and fails unless that test alone ran and passed."""
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    results = runner.test(hdl_toplevel=toplevel, test_module=module, testcase=name, build_dir=build_dir / "model",
+                          test_dir=build_dir / name, seed=seed, plusargs=plusargs)
+    cases = list(ElementTree.parse(results).iter("testcase"))
+    assert [case.get("name") for case in cases] == [name], f"{name} did not run"
+    bad = [case.get("name") for case in cases if case.find("failure") is not None or case.find("error") is not None]
+    assert not bad, f"{name} failed"

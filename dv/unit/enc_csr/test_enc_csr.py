@@ -1,17 +1,16 @@
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
-from env.flist import read_file_list, shared_build
+from env.flist import read_file_list
+from env.unit_bench import ROOT, build_unit_model, run_unit_test
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
 # the runner hands this process's sys.path to the simulator
-if str(HERE) not in sys.path:
-    sys.path.insert(0, str(HERE))
+for folder in (ROOT / "dv", HERE):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
 BUILD = ROOT / "build" / "enc_csr"
 PACKAGES = ["rtl/pkg/bt_pkg.sv", "rtl/jobq/bt_jobq_pkg.sv", "rtl/csr/bt_csr_pkg.sv",
             "rtl/enc/bt_enc_pkg.sv"]
@@ -33,29 +32,11 @@ TESTS = [
 
 @pytest.fixture(scope="module")
 def runner():
-    runner = get_runner("verilator")
     sources = [ROOT / path for path in PACKAGES] + read_file_list("rtl/common/common.f")
     sources += read_file_list("rtl/enc/bt_enc_csr.f") + [HERE / "tb_enc_csr.sv"]
-    return shared_build(runner, BUILD / "model", sources=sources, hdl_toplevel="tb_enc_csr",
-                        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                                    "-Wno-UNUSEDSIGNAL", "-Wno-UNUSEDPARAM", "-j", "2"],
-                        timescale=("1ns", "1ps"))
+    return build_unit_model("tb_enc_csr", sources, BUILD)
 
 
 @pytest.mark.parametrize("name", TESTS)
 def test_enc_csr(runner, name):
-    results = runner.test(
-        hdl_toplevel="tb_enc_csr",
-        test_module="bench_enc_csr",
-        testcase=name,
-        build_dir=BUILD / "model",
-        test_dir=BUILD / name,
-        seed=1,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
-    )
-    tree = ElementTree.parse(results)
-    ran = [case.get("name") for case in tree.iter("testcase")]
-    failed = [case.get("name") for case in tree.iter("testcase")
-              if case.find("failure") is not None or case.find("error") is not None]
-    assert ran == [name], f"{name} did not run"
-    assert not failed, f"{name} failed"
+    run_unit_test(runner, "tb_enc_csr", "bench_enc_csr", name, BUILD, seed=1)
