@@ -468,3 +468,32 @@ async def abort_while_done_waits(dut):
     assert all(block.released for block in waiting), "a buffer of an aborted block was not released"
     assert_slot(await harness.slot_info(42), SLOT_INVALID, 1)
     assert_slot(await harness.slot_info(43), SLOT_INVALID, 1)
+
+
+@cocotb.test()
+async def two_block_jobs_behind_restart(dut):
+    """Back-to-back jobs each keep their own restart decision for their second block: a
+    two-block retransmission behind a restarted job combines both blocks, and a two-block
+    retransmission to an INVALID slot behind it restarts both."""
+    harness = await start(dut, seed=18)
+    seg = seg_of(*TWO_BLOCKS)
+    base = 0x60000
+    first = harness.add_job(Job(job=6, slot=30, seg=seg, harq_addr=base, passes=[False, False]))
+    await harness.finish()
+    h = [check_fill(block) for block in first.blocks]
+
+    # slots 31 and 32 are still INVALID from reset
+    lost = harness.add_job(Job(job=7, slot=31, seg=seg_of(*SMALL), harq_addr=0x70000, new_data=False,
+                               passes=[False]))
+    again = harness.add_job(Job(job=8, slot=30, seg=seg, harq_addr=base, new_data=False, passes=[False, False]))
+    fresh = harness.add_job(Job(job=9, slot=32, seg=seg, harq_addr=0x80000, new_data=False, passes=[False, False]))
+    await harness.finish()
+
+    check_fill(lost.blocks[0])
+    check_flags(lost.blocks[0], restarted=1)
+    for block in again.blocks:
+        check_fill(block, prev_h=h[block.r])
+        check_flags(block, combined=1)
+    for block in fresh.blocks:
+        check_fill(block)
+        check_flags(block, restarted=1)

@@ -37,6 +37,7 @@ TESTS = (
     "mismatched_job_behind_reader",
     "clear_while_reader_waits",
     "abort_while_done_waits",
+    "two_block_jobs_behind_restart",
 )
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
