@@ -1,0 +1,12 @@
+(* techmap_celltype = "$equiv" *)
+module equiv_assert (
+    input  A,
+    input  B,
+    output Y
+);
+
+  assign Y = A;
+
+  always @* assert (A == B);
+
+endmodule
