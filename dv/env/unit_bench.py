@@ -10,6 +10,22 @@ from env.flist import read_file_list
 ROOT = Path(__file__).resolve().parents[2]
 
 
+def cocotb_selection():
+    """The cocotb tests named in BT_COCOTB_TESTS (comma-separated), or None for every test."""
+    names = [name.strip() for name in os.environ.get("BT_COCOTB_TESTS", "").split(",") if name.strip()]
+    return names or None
+
+
+def check_counts(total, failed, expected):
+    """Fails unless exactly the expected tests ran, or exactly the selected ones, and none failed."""
+    selection = cocotb_selection()
+    if selection:
+        assert total == len(selection), f"{total} cocotb tests ran, {len(selection)} selected ({', '.join(selection)})"
+    else:
+        assert total == expected, f"{total} cocotb tests ran, {expected} expected"
+    assert failed == 0, f"{failed} of {total} cocotb tests failed"
+
+
 def run_unit_bench(unit, here, expected):
     """Builds tb_bt_<unit> from the unit's file list and runs bench_<unit>, expecting that many tests."""
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -39,9 +55,8 @@ def run_unit_bench(unit, here, expected):
         test_dir=here,
         build_dir=build_dir,
         results_xml=str(build_dir / "results.xml"),
+        testcase=cocotb_selection(),
         seed=1,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
     )
-    total, failed = get_results(results)
-    assert total == expected, f"{total} cocotb tests ran, {expected} expected"
-    assert failed == 0, f"{failed} of {total} cocotb tests failed"
+    check_counts(*get_results(results), expected)

@@ -502,6 +502,8 @@ async def test_late_abort(dut):
 def test_chk():
     from cocotb_tools.runner import get_results, get_runner
 
+    from env.unit_bench import check_counts, cocotb_selection
+
     sources = [ROOT / "rtl/pkg/bt_pkg.sv"]
     for name in ("bt_fifo", "bt_crc"):
         sources.append(ROOT / "rtl/common" / f"{name}.sv")
@@ -514,7 +516,6 @@ def test_chk():
     runner.build(sources=sources, hdl_toplevel="tb_chk", build_dir=build_dir, always=True,
                  build_args=["--assert", "-Wno-fatal", "-j", "2", "-O1"], timescale=("1ns", "1ps"))
     results = runner.test(hdl_toplevel="tb_chk", test_module="test_chk", test_dir=Path(__file__).parent,
-                          build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1)
-    total, failed = get_results(results)
-    assert total == 6, f"expected 6 cocotb tests, found {total}"
-    assert failed == 0, f"{failed} of {total} cocotb tests failed"
+                          build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1,
+                          testcase=cocotb_selection())
+    check_counts(*get_results(results), 6)

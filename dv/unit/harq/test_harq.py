@@ -6,6 +6,8 @@ from pathlib import Path
 from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.check_results import get_results
 
+from env.unit_bench import check_counts, cocotb_selection
+
 HERE = Path(__file__).resolve().parent
 UNIT_ROOT = HERE.parents[2]
 
@@ -66,10 +68,9 @@ def test_harq():
         hdl_toplevel="tb_harq",
         build_dir=BUILD,
         test_dir=BUILD,
+        testcase=cocotb_selection(),
         seed=1,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
         extra_env={"PYTHONPATH": f"{HERE}:{REPO / 'dv'}"},
     )
-    tests, failed = get_results(Path(results))
-    assert tests == len(TESTS), f"{tests} cocotb tests ran, {len(TESTS)} expected"
-    assert failed == 0, f"{failed} of {tests} cocotb tests failed"
+    check_counts(*get_results(Path(results)), len(TESTS))

@@ -6,6 +6,8 @@ from pathlib import Path
 from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.check_results import get_results
 
+from env.unit_bench import check_counts, cocotb_selection
+
 REPO = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
 BUILD = REPO / "build" / "rrec"
@@ -45,9 +47,8 @@ def test_rrec():
         hdl_toplevel="tb_rrec",
         build_dir=BUILD,
         test_dir=BUILD,
+        testcase=cocotb_selection(),
         seed=1,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
     )
-    tests, failed = get_results(Path(results))
-    assert tests == len(TESTS), f"{tests} cocotb tests ran, {len(TESTS)} expected"
-    assert failed == 0, f"{failed} of {tests} cocotb tests failed"
+    check_counts(*get_results(Path(results)), len(TESTS))
