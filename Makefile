@@ -6,7 +6,8 @@ enc_FILES := -f rtl/bt_enc_top.f
 enc_TOPS := bt_enc_top
 
 JOBS ?= $(shell nproc)
-MUTANT_JOBS ?= 4
+# rows judged at once; empty leaves it to the script, which counts the cores and memory
+MUTANT_JOBS ?=
 WAIVERS := rtl/lint_waivers.vlt
 export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 
@@ -76,7 +77,7 @@ model:
 	$(MAKE) -C model
 
 mutants:
-	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 accuracy:
 	python3 dv/accuracy/accuracy.py

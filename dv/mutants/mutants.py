@@ -5,9 +5,12 @@ draw: for every unit in SHARES whose RTL exists and that has no rows yet, shuf (
 random source) picks that unit's share of lines, half of them control lines, and one operator
 from OPERATORS for each. Existing rows are never redrawn or reordered.
 
-run: applies each selected row to a copy of the repository under the work folder and runs the
-row's test there. A failing test (the cycle watchdog included) kills the mutant. A mutant that
-does not build, or a test that runs past the wall-clock limit, is no kill.
+run: judges every row of the table, or the selected ones, against its status. A killed row is
+applied to a copy of the repository under the work folder and its test must fail there: a failed
+cocotb test (the cycle watchdog included) kills the mutant, while a lint error, a line that is
+gone, a crash of the runner or a test past the wall-clock limit is no kill. An equivalent row's
+proof must pass, a waived row is only counted, and a surviving row is run and its result shown.
+A test column may start with NAME=VALUE settings for the bench, such as BT_COCOTB_TESTS.
 
 prove: checks with eqy that a row changes nothing, from the row's proof script in eqy/, which
 reads the original module as gold and the mutated copy as gate. A row whose change only shows in
@@ -19,11 +22,15 @@ import argparse
 from concurrent.futures import ThreadPoolExecutor
 import csv
 import hashlib
+import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
 import threading
+import time
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -72,13 +79,31 @@ UNIT_FILES = {
 BENCHES = {"bt_dsched": "dv/unit/dec", "bt_dpath": "dv/unit/dec", "bt_bg_rom": "dv/unit/dec/test_dec.py::test_small",
            "bt_core": "dv/unit/chk/test_core.py", "bt_top": "dv/top/test_top.py::test_top[test_smoke]"}
 
-# units whose rows make mutants runs, added in the landing where the unit's own tests first pass
-LANDED = ["bt_jobq", "bt_ingest", "bt_rrec", "bt_harq", "bt_load", "bt_dsched", "bt_dpath", "bt_chk",
-          "bt_disp", "bt_out", "bt_csr", "bt_core", "bt_bg_rom", "common", "bt_top",
-          "bt_enc_csr", "bt_enc_jobq", "bt_enc_seg", "bt_enc_ldpc", "bt_enc_rm", "bt_enc_out"]
-
 MAX_WAIVED = 2
 TIMEOUT_S = 2400
+PROOF_TIMEOUT_S = 1800
+PROOF_JOBS = 2
+
+# seconds of a row with ccache warm, by the start of its test's node, to order the rows
+COST = {
+    "dv/unit/common": 20,
+    "dv/unit/disp": 40,
+    "dv/unit/csr": 40,
+    "dv/unit/out": 40,
+    "dv/unit/enc_": 60,
+    "dv/unit/ingest": 60,
+    "dv/unit/load": 60,
+    "dv/unit/jobq": 90,
+    "dv/unit/chk/test_chk": 80,
+    "dv/unit/rrec": 120,
+    "dv/unit/harq": 150,
+    "dv/unit/dec": 250,
+    "dv/unit/chk/test_core": 400,
+    "dv/top": 600,
+}
+DEFAULT_COST = 300
+WHOLE_BENCH = 3
+PROOF_COST = 120
 
 CONTROL_NAMES = re.compile(
     r"valid|ready|state|count|ptr|pointer|_en\b|enable|last|first|done|busy|full|empty|req|grant"
@@ -315,10 +340,56 @@ def copy_tree(destination):
     shutil.copytree(REPO, destination, ignore=shutil.ignore_patterns(".git", "build", "__pycache__", ".pytest_cache"))
 
 
-def build_check(tree, build, row):
-    """Whether the tree still elaborates with the build's file list, lint warnings left fatal."""
-    file_list, top = build.split(":")
-    top = Path(row["file"]).stem if top == "-" else top
+def expectation(status):
+    """What a row's status asks of a run: killed, equivalent, waived or survived."""
+    if status == "killed" or status.startswith("killed only through the simulator"):
+        return "killed"
+    for word in ("equivalent", "waived", "survived"):
+        if status.startswith(word):
+            return word
+    return None
+
+
+def block(row):
+    return "encoder" if row["unit"].startswith("bt_enc_") else "decoder"
+
+
+def test_command(test):
+    """Settings and pytest node of a test column, such as BT_COCOTB_TESTS=test_abort dv/unit/out."""
+    words = test.split()
+    settings = [word for word in words[:-1] if re.fullmatch(r"[A-Z][A-Z0-9_]*=\S+", word)]
+    if not words or len(settings) != len(words) - 1:
+        raise SystemExit(f"mutants: test column {test!r} is not [NAME=VALUE ...] NODE")
+    return dict(setting.split("=", 1) for setting in settings), words[-1]
+
+
+def bench(test):
+    """The bench folder of a test, whose build folders its tests share."""
+    return "/".join(Path(test_command(test)[1].split("::")[0]).parts[:3])
+
+
+def heavy(row):
+    return test_command(row["test"])[1].startswith("dv/top")
+
+
+def cost(row):
+    """Measured seconds of a row, so that the cheap ones go first."""
+    return PROOF_COST if expectation(row["status"]) == "equivalent" else test_cost(row["test"])
+
+
+def test_cost(test):
+    settings, node = test_command(test)
+    narrowed = "::" in node or "BT_COCOTB_TESTS" in settings
+    seconds = next((value for prefix, value in COST.items() if node.startswith(prefix)), DEFAULT_COST)
+    return seconds if narrowed else seconds * WHOLE_BENCH
+
+
+def module_of(row):
+    return Path(row["file"]).stem
+
+
+def build_check(tree, file_list, top):
+    """Whether the tree elaborates from the top with the build's file list, lint warnings left fatal."""
     result = subprocess.run(
         ["verilator", "--lint-only", "--quiet", "-f", file_list, "--top-module", top],
         cwd=tree, capture_output=True, text=True,
@@ -326,16 +397,27 @@ def build_check(tree, build, row):
     return result.returncode == 0, result.stdout + result.stderr
 
 
-def run_test(tree, test, timeout):
-    environment = {**__import__("os").environ, "PYTHONPATH": str(tree / "dv")}
+def run_group(command, cwd, timeout, environment=None):
+    """Runs a command in a process group of its own, so that a time-out stops its simulators too."""
+    process = subprocess.Popen(command, cwd=cwd, env=environment, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
     try:
-        result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test],
-            cwd=tree, env=environment, capture_output=True, text=True, timeout=timeout,
-        )
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        return None, "wall-clock time-out"
-    return result.returncode, result.stdout[-2000:] + result.stderr[-2000:] + failed_cases(tree)
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output
+    return process.returncode, output
+
+
+def run_test(tree, tests, timeout):
+    """Runs one or more tests of a column form, which must share their settings, under pytest -x."""
+    settings = test_command(tests[0])[0]
+    nodes = [test_command(test)[1] for test in tests]
+    environment = {**os.environ, "PYTHONPATH": str(tree / "dv"), **settings}
+    code, output = run_group([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *nodes],
+                             tree, timeout, environment)
+    return code, output[-4000:] + failed_cases(tree)
 
 
 def failed_cases(tree):
@@ -353,7 +435,7 @@ def failed_cases(tree):
 
 
 def row_build(args, row):
-    """FILE_LIST:TOP of the build check: the shipped build that holds the row's file."""
+    """FILE_LIST:TOP of the shipped build that holds the row's file."""
     if args.build:
         return args.build
     if row["file"].startswith("rtl/enc/") and (REPO / "rtl" / "bt_enc_top.f").is_file():
@@ -361,87 +443,258 @@ def row_build(args, row):
     return "rtl/bt_top.f:bt_top" if (REPO / "rtl" / "bt_top.f").is_file() else "rtl/common/common.f:-"
 
 
-def run(args):
-    rows = read_table(args.table)
-    units = args.unit or LANDED
-    selected = [row for row in rows if row["unit"] in units and (not args.id or row["id"] in args.id)]
-    if args.id:
-        selected.sort(key=lambda row: args.id.index(row["id"]))
-    if not selected:
-        print(f"mutants: no rows for {', '.join(units) if units else 'any landed unit'}; nothing was run")
-        return 1
-    waived = [row for row in rows if row["status"].startswith("waived")]
-    if len(waived) > MAX_WAIVED:
-        print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} may be")
-        return 1
+def mutate(tree, row):
+    """Writes the row's new text into the tree; False if the old text is not on the row's line."""
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
+        return False
+    lines[number - 1] = row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
 
-    work = args.work.resolve()
-    work.mkdir(parents=True, exist_ok=True)
+
+def judge_test(args, work, row):
+    """Kill result of a row: killed, survived, or a reason that it is no kill."""
+    tree = work / row["id"]
+    copy_tree(tree)
+    log = ""
+    if not mutate(tree, row):
+        result = "no kill: line gone"
+    else:
+        file_list = row_build(args, row).split(":")[0]
+        built, log = build_check(tree, file_list, module_of(row))
+        if not built:
+            result = "no kill: lint error"
+        else:
+            code, log = run_test(tree, [row["test"]], args.timeout)
+            if code is None:
+                result = "no kill: wall-clock time-out"
+            elif code == 0:
+                result = "survived"
+            elif code == 1 and "failed cocotb test" in log:
+                result = "killed"
+            elif code == 1:
+                result = "no kill: the test failed without a failing cocotb test (build or runner error)"
+            else:
+                result = f"no kill: pytest exit {code}"
+    (work / f"{row['id']}.log").write_text(log)
+    if not args.keep:
+        shutil.rmtree(tree)
+    return result
+
+
+def prove_row(row, work, jobs, timeout):
+    """Runs the row's eqy or sby script; returns whether it passed and what was found."""
+    key = row["id"]
+    script = PROOFS / f"{key}.eqy"
+    invariant = INVARIANTS / f"{key}.sby"
+    if not script.is_file() and not invariant.is_file():
+        return False, f"neither {script.relative_to(REPO)} nor {invariant.relative_to(REPO)} exists"
+    folder = work / f"eqy_{key}"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    original = (REPO / row["file"]).read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(original) or original[number - 1].rstrip("\n") != row["old"]:
+        return False, "line gone, nothing proved"
+    mutated = list(original)
+    mutated[number - 1] = row["new"] + "\n"
+    gate_file = folder / Path(row["file"]).name
+    gate_file.write_text("".join(mutated))
+    sources = [REPO / "rtl" / "pkg" / name for name in ("bt_pkg.sv", "bt_bg_pkg.sv", "bt_order_pkg.sv")]
+    sources += sorted((REPO / "rtl").glob("*/*_pkg.sv")) + sorted((REPO / "rtl" / "common").glob("*.sv"))
+    sources += [path for path in sorted((REPO / Path(row["file"]).parent).glob("*.sv"))
+                if not path.name.endswith("_pkg.sv")]
+    gold = list(dict.fromkeys(sources))
+    gate = [gate_file if path == REPO / row["file"] else path for path in gold]
+    (folder / "gold.f").write_text("".join(f"{path}\n" for path in gold))
+    (folder / "gate.f").write_text("".join(f"{path}\n" for path in gate))
+    tool, source = ("eqy", script) if script.is_file() else ("sby", invariant)
+    config = folder / source.name
+    config.write_text(source.read_text().replace("{gold}", str(folder / "gold.f"))
+                      .replace("{gate}", str(folder / "gate.f")).replace("{proofs}", str(source.parent))
+                      .replace("{macros}", " ".join(str(path) for path in MACRO_MODELS))
+                      .replace("{repo}", str(REPO)))
+    code, output = run_group([tool, "-f", "-j", str(jobs), "-d", str(folder / "run"), str(config)], folder, timeout)
+    (work / f"eqy_{key}.log").write_text(output)
+    if code is None:
+        return False, f"{tool} unfinished after {timeout} s"
+    return code == 0, "equivalent" if code == 0 else f"not proved ({tool} exit {code})"
+
+
+def baseline_checks(args, work, selected):
+    """Lints every shipped build and mutated module and runs every named test on an unmutated copy.
+
+    Returns what failed there, keyed by test or by (file list, top), since no row that needs it can be judged.
+    """
     baseline = work / "baseline"
     copy_tree(baseline)
-    checked = {}
-    for row in selected:
-        build = row_build(args, row)
-        key = Path(row["file"]).stem if build.endswith(":-") else build
-        if key in checked:
-            continue
-        built, log = checked[key] = build_check(baseline, build, row)
-        if not built:
-            print(f"mutants: {build} does not build without any mutant, so no mutant can be judged\n{log}")
-            return 1
-    tests = sorted({row["test"] for row in selected})
+    simulated = [row for row in selected if expectation(row["status"]) in ("killed", "survived")]
+    checks = {}
+    for row in simulated:
+        file_list, top = row_build(args, row).split(":")
+        checks[(file_list, module_of(row))] = None
+        if top != "-":
+            checks[(file_list, top)] = None
+
+    def lint(check):
+        built, log = build_check(baseline, *check)
+        return [] if built else [(check, f"{check[1]} does not lint from {check[0]}\n{log}")]
+
+    # tests of one bench run one after another, because they share its build folders
+    groups = {}
+    for row in simulated:
+        groups.setdefault(bench(row["test"]), set()).add(row["test"])
+
+    def run_bench(tests):
+        by_settings = {}
+        for test in sorted(tests):
+            by_settings.setdefault(tuple(sorted(test_command(test)[0].items())), []).append(test)
+        failures = []
+        for same in by_settings.values():
+            batches = [same] if not same[0].split()[:-1] else [[test] for test in same]
+            for batch in batches:
+                code, output = run_test(baseline, batch, args.timeout)
+                if code != 0:
+                    failures += [(test, f"{test} fails\n{output}") for test in batch]
+        return failures
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda test: run_test(baseline, test, args.timeout), tests))
-    for test, (code, output) in zip(tests, outcomes):
-        if code != 0:
-            print(f"mutants: {test} fails without any mutant, so no mutant can be judged\n{output}")
-            return 1
+        ordered = sorted(groups.values(), key=lambda tests: -sum(map(test_cost, tests)))
+        found = [pool.submit(run_bench, tests) for tests in ordered]
+        found += [pool.submit(lint, check) for check in checks]
+        failures = dict(failure for future in found for failure in future.result())
+    for failure in failures.values():
+        print(f"mutants: without any mutant, {failure}")
+    if not args.keep:
+        shutil.rmtree(baseline)
+    return failures
+
+
+def default_jobs():
+    """Rows judged at once: two cores and four GiB each, because a row builds and simulates on two cores."""
+    memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") / 2**30
+    return max(1, min(len(os.sched_getaffinity(0)) // 2, int(memory // 4)))
+
+
+def cpu_seconds():
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
+
+
+def run(args):
+    started, started_cpu = time.monotonic(), cpu_seconds()
+    rows = read_table(args.table)
+    selected = [row for row in rows if (not args.unit or row["unit"] in args.unit)
+                and (not args.id or row["id"] in args.id)]
+    if not selected:
+        print("mutants: no row matches the selection; nothing was run")
+        return 1
+    work = args.work.resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    args.jobs = args.jobs or default_jobs()
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+    print(f"mutants: {len(selected)} rows, {args.jobs} at once", flush=True)
+    unusable = baseline_checks(args, work, selected)
+
+    results = {}
+    lock = threading.Lock()
 
     def judge(row):
-        if row["status"].startswith(("waived", "equivalent")):
-            return row["status"]
-        tree = work / row["id"]
-        copy_tree(tree)
-        target = tree / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        number = int(row["line"])
-        log = ""
-        if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
-            result = "no kill: line gone"
+        begun = time.monotonic()
+        wanted = expectation(row["status"])
+        file_list, top = row_build(args, row).split(":")
+        broken = [key for key in (row["test"], (file_list, module_of(row)), (file_list, top)) if key in unusable]
+        if wanted in ("killed", "survived") and broken:
+            outcome, note = "failure", "no kill: " + unusable[broken[0]].splitlines()[0] + " without any mutant"
+        elif wanted == "waived":
+            outcome, note = "waived", ""
+        elif wanted == "equivalent":
+            proved, note = prove_row(row, work, PROOF_JOBS, args.proof_timeout)
+            outcome, note = ("equivalent", "") if proved else ("failure", note)
+        elif wanted is None:
+            outcome, note = "failure", f"status {row['status']!r} names no expectation"
         else:
-            lines[number - 1] = row["new"] + "\n"
-            target.write_text("".join(lines))
-            built, log = build_check(tree, row_build(args, row), row)
-            if not built:
-                result = "no kill: build error"
+            found = judge_test(args, work, row)
+            if wanted == "killed":
+                outcome, note = ("killed", "") if found == "killed" else ("failure", found)
+            elif found in ("survived", "killed"):
+                outcome = "survivor" if found == "survived" else "changed"
+                note = "" if found == "survived" else "killed, which the status does not record yet"
             else:
-                code, log = run_test(tree, row["test"], args.timeout)
-                if code is None:
-                    result = "no kill: time-out"
-                elif code == 1:
-                    result = "killed"
-                elif code == 0:
-                    result = "survived"
-                else:
-                    result = f"no kill: pytest exit {code}"
-        (work / f"{row['id']}.log").write_text(log)
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {result}", flush=True)
-        if args.record:
-            with table_lock:
-                row["status"] = result
-                write_table(args.table, rows)
-        if not args.keep:
-            shutil.rmtree(tree)
-        return result
+                outcome, note = "failure", found
+            if args.record and found != wanted:
+                with lock:
+                    row["status"] = found
+                    write_table(args.table, rows)
+        with lock:
+            results[row["id"]] = (outcome, note)
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{': ' + note if note else ''} "
+              f"({time.monotonic() - begun:.0f} s)", flush=True)
 
-    # each result is written as it comes, so that a stopped run keeps what it judged
-    table_lock = threading.Lock()
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(zip((row["id"] for row in selected), pool.map(judge, selected)))
-    failed = [key for key, value in results.items()
-              if not (value == "killed" or value.startswith(("waived", "equivalent")))]
-    print(f"{len(results) - len(failed)} killed or waived, {len(failed)} not killed")
-    return 1 if failed else 0
+    # one worker at a time takes a row of the top-level bench, whose build alone needs several GiB
+    queue = sorted(selected, key=lambda row: (not heavy(row), cost(row)))
+    heavy_free = threading.Semaphore(1)
+
+    def take():
+        while True:
+            with lock:
+                if not queue:
+                    return None
+                if heavy(queue[0]) and heavy_free.acquire(blocking=False):
+                    return queue.pop(0)
+                light = next((row for row in queue if not heavy(row)), None)
+                if light:
+                    queue.remove(light)
+                    return light
+            heavy_free.acquire()
+            heavy_free.release()
+
+    def worker():
+        while (row := take()) is not None:
+            try:
+                judge(row)
+            except Exception as error:
+                with lock:
+                    results[row["id"]] = ("failure", f"runner error: {error!r}")
+                print(f"{row['id']} runner error: {error!r}", flush=True)
+            finally:
+                if heavy(row):
+                    heavy_free.release()
+
+    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return report(rows, selected, results, time.monotonic() - started, cpu_seconds() - started_cpu)
+
+
+def report(rows, selected, results, wall, cpu):
+    failures = [(key, note) for key, (outcome, note) in results.items() if outcome == "failure"]
+    waived = [row["id"] for row in rows if expectation(row["status"]) == "waived"]
+    if len(waived) > MAX_WAIVED:
+        failures.append((", ".join(waived), f"{len(waived)} rows waived, at most {MAX_WAIVED} may be"))
+    print()
+    for name in ("decoder", "encoder", "total"):
+        outcomes = [results[row["id"]][0] for row in selected if name in ("total", block(row))]
+        count = {word: outcomes.count(word) for word in ("killed", "equivalent", "waived", "survivor", "changed",
+                                                         "failure")}
+        print(f"{name}: {len(outcomes)} rows, {count['killed']} killed, {count['equivalent']} proved equivalent, "
+              f"{count['waived']} waived, {count['survivor']} known survivors, {count['failure']} failures"
+              + (f", {count['changed']} survivors changed" if count["changed"] else ""))
+    for key, note in failures:
+        print(f"failure {key}: {note}")
+    for key, (outcome, note) in results.items():
+        if outcome == "changed":
+            print(f"record {key}: {note}")
+    print(f"mutants: {wall / 60:.1f} min wall, {cpu / 60:.1f} CPU-minutes")
+    return 1 if failures else 0
 
 
 def prove(args):
@@ -450,46 +703,9 @@ def prove(args):
     failed = []
     for key in args.id:
         row = rows[key]
-        script = PROOFS / f"{key}.eqy"
-        invariant = INVARIANTS / f"{key}.sby"
-        if not script.is_file() and not invariant.is_file():
-            print(f"{key}: neither {script.relative_to(REPO)} nor {invariant.relative_to(REPO)} exists")
-            failed.append(key)
-            continue
-        folder = work / f"eqy_{key}"
-        if folder.exists():
-            shutil.rmtree(folder)
-        folder.mkdir(parents=True)
-        original = (REPO / row["file"]).read_text().splitlines(keepends=True)
-        number = int(row["line"])
-        if number > len(original) or original[number - 1].rstrip("\n") != row["old"]:
-            print(f"{key}: line gone, nothing proved")
-            failed.append(key)
-            continue
-        mutated = list(original)
-        mutated[number - 1] = row["new"] + "\n"
-        gate_file = folder / Path(row["file"]).name
-        gate_file.write_text("".join(mutated))
-        sources = [REPO / "rtl" / "pkg" / name for name in ("bt_pkg.sv", "bt_bg_pkg.sv", "bt_order_pkg.sv")]
-        sources += sorted((REPO / "rtl").glob("*/*_pkg.sv")) + sorted((REPO / "rtl" / "common").glob("*.sv"))
-        sources += [path for path in sorted((REPO / Path(row["file"]).parent).glob("*.sv"))
-                    if not path.name.endswith("_pkg.sv")]
-        gold = list(dict.fromkeys(sources))
-        gate = [gate_file if path == REPO / row["file"] else path for path in gold]
-        (folder / "gold.f").write_text("".join(f"{path}\n" for path in gold))
-        (folder / "gate.f").write_text("".join(f"{path}\n" for path in gate))
-        tool, source = ("eqy", script) if script.is_file() else ("sby", invariant)
-        config = folder / source.name
-        config.write_text(source.read_text().replace("{gold}", str(folder / "gold.f"))
-                          .replace("{gate}", str(folder / "gate.f")).replace("{proofs}", str(source.parent))
-                          .replace("{macros}", " ".join(str(path) for path in MACRO_MODELS))
-                          .replace("{repo}", str(REPO)))
-        result = subprocess.run([tool, "-f", "-j", str(args.jobs), "-d", str(folder / "run"), str(config)],
-                                cwd=folder, capture_output=True, text=True)
-        (work / f"eqy_{key}.log").write_text(result.stdout + result.stderr)
-        verdict = "equivalent" if result.returncode == 0 else f"not proved ({tool} exit {result.returncode})"
+        proved, verdict = prove_row(row, work, args.jobs, args.timeout)
         print(f"{key} {row['unit']} {row['file']}:{row['line']} {verdict}")
-        if result.returncode != 0:
+        if not proved:
             failed.append(key)
     return 1 if failed else 0
 
@@ -505,19 +721,22 @@ def main():
     draw_parser.add_argument("--more", action="store_true", help="add rows to units that already have some")
     draw_parser.add_argument("--seed", type=int, help="draw from this seed instead of the committed random source")
     run_parser = commands.add_parser("run")
-    run_parser.add_argument("--unit", action="append", default=[], help="run this unit's rows, landed or not")
+    run_parser.add_argument("--unit", action="append", default=[], help="run only this unit's rows")
     run_parser.add_argument("--id", action="append", default=[])
     run_parser.add_argument("--work", type=Path, default=REPO / "build" / "mutants")
-    run_parser.add_argument("--build", help="FILE_LIST:TOP for the build check, TOP - for the mutated module; "
-                            "by default the shipped build that holds the row's file")
+    run_parser.add_argument("--build", help="FILE_LIST:TOP of the build check, which lints TOP once and each "
+                            "mutated module from FILE_LIST; by default the shipped build that holds the row's file")
     run_parser.add_argument("--timeout", type=int, default=TIMEOUT_S, help="wall-clock seconds per test run")
     run_parser.add_argument("--record", action="store_true", help="write each result into the status column")
     run_parser.add_argument("--keep", action="store_true", help="keep each mutated copy")
-    run_parser.add_argument("--jobs", type=int, default=2, help="mutants judged at once")
+    run_parser.add_argument("--proof-timeout", type=int, default=PROOF_TIMEOUT_S,
+                            help="wall-clock seconds per proof")
+    run_parser.add_argument("--jobs", type=int, help="rows judged at once; by default from the cores and memory")
     prove_parser = commands.add_parser("prove")
     prove_parser.add_argument("--id", action="append", required=True)
     prove_parser.add_argument("--work", type=Path, default=REPO / "build" / "mutants")
-    prove_parser.add_argument("--jobs", type=int, default=2, help="eqy partitions proved at once")
+    prove_parser.add_argument("--jobs", type=int, default=PROOF_JOBS, help="eqy partitions proved at once")
+    prove_parser.add_argument("--timeout", type=int, default=PROOF_TIMEOUT_S, help="wall-clock seconds per proof")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
