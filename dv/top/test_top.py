@@ -86,13 +86,18 @@ def runner():
     jobs = os.environ.get("BT_BUILD_JOBS") or str(len(os.sched_getaffinity(0)))
     sources = read_file_list("rtl/bt_top.f") + [ROOT / "dv" / "top" / name for name in ("tb_top.sv", "tb_cover.sv")]
 
+    # Verilator joins the generated files into one compile per job, which a one-line change
+    # recompiles whole; BT_OUTPUT_GROUPS=0 keeps them apart, so that ccache serves the rest
+    groups = os.environ.get("BT_OUTPUT_GROUPS")
+    grouping = ["--output-groups", groups] if groups else []
+
     # -O1 on the fast path compiles the top about twice as fast as Verilator's -Os
     flags = os.environ.get("MAKEFLAGS", "")
     os.environ["MAKEFLAGS"] = f"{flags} OPT_FAST=-O1".strip()
     try:
         return shared_build(PortsOnly(), BUILD, int(jobs), sources=sources, hdl_toplevel="tb_top",
                             build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-                                        "-j", jobs])
+                                        "-j", jobs, *grouping])
     finally:
         os.environ["MAKEFLAGS"] = flags
 
