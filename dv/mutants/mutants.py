@@ -84,21 +84,21 @@ TIMEOUT_S = 2400
 PROOF_TIMEOUT_S = 1800
 PROOF_JOBS = 2
 
-# seconds of a row with ccache warm, by the start of its test's node, to order the rows
+# wall seconds of a row with ccache warm, by the start of its test's node, to order the rows
 COST = {
+    "dv/unit/disp": 10,
+    "dv/unit/csr": 12,
+    "dv/unit/ingest": 15,
     "dv/unit/common": 20,
-    "dv/unit/disp": 40,
-    "dv/unit/csr": 40,
-    "dv/unit/out": 40,
-    "dv/unit/enc_": 60,
-    "dv/unit/ingest": 60,
-    "dv/unit/load": 60,
-    "dv/unit/jobq": 90,
-    "dv/unit/chk/test_chk": 80,
-    "dv/unit/rrec": 120,
-    "dv/unit/harq": 150,
-    "dv/unit/dec": 250,
-    "dv/unit/chk/test_core": 400,
+    "dv/unit/enc_": 20,
+    "dv/unit/chk/test_chk": 20,
+    "dv/unit/out": 30,
+    "dv/unit/load": 30,
+    "dv/unit/rrec": 40,
+    "dv/unit/jobq": 60,
+    "dv/unit/harq": 60,
+    "dv/unit/dec": 100,
+    "dv/unit/chk/test_core": 150,
     "dv/top": 600,
 }
 DEFAULT_COST = 300
@@ -599,6 +599,10 @@ def run(args):
     args.jobs = args.jobs or default_jobs()
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
+
+    # the top's mutants differ from its baseline in a few of its generated files, which are
+    # compiled alone so that ccache serves the others
+    os.environ.setdefault("BT_OUTPUT_GROUPS", "0")
     print(f"mutants: {len(selected)} rows, {args.jobs} at once", flush=True)
     unusable = baseline_checks(args, work, selected)
 
