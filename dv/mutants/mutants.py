@@ -19,7 +19,6 @@ RTL the invariant that hides the change. A script names the macro models as {mac
 """
 
 import argparse
-from concurrent.futures import ThreadPoolExecutor
 import csv
 import hashlib
 import os
@@ -525,13 +524,12 @@ def prove_row(row, work, jobs, timeout):
     return code == 0, "equivalent" if code == 0 else f"not proved ({tool} exit {code})"
 
 
-def baseline_checks(args, work, selected):
-    """Lints every shipped build and mutated module and runs every named test on an unmutated copy.
+def baseline_checks(args, baseline, selected, unusable):
+    """Checks on an unmutated copy that a row needs before it can be judged.
 
-    Returns what failed there, keyed by test or by (file list, top), since no row that needs it can be judged.
+    Returns the checks as tasks, and for each test and each (file list, top) an event that is set
+    once it has run. What fails goes into unusable under the same key.
     """
-    baseline = work / "baseline"
-    copy_tree(baseline)
     simulated = [row for row in selected if expectation(row["status"]) in ("killed", "survived")]
     checks = {}
     for row in simulated:
@@ -539,39 +537,40 @@ def baseline_checks(args, work, selected):
         checks[(file_list, module_of(row))] = None
         if top != "-":
             checks[(file_list, top)] = None
+    done = {key: threading.Event() for key in checks}
 
     def lint(check):
-        built, log = build_check(baseline, *check)
-        return [] if built else [(check, f"{check[1]} does not lint from {check[0]}\n{log}")]
+        try:
+            built, log = build_check(baseline, *check)
+            if not built:
+                unusable[check] = f"{check[1]} does not lint from {check[0]}\n{log}"
+        except Exception as error:
+            unusable[check] = f"the lint of {check[1]} did not run: {error!r}"
+        finally:
+            done[check].set()
 
-    # tests of one bench run one after another, because they share its build folders
+    # tests of one bench run one after another, because they share its build folders, and
+    # single tests go first, so that their rows can start
     groups = {}
     for row in simulated:
         groups.setdefault(bench(row["test"]), set()).add(row["test"])
+        done[row["test"]] = threading.Event()
 
     def run_bench(tests):
-        by_settings = {}
-        for test in sorted(tests):
-            by_settings.setdefault(tuple(sorted(test_command(test)[0].items())), []).append(test)
-        failures = []
-        for same in by_settings.values():
-            batches = [same] if not same[0].split()[:-1] else [[test] for test in same]
-            for batch in batches:
-                code, output = run_test(baseline, batch, args.timeout)
+        for test in sorted(tests, key=lambda test: (test_cost(test), test)):
+            try:
+                code, output = run_test(baseline, [test], args.timeout)
                 if code != 0:
-                    failures += [(test, f"{test} fails\n{output}") for test in batch]
-        return failures
+                    unusable[test] = f"{test} fails\n{output}"
+            except Exception as error:
+                unusable[test] = f"{test} did not run: {error!r}"
+            finally:
+                done[test].set()
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        ordered = sorted(groups.values(), key=lambda tests: -sum(map(test_cost, tests)))
-        found = [pool.submit(run_bench, tests) for tests in ordered]
-        found += [pool.submit(lint, check) for check in checks]
-        failures = dict(failure for future in found for failure in future.result())
-    for failure in failures.values():
-        print(f"mutants: without any mutant, {failure}")
-    if not args.keep:
-        shutil.rmtree(baseline)
-    return failures
+    ordered = sorted(groups.values(), key=lambda tests: -sum(map(test_cost, tests)))
+    tasks = [lambda tests=tests: run_bench(tests) for tests in ordered]
+    tasks += [lambda check=check: lint(check) for check in checks]
+    return tasks, done
 
 
 def default_jobs():
@@ -604,7 +603,10 @@ def run(args):
     # compiled alone so that ccache serves the others
     os.environ.setdefault("BT_OUTPUT_GROUPS", "0")
     print(f"mutants: {len(selected)} rows, {args.jobs} at once", flush=True)
-    unusable = baseline_checks(args, work, selected)
+    baseline = work / "baseline"
+    copy_tree(baseline)
+    unusable = {}
+    checks, checked = baseline_checks(args, baseline, selected, unusable)
 
     results = {}
     lock = threading.Lock()
@@ -613,7 +615,10 @@ def run(args):
         begun = time.monotonic()
         wanted = expectation(row["status"])
         file_list, top = row_build(args, row).split(":")
-        broken = [key for key in (row["test"], (file_list, module_of(row)), (file_list, top)) if key in unusable]
+        needed = [key for key in (row["test"], (file_list, module_of(row)), (file_list, top)) if key in checked]
+        for key in needed:
+            checked[key].wait()
+        broken = [key for key in needed if key in unusable]
         if wanted in ("killed", "survived") and broken:
             outcome, note = "failure", "no kill: " + unusable[broken[0]].splitlines()[0] + " without any mutant"
         elif wanted == "waived":
@@ -645,22 +650,32 @@ def run(args):
     queue = sorted(selected, key=lambda row: (not heavy(row), cost(row)))
     heavy_free = threading.Semaphore(1)
 
+    def ready(row):
+        file_list, top = row_build(args, row).split(":")
+        keys = (row["test"], (file_list, module_of(row)), (file_list, top))
+        return all(checked[key].is_set() for key in keys if key in checked)
+
+    # the baseline goes first, then rows whose checks are done; a worker with nothing to take waits
     def take():
         while True:
             with lock:
+                if checks:
+                    return checks.pop(0)
                 if not queue:
                     return None
-                if heavy(queue[0]) and heavy_free.acquire(blocking=False):
+                if heavy(queue[0]) and ready(queue[0]) and heavy_free.acquire(blocking=False):
                     return queue.pop(0)
-                light = next((row for row in queue if not heavy(row)), None)
+                light = next((row for row in queue if not heavy(row) and ready(row)), None)
                 if light:
                     queue.remove(light)
                     return light
-            heavy_free.acquire()
-            heavy_free.release()
+            time.sleep(2)
 
     def worker():
         while (row := take()) is not None:
+            if callable(row):
+                row()
+                continue
             try:
                 judge(row)
             except Exception as error:
@@ -676,6 +691,10 @@ def run(args):
         thread.start()
     for thread in threads:
         thread.join()
+    for failure in unusable.values():
+        print(f"mutants: without any mutant, {failure}")
+    if not args.keep:
+        shutil.rmtree(baseline)
     return report(rows, selected, results, time.monotonic() - started, cpu_seconds() - started_cpu)
 
 
