@@ -338,17 +338,70 @@ Mutants
 ``dv/mutants/mutants.csv`` lists one-line faults planted in the RTL on purpose. They are
 deliberate test bugs and are only ever applied to a copy of the repository. Each row gives
 the unit, the file and line, the original and the mutated text, the test that must catch
-the fault and its result. ``make mutants`` applies each row to its own copy and runs the
-row's test there under ``pytest -x``. Before any row is judged, every test named by the
-selected rows must pass on an unmutated copy.
+the fault and its status. CI runs ``make mutants``, which judges every row of the table
+against its status:
 
-A failing test kills the mutant, and so does a bench's cycle watchdog or a failed
-assertion. A copy that fails the lint of the whole top (``rtl/bt_top.f``), a test that
-runs past the 40-minute wall-clock limit and a crash of pytest are not kills. The decoder
-rows name ``test_dec.py::test_small`` and the check and core rows name ``test_chk.py``,
-because the full-size decoder and core tests take 30 to 40 minutes, and each common row
-names the one case of its module. A row that survives its short test is run again with
-the unit's longer test, and its status says where that was not done.
+======================================== ============================== ========================
+Status                                   Run                            Passes when
+======================================== ============================== ========================
+``killed``                               the row's test on its own copy a cocotb test fails
+``killed only through the simulator``    the row's test on its own copy a cocotb test fails
+``equivalent``                           the row's eqy or sby script    the proof passes
+``waived``                               none                           at most two rows are
+                                                                        waived
+``survived``                             the row's test on its own copy always; a kill is
+                                                                        printed as a change to
+                                                                        record
+======================================== ============================== ========================
+
+A row's copy first has the mutated module linted from the file list of the shipped block
+that holds it, and the test then runs under ``pytest -x``. A failing cocotb test kills the
+mutant, and so do a bench's cycle watchdog and a failed assertion. A lint error, a line
+that no longer holds the row's old text, a run past the 40-minute wall-clock limit and a
+pytest failure without a failing cocotb test (a build or runner error) are not kills, and
+each fails the target. So does a proof that fails or has not finished after 30 minutes.
+Both shipped tops and every mutated module are also linted, and every named test run, on an
+unmutated copy. A row is judged only once the checks it needs have run there, and a row
+whose test fails on the unmutated copy fails the target. At the end the target prints one
+line of counts for the decoder rows, one for the encoder rows (units ``bt_enc_*``) and one
+for all rows, then each failure with its reason, and exits non-zero on any failure.
+``--id`` and ``--unit`` select rows, and ``--record`` writes a result that differs from the
+status into the table.
+
+Each row names the single test that kills it. For a bench that runs every cocotb test in
+one simulation (``csr``, ``disp``, ``out``, ``harq``, ``rrec``, ``load`` and
+``test_chk.py``), the test column sets ``BT_COCOTB_TESTS`` ahead of the pytest node, for
+example ``BT_COCOTB_TESTS=reset_state dv/unit/harq/test_harq.py::test_harq``. The bench
+then runs only the named tests and checks that exactly that many ran. The head of the table
+lists the rows whose test was narrowed, and from which bench. The test of a narrowed row is
+the first that failed in a run of the row against its whole bench.
+
+Every row builds its bench in its own copy. ccache (``OBJCACHE``, which the Makefile
+exports and the script sets when it is unset) serves each generated C++ file that the fault
+leaves unchanged, so a unit row costs its simulation and a few compiles. The script also
+sets ``BT_OUTPUT_GROUPS=0``, which has the top-level bench compile each file that Verilator
+generates on its own instead of joining them into one compile per job. A fault in
+``bt_top.sv`` changes six of the 194 files, and ccache serves the others. Rows are judged
+on ``MUTANT_JOBS`` workers, by default one per two cores and per 4 GiB of memory. The rows
+of the top-level bench go first and one at a time, because the top's build takes several
+GiB, and the other rows follow cheapest first.
+
+On the shared eight-core machine at a load average of about 15 from other work, ``make
+mutants`` with ``MUTANT_JOBS=3`` and ``BT_BUILD_JOBS=3`` judged all 134 rows of commit
+0d55f58 in 50 minutes and 151 CPU-minutes: 114 killed, 16 proved equivalent, 2 waived, 2
+known survivors (M41, M67) and no failure. Its workers spent 52 minutes on the 16 proofs
+(M32, M70, M138 and M151 took 9 to 10 minutes each), 24 minutes on the six top-level rows
+(about four minutes each with ccache warm), 37 minutes on the 81 other decoder rows and 12
+minutes on the 31 encoder rows. The aim of 15 minutes on eight cores and 60 CPU-minutes is
+not met, and the target has not been timed on an idle machine.
+
+The row's lint elaborates the mutated module alone, with its default parameters, rather
+than the whole top, whose lint takes about 80 CPU-seconds. The unmutated top is linted
+once per run. The decoder rows name ``test_dec.py::test_small`` cases and the check and
+core rows name ``test_chk.py``, because the full-size decoder and core tests take 30 to 40
+minutes, and each common row names the one case of its module. A row that survives its
+short test is run again with the unit's longer test, and its status says where that was
+not done.
 
 Three rows gained a check after surviving. M93 names ``test_small[rom_contention]``, where
 the decoder bench asserts that the base-graph ROM never serves a port twice in a row while
@@ -499,7 +552,7 @@ Where tests run
 ---------------
 
 CI runs ``.ci/run``, which installs the packages it uses and calls
-``make -k lint test elab test-sim2 formal``. ``make test`` runs every unit bench and every
+``make -k lint test elab test-sim2 formal mutants``. ``make test`` runs every unit bench and every
 top-level test under pytest on as many workers as ``nproc`` reports (``JOBS`` sets
 another count). ``dv/conftest.py`` orders the tests by a table of their run times, longest
 first. The pytest scheduler gives each worker two tests at the start and one more as each
