@@ -75,13 +75,14 @@ which tests check against the two interface chapters' register tables.
 
 ## Building and testing
 
-The test command is `make lint test elab test-sim2 formal`, which `.ci/run` calls after
-installing the packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi,
+The test command is `make lint test elab test-sim2 formal mutants`, which `.ci/run` calls
+after installing the packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi,
 cocotbext-apb, py3gpp, NumPy, pytest and pytest-xdist is needed, plus Verilator 5.052,
-slang and SymbiYosys. `make test` runs on as many workers as `nproc` reports (`JOBS` sets
-another count), hands the longest tests out first, builds each Verilator model once, and
-ends with the CPU seconds of its longest tests. The test plan (section Where tests run)
-lists the tests that run outside CI and the cases that CI runs shorter.
+slang, Yosys, SymbiYosys, eqy and ccache. `make test` runs on as many workers as `nproc`
+reports (`JOBS` sets another count), hands the longest tests out first, builds each
+Verilator model once, and ends with the CPU seconds of its longest tests. The test plan
+(section Where tests run) lists the tests that run outside CI and the cases that CI runs
+shorter.
 
 | Target | What it does |
 |---|---|
@@ -95,7 +96,7 @@ lists the tests that run outside CI and the cases that CI runs shorter.
 | `make coverage` | line, branch and functional coverage of every bench, per unit |
 | `make accuracy` | bit-true model against a floating-point decoder in NumPy |
 | `make model` | the HARQ ordering models (Murphi) |
-| `make mutants` | planted one-line faults (`dv/mutants/mutants.csv`, deliberate test bugs applied to a copy of `rtl/`) against their tests |
+| `make mutants` | every planted one-line fault of `dv/mutants/mutants.csv` (deliberate test bugs applied to a copy of `rtl/`) judged against its status, with counts per block; `MUTANT_JOBS` sets the rows judged at once |
 | `make synth`, `make synth-top` | every unit, and the whole top, synthesized with its macros and timed at both corners |
 | `make synth-enc_top`, `make pnr-enc` | the whole encoder synthesized flat and timed, and the encoder's units laid out one by one (`make synth` and `make equiv` include the encoder's units) |
 | `make equiv`, `make equiv-routed` | each synthesized or routed unit netlist proved equal to its RTL |
@@ -130,7 +131,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `make accuracy` | `704c9d3` (same model and script) | all four gaps within 0.25 dB, 29 minutes |
 | `make coverage` | `9a8f6a0` | passed, 107 bench tests, 27 minutes on three workers |
 | `make regress SEEDS=20` | `39273d9` | every seed passed, 11 minutes |
-| `make mutants` | rows on the commits the table records, with the release RTL or, for the last four proofs, the RTL with registered unit boundaries | 83 killed, 11 proved equivalent, 2 waived, 2 survive |
+| `make mutants` (`MUTANT_JOBS=3`, `BT_BUILD_JOBS=3`) | `0d55f58` | all 134 rows as their status says: 114 killed, 16 proved equivalent, 2 waived, 2 known survivors, no failure; 50 minutes and 151 CPU-minutes on the eight-core machine at a load average of about 15 |
 | `make synth` | `3aa4c85` for the nine units laid out, earlier for `bt_dec` and `bt_core` (same RTL, SDC and synthesis script) | every unit meets 2,500 ps |
 | `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists (same RTL and synthesis figures on this branch), settings of `da81c15` for the nine units, of `39273d9` for `bt_dec` and `bt_core` | clean for 5 of 9 units; the other four meet timing and miss by overflow or DRC, below |
 | `make equiv-routed` (as `make equiv-routed EQUIV_ROUTED_UNITS=<unit>` for each unit) | settings of `da81c15` | all nine routed netlists proved equal to their RTL, the five clean ones and the four that miss |
@@ -155,7 +156,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
-| Mutants killed or proved equivalent | every row but two waived | 98 of 98 rows judged: 83 killed (1 of them only through a simulator fault), 11 proved equivalent, 2 waived, 2 survive (M41, M67) | `make mutants`, `python3 dv/mutants/mutants.py prove` |
+| Mutants killed or proved equivalent | every row but two waived | 98 of 98 decoder rows judged: 83 killed (M16 only through a simulator fault), 11 proved equivalent, 2 waived, 2 survive (M41, M67) | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 73 minutes on `9a8f6a0` at a load average of 14 to 22 | `.ci/run` |
 
 ### Encoder
@@ -178,7 +179,8 @@ other runs, as the last column gives.
 | Whole encoder laid out clean | no target beyond the units | not clean after three attempts: every net routed, no DRC violation, 1 track of overflow, hold -1.6 ps at BC | `make pnr-run PNR_UNIT=enc_top PNR_SYNTH=0` |
 | Encoder unit netlists proved equal to their RTL | every unit | all six synthesized netlists; routed netlists of the earlier layouts and the current `bt_enc_ldpc` layout | `make equiv`, `make equiv-routed` |
 | Encoder netlists through reset from unknown state | every control output known | all six units and the whole encoder | `make gate-reset` |
-| Encoder mutants killed or proved equivalent | every row | 36 rows, six per unit: 31 killed (M143 only through a simulator fault), 5 proved equivalent (M128, M129, M137, M138 by sby, M151 by eqy), none surviving, no waiver | `make mutants`, `python3 dv/mutants/mutants.py prove` |
+| Encoder mutants killed or proved equivalent | every row | 36 rows, six per unit: 31 killed (M143 only through a simulator fault), 5 proved equivalent (M128, M129, M137, M138 by sby, M151 by eqy), none surviving, no waiver | `make mutants` |
+| `make mutants` in CI | 15 minutes on eight cores, under 60 CPU-minutes | 50 minutes and 151 CPU-minutes at three rows at once on the shared eight-core machine (load average about 15); 52 of the workers' minutes went to the proofs; not timed on an idle machine | `make mutants` |
 
 ## Known issues
 
@@ -274,12 +276,15 @@ Each line names the issue and its reason or best figure.
   answers every write within 8 cycles, or covers any answer time only while fewer than 64
   writes are outstanding. `wr_queue` is the longest proof in CI, with its induction step
   checked one assertion at a time by the team's own script on the model that sby writes.
-- Mutants: every row of `dv/mutants/mutants.csv` has a result: 83 killed, 11 proved
-  equivalent, 2 waived and 2 surviving (`make mutants`). The `bt_disp` and `bt_csr` rows were judged on
-  an earlier commit whose RTL is the same for those units, with a lint of their own module
-  only, where later rows lint the whole top. The registered unit boundaries moved the lines
-  of M36, M37, M76, M102 to M107 and M113, which were repointed to their unchanged text and
-  not run again on the new RTL.
+- Mutants: `make mutants` judged every row of `dv/mutants/mutants.csv` on `0d55f58`: 114
+  killed, 16 proved equivalent, 2 waived and 2 surviving, in 50 minutes and 151
+  CPU-minutes, which misses the aim of 15 minutes on eight cores and 60 CPU-minutes. A
+  row's lint elaborates the mutated module alone with its default parameters, not the whole
+  top, so a fault whose lint error shows only under the parameters the top gives would be
+  run instead of failing the target. Each killed row runs only the test that killed it
+  when the row ran against its whole bench; that test alone was confirmed to kill it.
+  Every named test also runs once on an unmutated copy, which repeats work that `make test`
+  has done earlier in the same CI run.
 - Mutants surviving: M41 (`bt_jobq_sched` entry time written without the ready term,
   `dv/unit/jobq`). It changes behaviour only if the job queue offers a job to a full
   scheduler queue, which the scheduler's `enqueue_has_room` assertion rules out in every
