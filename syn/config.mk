@@ -40,7 +40,11 @@ utilization_core = 35
 export CORE_UTILIZATION = $(or $(utilization_$(BT_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.60
+# bt_core's global routing overflowed in the middle of its die, where the decoder's lane logic
+# sits between the macro columns at the density the other units take, so its cells are spread
+# further and it also routes on M8
+place_density_core = 0.45
+export PLACE_DENSITY = $(or $(place_density_$(BT_UNIT)),0.60)
 
 # Units with fakeregfile_128x64 columns keep more room to the left and right of each macro, where
 # its pins are, because global routing overflowed next to those pins with 2 um.
@@ -63,6 +67,7 @@ export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
 # M8.
 routing_top_harq = M8
 routing_top_load = M8
+routing_top_core = M8
 export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
