@@ -254,6 +254,33 @@ Before the boundary change the top met its estimate by 6 ps and missed by 141 ps
 on a path from the header unit's done queue (``u_out.hdr.done_fifo.write_ptr_r``) through
 the abort lookup of ``bt_jobq`` to the next-block register of a core's decoder control.
 
+A second attempt changed the RTL at every path that had failed in any run: the scheduler
+took its time for the waits together with the head stamps, ``bt_harq_read`` formed both
+landing counts ahead of the address handshake, ``bt_out_wr`` formed the head-write and
+header readies from their own picks, each core registered its abort and ROM inputs, the
+top registered the HARQ read address and write response at its ports, ``bt_jobq_segment``
+decoded the k0 factor as a job was taken, and the drain formed its byte strobes by
+comparison. Every path it changed then had 116 ps or more, and the tests of the units
+it touched, the core bench, all top-level tests and the round trip passed. Four runs of
+``make synth-top`` gave these slacks:
+
+============================================ ============ ==============
+RTL                                          Estimate     Unrepaired
+============================================ ============ ==============
+shipped (the run above repeated)             +67          -101.2
+part of the changes, first run               +54          +2.4
+part of the changes, second run              +23          -164.5
+all changes                                  -6           -125.8
+============================================ ============ ==============
+
+Each run failed on other paths inside units (the HARQ write response into its retire
+count, the k0 dividend, the drain token, the burst address of ``bt_ingest_issue``, the
+burst former of ``bt_out``), because synthesis re-draws its gate order whenever the source
+changes, and the same RTL gave -4.8/-78.3 ps in one run and +67/-101.2 ps in the next. The
+changed RTL met neither figure reliably, added a cycle to the cores' aborts and to the HARQ
+read ports, and would have left the unit layouts and their proofs stale, so it was not kept.
+Meeting the target needs more margin than that spread on many paths of several units.
+
 The table gives the worst unrepaired path between each pair of units, and from ports, from
 ``build/syn/top/endpoints.rpt``. A slice or pipeline register of ``bt_top`` counts as the
 receiving side. Paths that start at a port of the top take the 40 % of the period that the
@@ -488,8 +515,9 @@ never counted as clean.
 The rows of the nine units were laid out on this branch with the settings that
 ``syn/config.mk`` and ``syn/bt_top.sdc`` now hold, from the netlists of ``make synth``, which
 the changed SDC leaves as they were (``bt_chk``, ``bt_rrec`` and ``bt_disp`` gave the cells
-and slacks of the synthesis table again). The rows of ``bt_core`` and ``bt_dec`` are those of
-the release, with its SDC and settings.
+and slacks of the synthesis table again). The row of ``bt_core`` is its second layout with
+these settings, described below, and the row of ``bt_dec`` is that of the release, with its
+SDC and settings.
 
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
@@ -504,7 +532,7 @@ bt_chk    22,281  6      8,849     3 (2)         0          268      347      17
 bt_rrec   108,681 96     81,694    18 (13)       0          601      1,087    38      2       finished         6        pnr-run
 bt_harq   79,372  44     44,512    6 (4)         4          98       265      28      7       finished         6        pnr-run
 bt_load   107,852 24     172,800   310 (281)     6          302      363      31      7       finished         6        pnr-run
-bt_core   891,060 242    597,294   -             -          2        623      33      -1      global routing   3        pnr-stage
+bt_core   877,026 242    597,336   41 (40)       0          298      912      -6      -19     finished         5        pnr-run  
 bt_dec    737,328 212    281,655   1,003 (802)   0          138      837      22      -5      finished         2        pnr-run
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 
@@ -742,8 +770,47 @@ buffer at each macro pin that a register drives, some 1,900 in ``bt_harq`` and 5
 ``bt_load``, and the core has 242 macros. ``bt_load`` inside the core still overflows by
 hundreds of tracks on its own.
 
-The top around four cores needs the abstract of a finished core layout (LEF and Liberty),
-and no core layout finished. The top was therefore not laid out.
+Two more core layouts were made with the port delays taken from a register, on four cores
+(``make pnr-run PNR_UNIT=core``). Both route every net with no DRC violation.
+
+============================= ================== ==================
+Figure                        Fourth attempt     Fifth attempt
+============================= ================== ==================
+placement density             0.60               0.45
+top routing layer             M7                 M8
+cells after routing           853,882            877,026
+clock tree latency (ps)       775 to 802         557 to 583
+hold buffers, clock tree      24,461             14,762
+hold buffers, global routing  8,810              18,366
+overflow (tracks)             18,439             41
+edges over capacity           14,939             40
+router DRC                    0                  0
+WC setup, BC setup (ps)       +247, +870         +298, +912
+WC hold, BC hold (ps)         +39, +7            -6, -19
+layout wall time (min)        66                 30
+detailed routing peak (GB)    11.3               12.4
+============================= ================== ==================
+
+The fourth attempt took the settings above, at the release's density of 0.60, on the
+netlist of the shipped RTL. The worst hold miss after its clock tree was 29 ps, at the data
+pins of the pool and app memories, which is the macros' own 50 ps of hold, and the 822 ps
+misses of the release are gone. Its overflow lay almost wholly in the middle of the die,
+about 200 by 150 µm where the decoder's lane logic is packed between the macro columns,
+in both directions. The standard cells fill only 16 % of the core, so the fifth attempt
+spreads them to a placement density of 0.45 and routes on M8 as well (``place_density_core``
+and ``routing_top_core`` in ``syn/config.mk``), which leaves 41 tracks of overflow. Its hold
+misses are between neighbouring registers of a check node unit (``message_rc_r`` to
+``message_rd_r``), whose clocks differ by about 43 ps after routing while the hold repair
+ran on the clock tree's estimate before routing. A hold margin in the repair, or repair
+after detailed routing, would be the next step.
+
+The fifth attempt was made from a netlist of the second attempt at the whole top's timing,
+whose core registers its abort and ROM inputs (877,026 cells after routing), and that RTL
+was not kept (section Whole top). It has not been repeated on the shipped
+core. Neither layout is clean, so neither routed netlist has an equivalence proof.
+
+The top around four cores needs the abstract of a clean core layout (LEF and Liberty), and
+no core layout is clean. The top was therefore not laid out.
 
 Not run
 -------
@@ -765,7 +832,8 @@ Not run
 - ``make equiv-routed`` has not run through all its units in one go. It ran on the routed
   netlist of every unit in the layout table, each as ``make equiv-routed
   EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.
-- The core has not been laid out with the settings that ``syn/config.mk`` now holds, and
+- The core's layout with the settings that ``syn/config.mk`` now holds was made from a
+  netlist whose core registers its abort and ROM inputs, not from the shipped RTL, and
   ``bt_dec`` has not been laid out again since the release.
 - The reorganisation of ``bt_load``'s buffers, a floorplan with channels between its macro
   columns, a macro placement script for the core and a hierarchical core flow were not

@@ -414,11 +414,25 @@ dones never meet, because each follows its block's last word into the reorder bu
 port takes one word per cycle.
 
 A row that no test can observe is proved equivalent with
-``python3 dv/mutants/mutants.py prove --id M..``. A script in ``dv/mutants/eqy`` has eqy
-read the original module as gold and the mutated copy as gate, and prove every partition
-with its sby strategy, k-induction to depth 10. The proofs first used eqy's sat strategy,
-which passed a one-register design that loads ``x`` against the same design loading
-``!x``. The sby strategy fails that pair, and every proof was run again with it.
+``python3 dv/mutants/mutants.py prove --id M..``, which ``make mutants`` runs for every
+row whose status is ``equivalent``. There are three kinds of script.
+
+A row whose extra loop pass only writes past the top of a vector (M16, M29, M43, M67, M143
+and M151) has an sby script that reads the original and the mutated module, keeps the
+unchanged submodules as shared black boxes, turns every undefined value into a free input,
+and pairs the two netlists with yosys's ``equiv_make`` and ``equiv_struct``. The write past
+the vector is dropped at elaboration, so every pair merges cell for cell and no assertion
+is left for sby to prove. A pair that does not merge becomes an assertion, which abc's PDR
+must prove. For each row a copy whose extra pass writes a real element instead (lane 0,
+as the simulator does, for M16 and M67) or whose loop skips the first element fails the same
+script, which shows that the script can fail. These scripts replace the eqy proofs of M29,
+M43 and M151 and the unfinished proofs of M16, M67 and M143.
+
+M32 and M99 keep scripts in ``dv/mutants/eqy``, which have eqy read the original module as
+gold and the mutated copy as gate and prove every partition with its sby strategy,
+k-induction to depth 10. The proofs first used eqy's sat strategy, which passed a
+one-register design that loads ``x`` against the same design loading ``!x``. The sby
+strategy fails that pair, and every proof was run again with it.
 
 Some rows change behaviour only in states that the design never reaches. For these a
 script in ``dv/mutants/sby`` has sby prove the invariant that hides the change on the
@@ -431,14 +445,21 @@ converting the trace.
 ===== ========================================================== ===========================
 Row   Fault                                                      Why it changes nothing
 ===== ========================================================== ===========================
-M29   the hazard loop runs once more, past the reorder slots     writes out of range are
+M16   the data path's lane-inside loop runs one lane past        sby, merged cell for cell:
+      ``LANES``                                                  writes out of range are
                                                                  dropped
-M32   a quotient equal to N takes the other branch               both branches give N
-M43   the ring loop runs once more, past the rings               writes out of range are
-                                                                 dropped
-M99   the register slice pushes without its ready term           both uses of the push need
-                                                                 an empty skid register, so
-                                                                 the ready is high
+M67   the hard-decision loop runs one lane past ``LANES``        sby, merged cell for cell:
+                                                                 the out-of-range read feeds
+                                                                 only the dropped write
+M29   the hazard loop runs once more, past the reorder slots     sby, merged cell for cell
+M43   the ring loop runs once more, past the rings               sby, merged cell for cell
+M143  the encoder's row loop runs once more, past the rows       sby, merged cell for cell
+M151  the encoder's header loop runs once more, past the job     sby, merged cell for cell
+      slots
+M32   a quotient equal to N takes the other branch               eqy: both branches give N
+M99   the register slice pushes without its ready term           eqy: both uses of the push
+                                                                 need an empty skid register,
+                                                                 so the ready is high
 M65   the data path's busy output drops ``count_a_valid_r``      sby: it is only set with
                                                                  ``rf_valid_r``, which stays
                                                                  in the output
@@ -456,8 +477,6 @@ M45   the soft-bit stream resets ``s1_valid_r`` to 1             sby: after rese
                                                                  before any beat that uses it
 M94   the ROM word loop runs one entry past a word               sby miter: the original and
                                                                  the mutated ROM agree
-M151  the encoder's header loop runs once more, past the job     eqy: writes out of range are
-      slots                                                      dropped
 M128  the encoder packer's done flag is set in reset             sby: the segmenter is never in
                                                                  its drain state in the cycle
                                                                  after a reset
@@ -475,6 +494,11 @@ M138  a parity step issues while a core step is in the shifter   sby: no core st
                                                                  offered (k-induction)
 ===== ========================================================== ===========================
 
+The cell-for-cell proofs hold from any equal power-up state of the two halves, since merged
+registers share one state, and ``equiv_struct`` also merges undefined values of the same
+shape with each other. They rely on the front end dropping the out-of-range writes, as the
+language requires, and on slang's ``--keep-hierarchy``, which slang marks experimental.
+
 M45 assumes that every block given to the
 stream has at least one buffer beat, which the segmentation's ``lengths_fit`` assertion
 (a nonzero ``E`` for every block) gives in simulation. Under that assumption ``previous_r``
@@ -491,62 +515,68 @@ are waived with the reasons given in their rows.
 
 M41, the scheduler writing a job's entry time without its ready term, survives. The
 mutated line differs only when the job queue offers a job to a full scheduler queue, which
-the scheduler's ``enqueue_has_room`` assertion rules out in every simulation. eqy's sby
-strategy proved 1,941 of 8,085 partitions of a wrapper before it was stopped after an hour.
-``dv/mutants/sby/M41.sby`` states that assertion as an invariant of the whole of
-``bt_jobq`` with the RAM outputs left free, and abc's PDR had not finished after 40 minutes.
-The same invariant on the scheduler alone, given that no job is offered twice before it is
-picked, had not finished after 18 minutes.
-
-M67, the hard-decision loop of ``bt_dpath`` run one lane past its vector, survives as well.
-By the language rules the extra write is dropped. ``dv/mutants/sby/M67.sby`` builds the same
-miter as M94 with the register-file macros as black boxes and the data path's own arrays
-mapped to registers, but three of the miter's output comparisons stay after the merge, and
-the proof had not finished after 30 minutes. eqy had not finished the row's partitions in
-30 minutes either.
+the scheduler's ``enqueue_has_room`` assertion rules out in every simulation. No run has
+shown that state reachable. ``dv/mutants/sby/M41.sby`` states the assertion as an invariant
+of the whole of ``bt_jobq``, with a helper assertion that bounds the jobs held in fetch,
+parse, segmentation and the queues by the identifiers in use, an assumption that the output
+unit returns an identifier only for a job it holds, and the segmentation's data registers
+and the scheduler's choice cut free. k-induction at depth 2 passes its base case, but its
+induction step had not returned after 10 minutes, and abc's PDR reached frame 28 in 15
+minutes without a result. Earlier, eqy's sby strategy proved 1,941 of 8,085 partitions of a
+wrapper before it was stopped after an hour. ``make mutants`` runs the row's test and
+reports it as a known survivor.
 
 The HARQ bench stops a run after 20,000 cycles without a handshake at its ports, far above
 its longest decode of 1,500 cycles. A mutant that hangs the unit then ends at that
 watchdog instead of the wall-clock limit.
 
 Verilator 5.052 writes an index past the top of a packed vector into its lowest element,
-where the language drops the write. M16 runs a loop one element past such a vector and was
-killed only through that fault. It counts as killed below, although by the language rules
-it is equivalent.
+where the language drops the write. M16 and M143 run a loop one element past such a vector
+and were killed only through that fault. Both are now proved equivalent and counted so, and
+their tests are no longer run.
 
-============= ==== ====== ========== ====== ======== ================
-Unit          Rows Killed Equivalent Waived Survived Ran on
-============= ==== ====== ========== ====== ======== ================
-``common``    6    5      1          0      0        cda2e72
-``bt_dsched`` 7    6      0          1      0        cda2e72
-``bt_dpath``  7    5      1          0      1        cda2e72
-``bt_bg_rom`` 6    3      3          0      0        cda2e72, 043a2fb
-``bt_chk``    6    5      1          0      0        d8bb059
-``bt_core``   6    6      0          0      0        d8bb059
-``bt_rrec``   7    7      0          0      0        d8bb059
-``bt_load``   6    5      1          0      0        d8bb059
-``bt_ingest`` 6    5      1          0      0        d8bb059
-``bt_harq``   8    6      1          1      0        cda2e72, d8bb059
-``bt_top``    6    6      0          0      0        d8bb059, 40b9628
-``bt_disp``   7    7      0          0      0        0e6cb89
-``bt_csr``    6    6      0          0      0        0e6cb89
-``bt_out``    7    7      0          0      0        d8bb059
-``bt_jobq``   7    4      2          0      1        cda2e72, d8bb059
-all           98   83     11         2      2
-============= ==== ====== ========== ====== ======== ================
+M153 to M168 restore sixteen rows that had left the table: M01, M02, M06, M19, M20, M21,
+M26, M27, M30, M33, M38, M49, M51, M68, M75 and M97, in that order, each with its own
+fault on the line that now does its job. M01, M02, M06, M20 and M26 had left although their
+text had only moved, and M27, M38, M51 and M97 although only their indentation had changed,
+so they should have stayed; the lines of the others had been rewritten. M25 stays out,
+because M37 holds its fault on the same line, and M132 stays out because it does not build.
+Every restored row is killed. M160 survived the HARQ bench and is killed by
+``two_block_jobs_behind_restart``, which was added for it: a restarted job, then a
+two-block retransmission that must combine both blocks, then a two-block retransmission to
+an INVALID slot that must restart both. M38 and M51 had been replaced by redrawn rows (M108
+to M115 redraw those units' shares), and the redrawn rows stay as well.
 
-Every row has a result on the final RTL. The rows ran on commits cda2e72 and d8bb059, whose
-``rtl/`` is that of the release, except the ``bt_disp`` and ``bt_csr`` rows, which ran on
-0e6cb89. ``rtl/disp``, ``rtl/csr``, ``rtl/pkg`` and the common modules those units use are
-the same on all three commits. M93 ran again on 043a2fb and M103 to M107 on 40b9628, with
-the checks named above, and the proofs ran on e9168b5. The ``rtl/`` of these three commits
-is also that of the release.
+================= ==== ====== ========== ====== ========
+Unit              Rows Killed Equivalent Waived Survived
+================= ==== ====== ========== ====== ========
+``common``        7    6      1          0      0
+``bt_dsched``     7    6      0          1      0
+``bt_dpath``      7    4      3          0      0
+``bt_bg_rom``     6    3      3          0      0
+``bt_chk``        7    6      1          0      0
+``bt_core``       6    6      0          0      0
+``bt_rrec``       11   11     0          0      0
+``bt_load``       6    5      1          0      0
+``bt_ingest``     6    5      1          0      0
+``bt_harq``       10   8      1          1      0
+``bt_top``        6    6      0          0      0
+``bt_disp``       11   11     0          0      0
+``bt_csr``        8    8      0          0      0
+``bt_out``        7    7      0          0      0
+``bt_jobq``       9    6      2          0      1
+decoder           114  98     13         2      1
+``bt_enc_csr``    6    6      0          0      0
+``bt_enc_jobq``   6    6      0          0      0
+``bt_enc_seg``    6    4      2          0      0
+``bt_enc_ldpc``   6    4      2          0      0
+``bt_enc_rm``     6    5      1          0      0
+``bt_enc_out``    6    5      1          0      0
+encoder           36   30     6          0      0
+all               150  128    19         2      1
+================= ==== ====== ========== ====== ========
 
-M41 and M67 are listed among the README's known issues. The proofs of M45 and M94 ran on
-the RTL with registered unit boundaries, whose ``rtl/ingest`` and ``rtl/dec`` are those of
-the release.
-The boundary change moved the lines of M36, M37, M76, M102 to M107 and M113, which were
-repointed to the same text and not run again.
+The counts are the statuses of the table, which ``make mutants`` checks row by row.
 
 Where tests run
 ---------------

@@ -110,7 +110,8 @@ versions and which step each runs.
 The block is laid out unit by unit, from one config and one SDC, whose port budgets follow
 the clock tree from clock tree synthesis on. Five of the nine units laid out whole are
 clean, and the other four meet timing at both corners but miss by overflow in global routing
-or by a few DRC violations. One core has been taken as far as global routing. The whole top
+or by a few DRC violations. One core routes with no DRC violation, 41 tracks of overflow
+and hold misses of 6 and 19 ps. The whole top
 (about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out. The
 encoder's six units are laid out clean from the same config and SDC, and the whole encoder
 (about 210,000 cells and 30 macros after placement) routes with one track of overflow.
@@ -151,12 +152,12 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.6% over all units; every unit 98.0% or more; all 127 cover bins hit; 107 bench tests passed | `make coverage` |
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
-| Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core failed in global routing (release settings; after the clock tree: setup met, hold -1 ps at BC); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
+| Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run; missed after two attempts (known issues) | `make synth-top` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core routes with no DRC violation and no unrouted net, overflows by 41 tracks (40 edges) and misses hold by 6 ps at WC and 19 ps at BC, setup met at both corners (second attempt with the current settings, on a netlist whose core registers its abort and ROM inputs, known issues); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
-| Mutants killed or proved equivalent | every row but two waived | 98 of 98 decoder rows judged: 83 killed (M16 only through a simulator fault), 11 proved equivalent, 2 waived, 2 survive (M41, M67) | `make mutants` |
+| Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 13 proved equivalent, 2 waived, 1 survives (M41) | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 73 minutes on `9a8f6a0` at a load average of 14 to 22 | `.ci/run` |
 
 ### Encoder
@@ -179,7 +180,7 @@ other runs, as the last column gives.
 | Whole encoder laid out clean | no target beyond the units | not clean after three attempts: every net routed, no DRC violation, 1 track of overflow, hold -1.6 ps at BC | `make pnr-run PNR_UNIT=enc_top PNR_SYNTH=0` |
 | Encoder unit netlists proved equal to their RTL | every unit | all six synthesized netlists; routed netlists of the earlier layouts and the current `bt_enc_ldpc` layout | `make equiv`, `make equiv-routed` |
 | Encoder netlists through reset from unknown state | every control output known | all six units and the whole encoder | `make gate-reset` |
-| Encoder mutants killed or proved equivalent | every row | 36 rows, six per unit: 31 killed (M143 only through a simulator fault), 5 proved equivalent (M128, M129, M137, M138 by sby, M151 by eqy), none surviving, no waiver | `make mutants` |
+| Encoder mutants killed or proved equivalent | every row | 36 rows, six per unit: 30 killed, 6 proved equivalent by sby (M128, M129, M137, M138, M143, M151), none surviving, no waiver | `make mutants` |
 | `make mutants` in CI | 15 minutes on eight cores, under 60 CPU-minutes | 50 minutes and 151 CPU-minutes at three rows at once on the shared eight-core machine (load average about 15); 52 of the workers' minutes went to the proofs; not timed on an idle machine | `make mutants` |
 
 ## Known issues
@@ -223,7 +224,19 @@ Each line names the issue and its reason or best figure.
   0 ps to spare, `bt_jobq` with 2 ps and `bt_harq` with 7 ps, which is why `bt_harq` is
   synthesized without the buffer trees that cost it 12 ps there (`make synth`). The worst
   paths listed in the implementation chapter are partly those of the run before the
-  decoder's last change.
+  decoder's last change. A second attempt registered or recomputed every path that had
+  failed in any run: the scheduler's time was taken with the head stamps, both HARQ
+  landing counts were formed ahead of the address handshake, the output port's readies
+  were formed from their own picks, each core registered its abort and ROM inputs, the
+  HARQ read address and write response were registered at the top's ports, the k0 factor
+  was decoded as a job is taken, and the drain's byte strobes were formed by comparison.
+  Each fixed path then had 116 ps or more, but four runs gave estimate and unrepaired
+  slacks of +67/-101.2 (before the change), +54/+2.4, +23/-164.5 and -6/-125.8 ps, each time
+  on other paths inside units (the burst address of `bt_ingest_issue`, the burst former of
+  `bt_out`), because any change of the source re-draws synthesis's gate order. That RTL
+  met neither figure reliably, added a cycle to the cores' aborts and to the HARQ read
+  ports, and would have made the unit layouts and their proofs stale, so it was not kept.
+  Meeting the target needs more margin than the spread between runs on many paths.
 - Layout (`make pnr`) is clean for `bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and `bt_out`.
   The other four units had two attempts each after the causes were found, and each meets
   timing at both corners. The port delays used to count from the ideal clock edge after the
@@ -241,11 +254,23 @@ Each line names the issue and its reason or best figure.
   40 ps early through a clock tree path in copies of their models (`BT_MACRO_CLOCK_EARLY`)
   cleared nearly all their hold misses, but made the layout buffer every net near them, and
   was turned off.
-  The core was not laid out with the current settings. Its third attempt was stopped in
-  placement, and its best figures stay those of the release (52,090 tracks of overflow after
-  timing repair in global routing, hold -1 ps at BC after the clock tree). `bt_dec` was not
-  laid out again (1,003 tracks, hold -5 ps at BC in the release). The whole top around four
-  cores was not laid out, because no core layout finished.
+  One `bt_core` was laid out twice after the port delays were taken from a register
+  (`make pnr-run PNR_UNIT=core`). The first, with the release's density, routed with no
+  DRC violation and met setup and hold at both corners (+247 and +39 ps at WC, +870 and
+  +7 ps at BC), but global routing overflowed by 18,439 tracks, nearly all in the middle of
+  the die where the decoder's lanes sit between the macro columns. Hold repair after the
+  clock tree needed 24,461 buffers, against 59,260 in the release, and the worst miss
+  before repair was 29 ps at a macro's data pin, the macros' own 50 ps of hold. The second
+  spreads the core's cells to a placement density of 0.45 and also routes it on M8
+  (`syn/config.mk`). It overflows by 41 tracks on 40 edges, routes with no DRC violation
+  and meets setup (+298 ps at WC, +912 ps at BC), but misses hold by 6 ps at WC and 19 ps
+  at BC, between neighbouring registers of a check node unit whose clocks differ by
+  about 43 ps after routing, while the hold repair ran on the clock tree's estimate before
+  routing. That attempt was made from a netlist of the timing attempt above that was not
+  kept, whose core registers its abort and ROM inputs (877,026 cells), and has not been
+  repeated on the shipped core. `bt_dec` was not laid out again (1,003 tracks, hold -5 ps
+  at BC in the release). The whole top around four cores was not laid out, because no core
+  layout is clean, and the core's routed netlist has no equivalence proof.
 - Equivalence: `bt_harq` and `bt_rrec` are proved only from reset, and only with an unknown
   of the RTL allowed to stand for whatever value the netlist gives. Each indexes an array
   with an index wider than the array in one place (`rtl/harq/bt_harq_slot.sv` line 114,
@@ -285,29 +310,37 @@ Each line names the issue and its reason or best figure.
   when the row ran against its whole bench; that test alone was confirmed to kill it.
   Every named test also runs once on an unmutated copy, which repeats work that `make test`
   has done earlier in the same CI run.
-- Mutants surviving: M41 (`bt_jobq_sched` entry time written without the ready term,
+- Mutant surviving: M41 (`bt_jobq_sched` entry time written without the ready term,
   `dv/unit/jobq`). It changes behaviour only if the job queue offers a job to a full
   scheduler queue, which the scheduler's `enqueue_has_room` assertion rules out in every
-  simulation. No test can reach that, and the proof of the assertion on the whole job queue
-  (`dv/mutants/sby/M41.sby`) had not finished after 40 minutes. M67 (`bt_dpath` line 300,
-  a loop one lane past a vector, `dv/unit/dec/test_dec.py::test_small`) is equivalent by the
-  language rules, which was not proved: its miter (`dv/mutants/sby/M67.sby`) keeps three
-  output comparisons after merging the two halves and had not finished.
+  simulation. No test can reach that. The proof of the assertion on the whole job queue
+  (`dv/mutants/sby/M41.sby`), now with a helper assertion that bounds the jobs held by the
+  identifiers in use and an assumption that the output unit frees only identifiers in use,
+  did not finish: k-induction's step had not returned after 10 minutes and PDR reached
+  frame 28 in 15. `make mutants` runs its test and reports it as a known survivor.
+- Mutants: M16, M29, M43, M67, M143 and M151, each a loop run one element past a vector,
+  are proved by merging the original and the mutated netlist cell for cell
+  (`dv/mutants/sby`). The proof relies on the front end dropping the writes past the
+  vector, as the language requires, and on slang's `--keep-hierarchy`, which slang marks
+  experimental, and it holds from any equal power-up state of the two halves. M16 and M143
+  had been killed only through Verilator's write of such an index into the lowest element.
+- Mutants: M153 to M168 restore sixteen rows that had left the table, nine of them
+  wrongly, because only their line number or indentation had changed (test plan, section
+  Mutants). All sixteen are killed, M160 by a HARQ test added for it. Four restored rows put
+  the fault on a line that now does more than the original did (M156, M158, M160 and
+  M161), and M25 stays out because M37 holds its fault.
 - Mutants: the proof of M45 assumes that every block reaches the soft-bit stream with at
   least one buffer beat, which the segmentation's `lengths_fit` assertion gives in
   simulation and no proof covers. M94 is proved by a miter of the original and the mutated
   ROM from equal power-up states (every register at zero).
 - Mutants: eqy's sat strategy passed a one-register design that loads `x` against the same
-  design loading `!x`, so every eqy proof was run again with its sby strategy. M29, M32,
-  M43 and M99 hold under it.
+  design loading `!x`, so every eqy proof was run again with its sby strategy. M32 and M99
+  hold under it.
 - Mutants: M57, M65, M70, M91 and M95 change behaviour only in states the design never
   reaches. sby proves on the original RTL the invariant that hides each change
   (`dv/mutants/sby`), and a negated copy of each fails. For M91 and M95 the proof covers
   the scheduler's reads of the shift table, and that the rows change only entries past the
   last circulant is read from the ROM's code, not proved.
-- Mutants: Verilator 5.052 writes an index past the top of a packed vector into its lowest
-  element, where the language drops the write. M16, a loop run one lane too far, was killed
-  only through that fault. By the language rules it is equivalent, which was not proved.
 - A doorbell and a fetch of the same ring in one cycle, a row of the interface chapter's
   table of requests that meet, cannot be made to meet from the ports and rests on the job
   queue's bench. Two cores finishing in one cycle is reached from the ports only with an
@@ -382,10 +415,8 @@ Encoder:
 - The gate-level targets `gate-smoke` and `gate-replay` are built around the decoder's
   top-level bench and have not run on an encoder netlist. The encoder's netlists have only
   been taken through reset from unknown state.
-- Encoder mutants: M143 (a loop in `bt_enc_rm_fetch` run one row too far) is killed only
-  because Verilator 5.052 writes an index past a packed vector into its lowest element. By
-  the language rules it is equivalent, which was not proved (eqy finished 197 of 4,211
-  partitions, none failing). M137's proof shows the changed read enable harmless only with
+- Encoder mutants: M143 (a loop in `bt_enc_rm_fetch` run one row too far) is proved
+  equivalent by the cell-for-cell merge above. M137's proof shows the changed read enable harmless only with
   the reading of the code that the shifter's result is used under `x3_valid_r`. M134 is
   killed only by the encode-time check and M133 only by the segmentation bench's throughput
   check, so they need another test if those limits change.
