@@ -544,8 +544,17 @@ because M37 holds its fault on the same line, and M132 stays out because it does
 Every restored row is killed. M160 survived the HARQ bench and is killed by
 ``two_block_jobs_behind_restart``, which was added for it: a restarted job, then a
 two-block retransmission that must combine both blocks, then a two-block retransmission to
-an INVALID slot that must restart both. M38 and M51 had been replaced by redrawn rows (M108
-to M115 redraw those units' shares), and the redrawn rows stay as well.
+an INVALID slot that must restart both. When those rows left, M108 to M115 were drawn
+(seeds 20261221 and 20261222) to redraw their units' shares, and M152 (seed 20261224)
+redraws M132's. The redrawn rows stay as well. No fault of a present row was rewritten.
+Lines were repointed only where the row's text had moved unchanged, and the head of the
+table lists every repointed row. Where a restored row's job is now spread over more than
+one line, its fault goes on one of them: M160 mutates the second of the two updates that
+the original condition guarded, M162 only the running cursor of the two that the original
+covered, M156 the task ready, which now also holds the skipped blocks, and M161 the overlap
+line that read and write entries now share. M158's fault was placed by hand, because the
+script's term-dropping operator does not match an indexed field such as
+``i_done[core].pass``.
 
 ================= ==== ====== ========== ====== ========
 Unit              Rows Killed Equivalent Waived Survived
