@@ -103,9 +103,9 @@ shorter.
 | `make gate-smoke`, `make gate-replay`, `make gate-reset` | `test_smoke` with a unit's netlist in place of its RTL, the same test recorded on the RTL and replayed on the netlist, and every netlist through reset from unknown state |
 | `make pnr` | layout of every unit small enough to lay out whole, with `syn/config.mk` and `syn/bt_top.sdc`; `make pnr-run PNR_UNIT=core` lays out one core, and `make pnr-stage` times a stopped layout at its last finished stage |
 
-Only the first five targets run in CI. The team tools used for synthesis, layout, the
-second simulator and equivalence are named only in `tools/`, whose README gives their
-versions and which step each runs.
+Only `lint`, `test`, `elab`, `test-sim2`, `formal` and `mutants` run in CI. The team tools
+used for synthesis, layout, the second simulator and equivalence are named only in
+`tools/`, whose README gives their versions and which step each runs.
 
 The block is laid out unit by unit, from one config and one SDC, whose port budgets follow
 the clock tree from clock tree synthesis on. Five of the nine units laid out whole are
