@@ -532,7 +532,7 @@ bt_chk    22,281  6      8,849     3 (2)         0          268      347      17
 bt_rrec   108,681 96     81,694    18 (13)       0          601      1,087    38      2       finished         6        pnr-run
 bt_harq   79,372  44     44,512    6 (4)         4          98       265      28      7       finished         6        pnr-run
 bt_load   107,852 24     172,800   310 (281)     6          302      363      31      7       finished         6        pnr-run
-bt_core   877,026 242    597,336   41 (40)       0          298      912      -6      -19     finished         5        pnr-run  
+bt_core   868,262 242    597,252   329 (243)     2          241      827      9       -17     finished         6        pnr-run  
 bt_dec    737,328 212    281,655   1,003 (802)   0          138      837      22      -5      finished         2        pnr-run
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 
@@ -770,26 +770,30 @@ buffer at each macro pin that a register drives, some 1,900 in ``bt_harq`` and 5
 ``bt_load``, and the core has 242 macros. ``bt_load`` inside the core still overflows by
 hundreds of tracks on its own.
 
-Two more core layouts were made with the port delays taken from a register, on four cores
-(``make pnr-run PNR_UNIT=core``). Both route every net with no DRC violation.
+Three more core layouts were made with the port delays taken from a register, on four
+cores (``make pnr-run PNR_UNIT=core``). Each routes every net.
 
-============================= ================== ==================
-Figure                        Fourth attempt     Fifth attempt
-============================= ================== ==================
-placement density             0.60               0.45
-top routing layer             M7                 M8
-cells after routing           853,882            877,026
-clock tree latency (ps)       775 to 802         557 to 583
-hold buffers, clock tree      24,461             14,762
-hold buffers, global routing  8,810              18,366
-overflow (tracks)             18,439             41
-edges over capacity           14,939             40
-router DRC                    0                  0
-WC setup, BC setup (ps)       +247, +870         +298, +912
-WC hold, BC hold (ps)         +39, +7            -6, -19
-layout wall time (min)        66                 30
-detailed routing peak (GB)    11.3               12.4
-============================= ================== ==================
+============================= ============== ============== ==================
+Figure                        Fourth attempt Fifth attempt  Fifth attempt's
+                                                            settings, other
+                                                            netlist
+============================= ============== ============== ==================
+netlist                       shipped RTL    shipped RTL    registered core
+                                                            inputs
+placement density             0.60           0.45           0.45
+top routing layer             M7             M8             M8
+cells after routing           853,882        868,262        877,026
+clock tree latency (ps)       775 to 802     571 to 596     557 to 583
+hold buffers, clock tree      24,461         17,596         14,762
+hold buffers, global routing  8,810          12,657         18,366
+overflow (tracks)             18,439         329            41
+edges over capacity           14,939         243            40
+router DRC                    0              2 (M8)         0
+WC setup, BC setup (ps)       +247, +870     +241, +827     +298, +912
+WC hold, BC hold (ps)         +39, +7        +9, -17        -6, -19
+layout wall time (min)        66             30             30
+detailed routing peak (GB)    11.3           12.3           12.4
+============================= ============== ============== ==================
 
 The fourth attempt took the settings above, at the release's density of 0.60, on the
 netlist of the shipped RTL. The worst hold miss after its clock tree was 29 ps, at the data
@@ -798,16 +802,19 @@ misses of the release are gone. Its overflow lay almost wholly in the middle of 
 about 200 by 150 µm where the decoder's lane logic is packed between the macro columns,
 in both directions. The standard cells fill only 16 % of the core, so the fifth attempt
 spreads them to a placement density of 0.45 and routes on M8 as well (``place_density_core``
-and ``routing_top_core`` in ``syn/config.mk``), which leaves 41 tracks of overflow. Its hold
-misses are between neighbouring registers of a check node unit (``message_rc_r`` to
-``message_rd_r``), whose clocks differ by about 43 ps after routing while the hold repair
-ran on the clock tree's estimate before routing. A hold margin in the repair, or repair
-after detailed routing, would be the next step.
+and ``routing_top_core`` in ``syn/config.mk``). That leaves 329 tracks of overflow, nearly
+all horizontal and scattered over the upper middle of the die, and two ``Min Step``
+violations on M8, the same kind as in ``bt_harq`` and ``bt_load``. Its hold misses are at
+the write-data pins of the app memory's macros and between neighbouring registers of a
+check node unit (``message_rc_r`` to ``message_rd_r``), whose clocks differ by about 40 ps
+after routing, while the hold repair ran on the clock tree's estimate before routing. A
+hold margin in the repair, or repair after detailed routing, would be the next step.
 
-The fifth attempt was made from a netlist of the second attempt at the whole top's timing,
-whose core registers its abort and ROM inputs (877,026 cells after routing), and that RTL
-was not kept (section Whole top). It has not been repeated on the shipped
-core. Neither layout is clean, so neither routed netlist has an equivalence proof.
+The same settings were first run on a netlist of the second attempt at the whole top's
+timing, whose core registers its abort and ROM inputs, and that RTL was not kept (section
+Whole top). It overflowed by 41 tracks with no DRC violation, so the overflow left moves by
+hundreds of tracks with small changes of the netlist. No core layout is clean, so no core's
+routed netlist has an equivalence proof.
 
 The top around four cores needs the abstract of a clean core layout (LEF and Liberty), and
 no core layout is clean. The top was therefore not laid out.
@@ -832,9 +839,7 @@ Not run
 - ``make equiv-routed`` has not run through all its units in one go. It ran on the routed
   netlist of every unit in the layout table, each as ``make equiv-routed
   EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.
-- The core's layout with the settings that ``syn/config.mk`` now holds was made from a
-  netlist whose core registers its abort and ROM inputs, not from the shipped RTL, and
-  ``bt_dec`` has not been laid out again since the release.
+- ``bt_dec`` has not been laid out again since the release.
 - The reorganisation of ``bt_load``'s buffers, a floorplan with channels between its macro
   columns, a macro placement script for the core and a hierarchical core flow were not
   tried.

@@ -110,8 +110,8 @@ used for synthesis, layout, the second simulator and equivalence are named only 
 The block is laid out unit by unit, from one config and one SDC, whose port budgets follow
 the clock tree from clock tree synthesis on. Five of the nine units laid out whole are
 clean, and the other four meet timing at both corners but miss by overflow in global routing
-or by a few DRC violations. One core routes with no DRC violation, 41 tracks of overflow
-and hold misses of 6 and 19 ps. The whole top
+or by a few DRC violations. One core routes every net with 2 DRC violations, 329 tracks of
+overflow and a hold miss of 17 ps at BC. The whole top
 (about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out. The
 encoder's six units are laid out clean from the same config and SDC, and the whole encoder
 (about 210,000 cells and 30 macros after placement) routes with one track of overflow.
@@ -153,7 +153,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run; missed after two attempts (known issues) | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core routes with no DRC violation and no unrouted net, overflows by 41 tracks (40 edges) and misses hold by 6 ps at WC and 19 ps at BC, setup met at both corners (second attempt with the current settings, on a netlist whose core registers its abort and ROM inputs, known issues); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core routes every net, overflows by 329 tracks (243 edges), has 2 `Min Step` violations on M8 and misses hold by 17 ps at BC, setup and WC hold met (known issues); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
@@ -262,14 +262,15 @@ Each line names the issue and its reason or best figure.
   clock tree needed 24,461 buffers, against 59,260 in the release, and the worst miss
   before repair was 29 ps at a macro's data pin, the macros' own 50 ps of hold. The second
   spreads the core's cells to a placement density of 0.45 and also routes it on M8
-  (`syn/config.mk`). It overflows by 41 tracks on 40 edges, routes with no DRC violation
-  and meets setup (+298 ps at WC, +912 ps at BC), but misses hold by 6 ps at WC and 19 ps
-  at BC, between neighbouring registers of a check node unit whose clocks differ by
-  about 43 ps after routing, while the hold repair ran on the clock tree's estimate before
-  routing. That attempt was made from a netlist of the timing attempt above that was not
-  kept, whose core registers its abort and ROM inputs (877,026 cells), and has not been
-  repeated on the shipped core. `bt_dec` was not laid out again (1,003 tracks, hold -5 ps
-  at BC in the release). The whole top around four cores was not laid out, because no core
+  (`syn/config.mk`). It overflows by 329 tracks on 243 edges, has 2 `Min Step` violations
+  on M8 and meets setup (+241 ps at WC, +827 ps at BC) and WC hold (+9 ps), but misses hold
+  by 17 ps at BC, at the app memory's write-data pins and between neighbouring registers of
+  a check node unit whose clocks differ by about 40 ps after routing, while the hold repair
+  ran on the clock tree's estimate before routing. The same settings on a netlist of the
+  timing attempt above that was not kept, whose core registers its abort and ROM inputs,
+  gave 41 tracks, no DRC violation and hold -6 ps at WC and -19 ps at BC, so the overflow
+  left moves by hundreds of tracks with small changes of the netlist. `bt_dec` was not laid
+  out again (1,003 tracks, hold -5 ps at BC in the release). The whole top around four cores was not laid out, because no core
   layout is clean, and the core's routed netlist has no equivalence proof.
 - Equivalence: `bt_harq` and `bt_rrec` are proved only from reset, and only with an unknown
   of the RTL allowed to stand for whatever value the netlist gives. Each indexes an array
