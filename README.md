@@ -134,7 +134,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `make regress SEEDS=20` | `39273d9` | every seed passed, 11 minutes |
 | `make mutants` (`MUTANT_JOBS=3`, `BT_BUILD_JOBS=3`) | `0d55f58` | all 134 rows as their status says: 114 killed, 16 proved equivalent, 2 waived, 2 known survivors, no failure; 50 minutes and 151 CPU-minutes on the eight-core machine at a load average of about 15 |
 | `make synth` | `3aa4c85` for the nine units laid out, earlier for `bt_dec` and `bt_core` (same RTL, SDC and synthesis script) | every unit meets 2,500 ps |
-| `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists (same RTL and synthesis figures on this branch), settings of `da81c15` for the nine units, of `39273d9` for `bt_dec` and `bt_core` | clean for 5 of 9 units; the other four meet timing and miss by overflow or DRC, below |
+| `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists (same RTL and synthesis figures on this branch), settings of `da81c15` for the nine units and of `39273d9` for `bt_dec`; `bt_core` from the RTL and settings of `08341b4` | clean for 5 of 9 units; the other four meet timing and miss by overflow or DRC; `bt_core` routes every net and misses by overflow, 2 DRC violations and hold at BC, below |
 | `make equiv-routed` (as `make equiv-routed EQUIV_ROUTED_UNITS=<unit>` for each unit) | settings of `da81c15` | all nine routed netlists proved equal to their RTL, the five clean ones and the four that miss |
 | `make model` | `39273d9` | no error in either model |
 
