@@ -386,14 +386,13 @@ on ``MUTANT_JOBS`` workers, by default one per two cores and per 4 GiB of memory
 of the top-level bench go first and one at a time, because the top's build takes several
 GiB, and the other rows follow cheapest first.
 
-On the shared eight-core machine at a load average of about 15 from other work, ``make
-mutants`` with ``MUTANT_JOBS=3`` and ``BT_BUILD_JOBS=3`` judged all 134 rows of commit
-0d55f58 in 50 minutes and 151 CPU-minutes: 114 killed, 16 proved equivalent, 2 waived, 2
-known survivors (M41, M67) and no failure. Its workers spent 52 minutes on the 16 proofs
-(M32, M70, M138 and M151 took 9 to 10 minutes each), 24 minutes on the six top-level rows
-(about four minutes each with ccache warm), 37 minutes on the 81 other decoder rows and 12
-minutes on the 31 encoder rows. The aim of 15 minutes on eight cores and 60 CPU-minutes is
-not met, and the target has not been timed on an idle machine.
+In ``.ci/run`` on a clean clone of commit b3e1137, with an empty compiler cache and a core
+layout running on four threads beside it, ``make mutants`` judged all 150 rows on four
+workers in 31 minutes and 135 CPU-minutes: 128 killed, 19 proved equivalent, 2 waived, 1
+known survivor (M41) and no failure. The longest rows were the proofs of M138 (566 s) and
+M32 (270 s) and the six top-level rows (about three minutes each). The aim of 15 minutes on
+eight cores and 60 CPU-minutes is not met, and the target has not been timed on an idle
+machine.
 
 The row's lint elaborates the mutated module alone, with its default parameters, rather
 than the whole top, whose lint takes about 80 CPU-seconds. The unmutated top is linted

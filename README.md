@@ -132,7 +132,8 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `make accuracy` | `704c9d3` (same model and script) | all four gaps within 0.25 dB, 29 minutes |
 | `make coverage` | `9a8f6a0` | passed, 107 bench tests, 27 minutes on three workers |
 | `make regress SEEDS=20` | `39273d9` | every seed passed, 11 minutes |
-| `make mutants` (`MUTANT_JOBS=3`, `BT_BUILD_JOBS=3`) | `0d55f58` | all 134 rows as their status says: 114 killed, 16 proved equivalent, 2 waived, 2 known survivors, no failure; 50 minutes and 151 CPU-minutes on the eight-core machine at a load average of about 15 |
+| `.ci/run` on a clean clone, empty HOME, with the whole mutant table | `b3e1137` | passed in 70 minutes and 340 CPU-minutes on the eight-core machine, a core layout on four threads running beside it for its first 50 minutes (`make test` 359 tests in 11 minutes, `make test-sim2`, `make formal`, `make mutants` in 31 minutes) |
+| `make mutants` (in that `.ci/run`, four rows at once, empty compiler cache) | `b3e1137` | all 150 rows as their status says: 128 killed, 19 proved equivalent, 2 waived, 1 known survivor (M41), no failure; 31 minutes and 135 CPU-minutes |
 | `make synth` | `3aa4c85` for the nine units laid out, earlier for `bt_dec` and `bt_core` (same RTL, SDC and synthesis script) | every unit meets 2,500 ps |
 | `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists (same RTL and synthesis figures on this branch), settings of `da81c15` for the nine units and of `39273d9` for `bt_dec`; `bt_core` from the RTL and settings of `08341b4` | clean for 5 of 9 units; the other four meet timing and miss by overflow or DRC; `bt_core` routes every net and misses by overflow, 2 DRC violations and hold at BC, below |
 | `make equiv-routed` (as `make equiv-routed EQUIV_ROUTED_UNITS=<unit>` for each unit) | settings of `da81c15` | all nine routed netlists proved equal to their RTL, the five clean ones and the four that miss |
@@ -158,7 +159,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 13 proved equivalent, 2 waived, 1 survives (M41) | `make mutants` |
-| CI run (`.ci/run`) on eight cores | 20 minutes or less | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 73 minutes on `9a8f6a0` at a load average of 14 to 22 | `.ci/run` |
+| CI run (`.ci/run`) on eight cores | 20 minutes or less (the release's aim), half an hour once every unit runs at the top level | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 70 minutes and 340 CPU-minutes on `b3e1137` with both blocks and the whole mutant table, beside a core layout | `.ci/run` |
 
 ### Encoder
 
@@ -181,7 +182,7 @@ other runs, as the last column gives.
 | Encoder unit netlists proved equal to their RTL | every unit | all six synthesized netlists; routed netlists of the earlier layouts and the current `bt_enc_ldpc` layout | `make equiv`, `make equiv-routed` |
 | Encoder netlists through reset from unknown state | every control output known | all six units and the whole encoder | `make gate-reset` |
 | Encoder mutants killed or proved equivalent | every row | 36 rows, six per unit: 30 killed, 6 proved equivalent by sby (M128, M129, M137, M138, M143, M151), none surviving, no waiver | `make mutants` |
-| `make mutants` in CI | 15 minutes on eight cores, under 60 CPU-minutes | 50 minutes and 151 CPU-minutes at three rows at once on the shared eight-core machine (load average about 15); 52 of the workers' minutes went to the proofs; not timed on an idle machine | `make mutants` |
+| `make mutants` in CI | 15 minutes on eight cores, under 60 CPU-minutes | 31 minutes and 135 CPU-minutes for all 150 rows in `.ci/run` with an empty compiler cache, beside a core layout; not timed on an idle machine | `make mutants` |
 
 ## Known issues
 
@@ -208,7 +209,12 @@ Each line names the issue and its reason or best figure.
   under a load average of 20 to 30 from other runs, and in 32 minutes on a clean clone of
   `0f3c1ad` with no other run, so the half-hour aim is missed by 2 minutes. The encoder adds
   its unit benches, 26 top-level tests (44 s on the second simulator after its build), the
-  round trip, which shares the decoder's top-level build, and two proofs.
+  round trip, which shares the decoder's top-level build, and two proofs. With the whole
+  mutant table in CI, `.ci/run` passed on a clean clone of `b3e1137` in 70 minutes and 340
+  CPU-minutes, 31 minutes and 135 CPU-minutes of them in `make mutants`, while a core
+  layout ran on four threads beside it for its first 50 minutes. It was not timed on an
+  idle machine. At 340 CPU-minutes a two-core machine would need nearly three hours, past
+  CI's limit of 120 minutes.
 - Coverage leaves 23 lines and 19 branches unreached, each listed with the case that would
   reach it in the coverage chapter. Two cannot be reached by construction at the built
   sizes (`bt_dpath` line 485, `bt_jobq_segment` line 325), and no assertion states that yet.
@@ -302,9 +308,11 @@ Each line names the issue and its reason or best figure.
   answers every write within 8 cycles, or covers any answer time only while fewer than 64
   writes are outstanding. `wr_queue` is the longest proof in CI, with its induction step
   checked one assertion at a time by the team's own script on the model that sby writes.
-- Mutants: `make mutants` judged every row of `dv/mutants/mutants.csv` on `0d55f58`: 114
-  killed, 16 proved equivalent, 2 waived and 2 surviving, in 50 minutes and 151
-  CPU-minutes, which misses the aim of 15 minutes on eight cores and 60 CPU-minutes. A
+- Mutants: `make mutants` judged every row of `dv/mutants/mutants.csv` on `b3e1137` in
+  `.ci/run`: 128 killed, 19 proved equivalent, 2 waived and 1 known survivor, in 31 minutes
+  and 135 CPU-minutes, which misses the aim of 15 minutes on eight cores and 60
+  CPU-minutes. The proofs of M138 (566 s) and M32 (270 s) and the six top-level rows (about
+  three minutes each) set the time. A
   row's lint elaborates the mutated module alone with its default parameters, not the whole
   top, so a fault whose lint error shows only under the parameters the top gives would be
   run instead of failing the target. Each killed row runs only the test that killed it
