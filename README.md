@@ -295,8 +295,10 @@ Each line names the issue and its reason or best figure.
   build even without cocotb, and has only been taken through reset from unknown state.
   The top-level testbench now reads the cores' done handshakes inside `bt_top`, which a
   netlist of the whole top may name otherwise, and `make gate-smoke GATE_UNIT=top` has not
-  been run since. `test_smoke` with its own checks on a `bt_core` netlist in Verilator was
-  not tried either, because the layouts and other simulations held the machine's memory.
+  been run since. `make gate-smoke GATE_UNIT=core` on the second simulator, with the shipped
+  core's netlist in core 0 of the RTL top, now fits in memory (5.3 GB) but was still at
+  simulated time 0 after 12 minutes, so it has no result. `test_smoke` with its own checks on
+  a `bt_core` netlist in Verilator was not tried.
 - Formal: direct proofs of the HARQ hazard table and its harness with all 16 reorder slots
   did not finish. The table's properties reach 16 entries through a proof that any two
   entries behave as entries 0 and 1 (`make formal`, task `haz_pair`), while the read
