@@ -491,8 +491,10 @@ stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
 by its 1,303 ports, and 35 % for ``bt_core``). The macros are placed by the flow's macro
 placer with a halo of 2 µm. ``bt_ingest``, ``bt_rrec``, ``bt_harq`` and ``bt_core`` keep
 4 µm to the left and right of each macro, where the pins are, and ``bt_out`` 8 µm
-(``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq`` and ``bt_load`` also
-on M8 (``routing_top_<unit>``), because only M6 runs horizontally over the macros.
+(``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and
+``bt_core`` also on M8 (``routing_top_<unit>``), because only M6 runs horizontally over the
+macros. Cells are placed at a density of 0.60, and those of ``bt_core`` at 0.45
+(``place_density_<unit>``).
 ``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below, and
 the macros' Liberty models are the platform's (section Macro clock pins). The port delays
 follow the clock tree from clock tree synthesis on (section Constraints). Detailed routing
