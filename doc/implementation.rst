@@ -408,7 +408,10 @@ into the run's folder, so ``rtl/`` is not changed.
 The simulator holds far more memory for a netlist when cocotb is attached. The ``bt_core``
 netlist alone took 0.81 GiB without cocotb and 5.6 GiB with it, and ran 2.9 ns of simulated
 time a second. With cocotb neither the core nor the whole top fitted in 7 GiB, the memory
-that these runs were allowed.
+that these runs were first allowed. Given more, ``make gate-smoke GATE_UNIT=core`` ran
+``test_smoke`` with its own checks on the netlist of the shipped core (commit 08341b4, whose
+RTL is the shipped RTL) in core 0, which decodes the test's block, and
+the test's scoreboard passed it. It took 9.2 GiB and simulated 7,541 ns at 5.7 ns a second.
 
 ``make gate-replay`` therefore runs each test on the RTL top with cocotb and a recorder
 bound into the bench, which writes every port of the bench 100 ps before each rising edge.
@@ -424,25 +427,27 @@ block of four. Two planted faults were caught, each in a copy: a record with one
 flipped, and a netlist whose AND gate before ``o_done_valid`` was made an OR (24 port
 samples differed and two assertions of the RTL failed).
 
-=========== =============== ============ ============================= ===== ======= =========================
-Netlist     Gates in        Cells        Test                          Time  Memory  Result
-=========== =============== ============ ============================= ===== ======= =========================
-``bt_chk``  4, one per core 70,296       ``test_smoke``                205 s 1.3 GiB passed, ``gate-smoke``
-``bt_core`` core 0          606,767      ``test_smoke``                87 s  1.9 GiB passed, 2,964 samples,
-                                                                                     ``gate-replay``
-``bt_core`` core 0          606,767      ``test_bg1_smallest_lifting`` 65 s  2.0 GiB passed, 6,026 samples,
-                                                                                     ``gate-replay``
-``bt_core`` core 0          606,767      ``test_harq_multiblock``      77 s  2.0 GiB passed, 9,660 samples,
-                                                                                     ``gate-replay``
-``bt_core`` core 0          606,767      ``test_smoke``                62 s  7.7 GiB stopped at time 0,
-                                                                                     ``gate-smoke``
-``bt_core`` 4, one per core 606,767 each ``test_smoke``                8 s   0.9 GiB refused (no ``CORE_ID``),
-                                                                                     ``gate-smoke``
-``bt_top``  whole top       2,626,346    ``test_smoke``                60 s  6.7 GiB stopped before time 0,
-                                                                                     ``gate-smoke``
-``bt_top``  whole top       2,626,346    ``test_smoke``                80 s  7.9 GiB stopped in the build,
-                                                                                     ``gate-replay``
-=========== =============== ============ ============================= ===== ======= =========================
+=========== =============== ============ ============================= ======= ======= =========================
+Netlist     Gates in        Cells        Test                          Time    Memory  Result
+=========== =============== ============ ============================= ======= ======= =========================
+``bt_chk``  4, one per core 70,296       ``test_smoke``                205 s   1.3 GiB passed, ``gate-smoke``
+``bt_core`` core 0          606,767      ``test_smoke``                87 s    1.9 GiB passed, 2,964 samples,
+                                                                                       ``gate-replay``
+``bt_core`` core 0          606,767      ``test_bg1_smallest_lifting`` 65 s    2.0 GiB passed, 6,026 samples,
+                                                                                       ``gate-replay``
+``bt_core`` core 0          606,767      ``test_harq_multiblock``      77 s    2.0 GiB passed, 9,660 samples,
+                                                                                       ``gate-replay``
+``bt_core`` core 0          606,767      ``test_smoke``                62 s    7.7 GiB stopped at time 0,
+                                                                                       ``gate-smoke``
+``bt_core`` core 0          606,450      ``test_smoke``                1,354 s 9.2 GiB passed, ``gate-smoke``,
+                                                                                       own checks
+``bt_core`` 4, one per core 606,767 each ``test_smoke``                8 s     0.9 GiB refused (no ``CORE_ID``),
+                                                                                       ``gate-smoke``
+``bt_top``  whole top       2,626,346    ``test_smoke``                60 s    6.7 GiB stopped before time 0,
+                                                                                       ``gate-smoke``
+``bt_top``  whole top       2,626,346    ``test_smoke``                80 s    7.9 GiB stopped in the build,
+                                                                                       ``gate-replay``
+=========== =============== ============ ============================= ======= ======= =========================
 
 Each row ran with ``GATE_UNIT`` set to the unit (``make gate-replay GATE_UNIT=core``, for
 example). A stopped run was ended when it passed 7 GiB, so it has no result. Times cover the

@@ -156,7 +156,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run; missed after two attempts (known issues) | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core routes every net, overflows by 329 tracks (243 edges), has 2 `Min Step` violations on M8 and misses hold by 17 ps at BC, setup and WC hold met (known issues); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
-| Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` replayed on the `bt_core` netlist in core 0: 2,964 samples, no output bit differs from the RTL run (also `test_bg1_smallest_lifting` and `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-replay GATE_UNIT=core` |
+| Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` passed with its own checks on the shipped `bt_core` netlist in core 0 (1,354 s, 9.2 GiB, commit `08341b4`); also replayed on an earlier core netlist with no output bit different from the RTL run (`test_smoke`, `test_bg1_smallest_lifting`, `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-smoke GATE_UNIT=core`, `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 13 proved equivalent, 2 waived, 1 survives (M41) | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less (the release's aim), half an hour once every unit runs at the top level | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 70 minutes and 340 CPU-minutes on `b3e1137` with both blocks and the whole mutant table, beside a core layout | `.ci/run` |
@@ -286,19 +286,15 @@ Each line names the issue and its reason or best figure.
   rule `bt_harq` stayed undecided on the register loaded from that read. `make
   equiv-routed` ran one unit at a time on the nine layouts, and the routed netlists of
   `bt_dec` and `bt_core` and the whole top's netlist have no proof of their own.
-- Gate-level: `test_smoke` did not run with cocotb on the netlist of the core or of the
-  whole top, because the simulator then needed more than 7 GiB for either. The test was
-  replayed instead on the RTL top with the `bt_core` netlist in core 0, which decodes the
-  test's block, and every output bit matched the RTL run in all 2,964 samples
-  (`make gate-replay GATE_UNIT=core`). The replay compares outputs only, so the test's own
-  checks did not run on the gates. The whole top's netlist passed 7 GiB in the simulator's
-  build even without cocotb, and has only been taken through reset from unknown state.
-  The top-level testbench now reads the cores' done handshakes inside `bt_top`, which a
-  netlist of the whole top may name otherwise, and `make gate-smoke GATE_UNIT=top` has not
-  been run since. `make gate-smoke GATE_UNIT=core` on the second simulator, with the shipped
-  core's netlist in core 0 of the RTL top, now fits in memory (5.3 GB) but was still at
-  simulated time 0 after 12 minutes, so it has no result. `test_smoke` with its own checks on
-  a `bt_core` netlist in Verilator was not tried.
+- Gate-level: `test_smoke` passed with its own checks on the shipped core's netlist in core 0
+  of the RTL top on the second simulator (`make gate-smoke GATE_UNIT=core`, 1,354 s and
+  9.2 GiB, where the first tries were stopped at 7 GiB), with the other three cores in RTL.
+  No other top-level test has run on a core's netlist with its own checks; three were
+  replayed on an earlier core netlist, comparing outputs only (`make gate-replay
+  GATE_UNIT=core`). The whole top's netlist passed 7 GiB in the simulator's build even
+  without cocotb, and has only been taken through reset from unknown state. The top-level
+  testbench now reads the cores' done handshakes inside `bt_top`, which a netlist of the
+  whole top may name otherwise, and `make gate-smoke GATE_UNIT=top` has not been run since.
 - Formal: direct proofs of the HARQ hazard table and its harness with all 16 reorder slots
   did not finish. The table's properties reach 16 entries through a proof that any two
   entries behave as entries 0 and 1 (`make formal`, task `haz_pair`), while the read
