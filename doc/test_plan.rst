@@ -417,15 +417,18 @@ A row that no test can observe is proved equivalent with
 row whose status is ``equivalent``. There are three kinds of script.
 
 A row whose extra loop pass only writes past the top of a vector (M16, M29, M43, M67, M143
-and M151) has an sby script that reads the original and the mutated module, keeps the
+and M151) is proved by one sby script, ``dv/mutants/sby/merge.sby``, which its status
+names and which the proof fills in with the row's module. It reads the original and the
+mutated module, keeps the
 unchanged submodules as shared black boxes, turns every undefined value into a free input,
 and pairs the two netlists with yosys's ``equiv_make`` and ``equiv_struct``. The write past
 the vector is dropped at elaboration, so every pair merges cell for cell and no assertion
 is left for sby to prove. A pair that does not merge becomes an assertion, which abc's PDR
 must prove. For each row a copy whose extra pass writes a real element instead (lane 0,
 as the simulator does, for M16 and M67) or whose loop skips the first element fails the same
-script, which shows that the script can fail. These scripts replace the eqy proofs of M29,
-M43 and M151 and the unfinished proofs of M16, M67 and M143.
+script, which shows that the script can fail. This script replaces the eqy proofs of M29,
+M43 and M151 and the unfinished proofs of M16, M67 and M143. A row's proof is the script
+its status names, or else ``eqy/<id>.eqy`` or ``sby/<id>.sby``.
 
 M32 and M99 keep scripts in ``dv/mutants/eqy``, which have eqy read the original module as
 gold and the mutated copy as gate and prove every partition with its sby strategy,

@@ -39,6 +39,8 @@ TABLE = HERE / "mutants.csv"
 RANDOM_SOURCE = HERE / "random_source.txt"
 PROOFS = HERE / "eqy"
 INVARIANTS = HERE / "sby"
+# a proof script named in a row's status, such as the cell-for-cell merge that several rows share
+PROOF_NAME = re.compile(r"dv/mutants/(?:eqy|sby)/[\w.]+\.(?:eqy|sby)")
 MACRO_MODELS = sorted((REPO / "rtl" / "macros").glob("*.sv"))
 NOTE = (
     "# deliberate test bugs: each row is a one-line fault that the named test must catch; "
@@ -484,13 +486,21 @@ def judge_test(args, work, row):
     return result
 
 
+def proof_script(row):
+    """The script that the row's status names, else eqy/<id>.eqy or sby/<id>.sby."""
+    named = PROOF_NAME.search(row["status"])
+    if named:
+        return [REPO / named.group(0)]
+    return [PROOFS / f"{row['id']}.eqy", INVARIANTS / f"{row['id']}.sby"]
+
+
 def prove_row(row, work, jobs, timeout):
     """Runs the row's eqy or sby script; returns whether it passed and what was found."""
     key = row["id"]
-    script = PROOFS / f"{key}.eqy"
-    invariant = INVARIANTS / f"{key}.sby"
-    if not script.is_file() and not invariant.is_file():
-        return False, f"neither {script.relative_to(REPO)} nor {invariant.relative_to(REPO)} exists"
+    candidates = proof_script(row)
+    source = next((path for path in candidates if path.is_file()), None)
+    if source is None:
+        return False, " nor ".join(str(path.relative_to(REPO)) for path in candidates) + " does not exist"
     folder = work / f"eqy_{key}"
     if folder.exists():
         shutil.rmtree(folder)
@@ -511,9 +521,10 @@ def prove_row(row, work, jobs, timeout):
     gate = [gate_file if path == REPO / row["file"] else path for path in gold]
     (folder / "gold.f").write_text("".join(f"{path}\n" for path in gold))
     (folder / "gate.f").write_text("".join(f"{path}\n" for path in gate))
-    tool, source = ("eqy", script) if script.is_file() else ("sby", invariant)
+    tool = source.suffix[1:]
     config = folder / source.name
     config.write_text(source.read_text().replace("{gold}", str(folder / "gold.f"))
+                      .replace("{module}", module_of(row))
                       .replace("{gate}", str(folder / "gate.f")).replace("{proofs}", str(source.parent))
                       .replace("{macros}", " ".join(str(path) for path in MACRO_MODELS))
                       .replace("{repo}", str(REPO)))

@@ -9,24 +9,24 @@ read_verilog -formal {proofs}/equiv_assert.v
 proc
 design -stash equiv_map
 
-read_slang -DSYNTHESIS --keep-hierarchy -f {gold} --top bt_jobq_fetch
-hierarchy -top bt_jobq_fetch
-proc bt_jobq_fetch
-memory bt_jobq_fetch
-opt_clean bt_jobq_fetch
+read_slang -DSYNTHESIS --keep-hierarchy --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_32x46 -f {gold} {macros} --top {module}
+hierarchy -top {module}
+proc {module}
+memory {module}
+opt_clean {module}
 # an x on either side becomes a free value, so an x that only one side has must be harmless
-setundef -undriven -anyseq bt_jobq_fetch
-rename bt_jobq_fetch gold
+setundef -undriven -anyseq {module}
+rename {module} gold
 blackbox A:top %n
 design -stash gold
 
-read_slang -DSYNTHESIS --keep-hierarchy -f {gate} --top bt_jobq_fetch
-hierarchy -top bt_jobq_fetch
-proc bt_jobq_fetch
-memory bt_jobq_fetch
-opt_clean bt_jobq_fetch
-setundef -undriven -anyseq bt_jobq_fetch
-rename bt_jobq_fetch gate
+read_slang -DSYNTHESIS --keep-hierarchy --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_32x46 -f {gate} {macros} --top {module}
+hierarchy -top {module}
+proc {module}
+memory {module}
+opt_clean {module}
+setundef -undriven -anyseq {module}
+rename {module} gate
 design -stash gate
 
 # submodules come from unchanged sources, so the original's copies serve both sides

@@ -1,55 +1,0 @@
-[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_verilog -formal {proofs}/equiv_assert.v
-proc
-design -stash equiv_map
-
-read_slang -DSYNTHESIS --keep-hierarchy -f {gold} --top bt_enc_out_hdr
-hierarchy -top bt_enc_out_hdr
-proc bt_enc_out_hdr
-memory bt_enc_out_hdr
-opt_clean bt_enc_out_hdr
-# an x on either side becomes a free value, so an x that only one side has must be harmless
-setundef -undriven -anyseq bt_enc_out_hdr
-rename bt_enc_out_hdr gold
-blackbox A:top %n
-design -stash gold
-
-read_slang -DSYNTHESIS --keep-hierarchy -f {gate} --top bt_enc_out_hdr
-hierarchy -top bt_enc_out_hdr
-proc bt_enc_out_hdr
-memory bt_enc_out_hdr
-opt_clean bt_enc_out_hdr
-setundef -undriven -anyseq bt_enc_out_hdr
-rename bt_enc_out_hdr gate
-design -stash gate
-
-# submodules come from unchanged sources, so the original's copies serve both sides
-design -copy-from gold -as gold gold
-design -copy-from gold =A:blackbox
-design -copy-from gate -as gate gate
-select -assert-none =A:init
-
-# merge identical cells across the two sides
-equiv_make gold gate equiv
-hierarchy -top equiv
-select -assert-min 1 t:$equiv
-equiv_struct -icells
-# the new pairs that the merge leaves undriven are kept for the prover
-setattr -set keep 1 t:$equiv
-opt_clean
-equiv_status
-equiv_remove
-
-# an unmerged pair is left to the prover, its registers starting from zero on both sides
-setundef -zero -init
-techmap -map %equiv_map t:$equiv
-cutpoint -blackbox
-opt_clean
-setundef -anyseq
-stat
