@@ -535,6 +535,12 @@ def prove_row(row, work, jobs, timeout):
     return code == 0, "equivalent" if code == 0 else f"not proved ({tool} exit {code})"
 
 
+def row_checks(args, row):
+    """Keys of the unmutated checks a simulated row needs: its test, and the lint of its module and of its top."""
+    file_list, top = row_build(args, row).split(":")
+    return [row["test"], (file_list, module_of(row))] + ([(file_list, top)] if top != "-" else [])
+
+
 def baseline_checks(args, baseline, selected, unusable):
     """Checks on an unmutated copy that a row needs before it can be judged.
 
@@ -544,10 +550,8 @@ def baseline_checks(args, baseline, selected, unusable):
     simulated = [row for row in selected if expectation(row["status"]) in ("killed", "survived")]
     checks = {}
     for row in simulated:
-        file_list, top = row_build(args, row).split(":")
-        checks[(file_list, module_of(row))] = None
-        if top != "-":
-            checks[(file_list, top)] = None
+        for key in row_checks(args, row)[1:]:
+            checks[key] = None
     done = {key: threading.Event() for key in checks}
 
     def lint(check):
@@ -625,8 +629,7 @@ def run(args):
     def judge(row):
         begun = time.monotonic()
         wanted = expectation(row["status"])
-        file_list, top = row_build(args, row).split(":")
-        needed = [key for key in (row["test"], (file_list, module_of(row)), (file_list, top)) if key in checked]
+        needed = [key for key in row_checks(args, row) if key in checked]
         for key in needed:
             checked[key].wait()
         broken = [key for key in needed if key in unusable]
@@ -662,9 +665,7 @@ def run(args):
     heavy_free = threading.Semaphore(1)
 
     def ready(row):
-        file_list, top = row_build(args, row).split(":")
-        keys = (row["test"], (file_list, module_of(row)), (file_list, top))
-        return all(checked[key].is_set() for key in keys if key in checked)
+        return all(checked[key].is_set() for key in row_checks(args, row) if key in checked)
 
     # the baseline goes first, then rows whose checks are done; a worker with nothing to take waits
     def take():
