@@ -190,7 +190,7 @@ Offset Bits   Field         Meaning
 0x08   17:16  ring          the ring
 0x0C   31:0   iter_sum      iterations summed over the job's blocks
 0x10   7:0    harq_slot     the descriptor's slot
-0x10   12:8   generation    the slot generation the job ran under
+0x10   14:8   generation    the slot generation the job ran under
 ====== ====== ============= ==========================================================
 
 ``tb_crc_ok`` is the block's own CRC result when ``C = 1``. A descriptor-error job reports
@@ -249,7 +249,7 @@ A slot clear from software sets the state to EMPTY, increments the generation, a
 the record and bitmap at once. Updates of jobs already past the read stage on that slot are
 then dropped. A job that reaches the read stage after the clear finds no valid record, so it
 takes a new generation, and a combining job restarts.
-Software must not clear a slot more than 16 times (``JOB_SLOTS``, the number of jobs in
+Software must not clear a slot more than 64 times (``JOB_SLOTS``, the number of jobs in
 flight) while a job that uses it is in flight, because the generation counter could then
 wrap.
 
@@ -319,10 +319,12 @@ Offset Name         Access Fields
 0x020  ABORT        WO     [15:0] descriptor index, [17:16] ring, [31] start
 0x024  ABORT_STATUS RO     [0] busy, [1] found, [2] done
 0x028  SLOT_SEL     RW     [7:0] HARQ slot shown by SLOT_INFO and SLOT_RECORD
-0x02C  SLOT_INFO    RO     [1:0] state, [12:8] generation, [16] record valid
+0x02C  SLOT_INFO    RO     [1:0] state, [14:8] generation, [16] record valid
 0x030  SLOT_RECORD  RO     [7:0] record C, [30:16] record Ncb
 0x034  SLOT_CMD     WO     [0] clear the selected slot
 0x038  CNT_CTRL     WO     [0] clear every counter
+0x03C  PACK_CTRL    RW     [0] enable packing (reset 1), [5:4] most slots in a pack as
+                           log2 (0 to 3 for 1, 2, 4 and 8, reset 3)
 ====== ============ ====== ============================================================
 
 ``o_irq`` is driven from a register. It is high in the cycle after any bit of
@@ -334,9 +336,10 @@ Per-core counters at ``0x080 + 0x10 * core``, wrapping, cleared by ``CNT_CTRL``:
 ====== ============ ====== ============================================================
 Offset Name         Access Fields
 ====== ============ ====== ============================================================
-+0x0   BUSY_CYCLES  RO     cycles in which the core was decoding a block
-+0x4   ITERATIONS   RO     update iterations finished
++0x0   BUSY_CYCLES  RO     cycles in which the core was decoding a pack
++0x4   ITERATIONS   RO     update iterations of packs finished
 +0x8   BLOCKS       RO     blocks finished
++0xC   PACKS        RO     packs started
 ====== ============ ====== ============================================================
 
 Per-ring registers at ``0x100 + 0x40 * ring``:
@@ -364,6 +367,25 @@ while the ring is disabled. Clearing ``enable`` stops fetching. Jobs already fet
 complete normally. A ring completion bit of ``IRQ_STATUS`` is set when the count of
 completions not yet signalled reaches ``IRQ_COUNT``, or when ``IRQ_TIMER`` cycles have
 passed since the first of them. Setting the bit resets that count and the timer.
+
+Code-block packing
+------------------
+
+A core can decode several small code blocks of one base graph at once, each in its own
+group of lanes. Packing is invisible in every output: the decoded bits, the block status
+words, the iterations used, the job header and the HARQ soft buffer of every block are the
+same whether the block is decoded alone or in a pack with any other blocks, and the same
+for every value of ``PACK_CTRL``. Only the timing changes. Blocks of a pack decode side by
+side, so a block can complete later than it would alone, while it waits for the pack to
+close or for its pack's core, and a stream of small blocks completes far sooner. Completion
+order is by dispatch as before.
+
+``PACK_CTRL`` is read when a pack opens, so a write takes effect from the next pack. With
+``enable`` clear every pack holds one block. A pack holds at most ``2 ** max_log`` blocks,
+and fewer when its first block's lifting size needs more lanes (at most 8 for Zc up to 48,
+4 up to 96 and 2 up to 192). ``PACKS`` counts packs as they start, ``BLOCKS`` counts
+blocks, and ``BUSY_CYCLES`` and ``ITERATIONS`` count the cycles and update iterations of
+packs, so one iteration of a pack of eight blocks counts once.
 
 Where requests meet
 -------------------

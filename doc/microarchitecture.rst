@@ -176,3 +176,129 @@ system write port and the HARQ port keeps VALID and its payload stable until REA
 both directions, so the memory models are checked as well. On APB they check that an
 access phase completes with PREADY in its first cycle and that PSLVERR is raised only in
 that cycle. In reset they check that no handshake signal is offered.
+
+Code-block packing
+------------------
+
+A core decodes a pack of up to ``PACK_SLOTS`` (8) code blocks at once. A pack has S slots
+of W = ``LANES`` / S lanes, with S one of 1, 2, 4 and 8, and block ``g`` of the pack uses
+lanes ``g * W`` to ``g * W + Zc - 1`` of every column of the input buffer, the APP memory,
+the message store and the hard-decision banks. Every pack runs the schedule of its base
+graph once per pass, one circulant per cycle for all slots, so its iteration time is that
+of one block. The only operation that moves data between lanes is the cyclic shift, which
+rotates the first Zc lanes of each slot by that slot's own shift. Each block's bits,
+status, iterations used and HARQ contents are those it gets when decoded alone.
+
+``pack_pos_t`` in ``blk_t`` gives a block's place: ``lane_slot`` (g), ``slots_log``
+(log2 S) and ``first``, set on the block that opens a pack. ``blkid_t`` (reorder slot and
+lane slot) names a block in flight wherever a unit used to name it by its reorder slot.
+
+Forming packs
+~~~~~~~~~~~~~
+
+``bt_disp`` forms one pack at a time from consecutive tasks. The first task of a pack sets
+S from its lifting size (8 for Zc up to 48, 4 up to 96, 2 up to 192, else 1), limited by
+``PACK_CTRL.MAX_SLOTS``, and takes a reorder slot, an input buffer and the lane slot 0. A
+later task joins the open pack, in the next lane slot, when packing is enabled, it has the
+same base graph and its Zc is at most W. The pack closes:
+
+- when it holds S blocks,
+- when the next task cannot join it,
+- when the next task's HARQ read overlaps the HARQ write region of a block in the open
+  pack, because that write waits for the pack's decode and the pack waits for the read,
+- when another core has a free input buffer, no pack decoding and no closed pack assigned
+  to it, or when the open pack's own core has no pack decoding.
+
+An open pack is placed on an idle core's free buffer first, otherwise on the free buffer
+of the core whose running pack has the least work left (``work_left`` below). A closed
+pack starts once every block that joined it is loaded and its core is free. Every block
+still reserves its hazard entries in dispatch order, and its task enters the front end at
+dispatch as before, so a pack's blocks are loaded in dispatch order.
+
+Packing interfaces
+~~~~~~~~~~~~~~~~~~
+
+==================== ================= ======================================================
+From, to             Signals           Content
+==================== ================= ======================================================
+bt_csr, bt_disp      pack_enable,      ``PACK_CTRL`` fields, sampled when a pack opens
+                     pack_max_log
+bt_disp, bt_core,    close_*           ``pack_close_t`` (reorder slot, core, buffer, block
+bt_out                                 count), once per pack after its last block's
+                                       dispatch, valid raised when both are ready; a
+                                       receiver may see the close before the pack's blocks
+bt_core, bt_disp     pack_start        pulse when the core's decoder takes a pack, with its
+                                       buffer
+bt_core, bt_disp     busy              level, a pack decoding (the same signal as the
+                                       counter input)
+bt_core, bt_disp     work_left         ``work_t``, registered: the largest remaining
+                                       iteration limit among the running pack's slots that
+                                       have not stopped, times ``ITER_CYCLES_BG1`` or
+                                       ``ITER_CYCLES_BG2``; 0 with no pack decoding
+bt_core, bt_disp     done_*            ``core_done_t`` with ``lane_slot``, one per block
+bt_disp, bt_out      status_*          ``blkid_t`` and ``cb_status_t``
+bt_disp, bt_harq     wb_*              write-back request named by ``blkid_t``
+bt_harq, bt_out      flags_*           ``blk_flags_t`` named by ``blkid_t``
+bt_harq, bt_core     wbrd_*            start with buffer, beat count, ``lane_slot`` and
+                                       ``slots_log``; the read-out carries the block's own
+                                       lanes only
+bt_harq, bt_disp     release_*         one release per block (core, buffer); the buffer is
+                                       free once every block of its pack is released
+bt_core, bt_out      rob_*             word index 0 to 39; block ``g`` of a pack of S
+                                       slots writes words ``g * 40 / S`` onward
+bt_core, bt_csr      pack_start        counter input of ``PACKS``
+==================== ================= ======================================================
+
+``bt_disp`` releases a reorder slot to the next pack only after ``bt_out`` has drained
+every block of its pack, which it learns from the close's count. The hazard table of
+``bt_harq`` holds ``HAZ_ENTRIES`` (64) entries shared by reads and writes, and its block
+input is not ready while it lacks room for a block's entries. ``JOB_SLOTS`` is 64 in the
+decoder, so that enough one-block jobs are in flight to fill packs behind four busy
+cores; the encoder's job queue keeps 16.
+
+Inside a core
+~~~~~~~~~~~~~
+
+``bt_core`` keeps its dispatched blocks in a command queue of 16, one per lane slot of
+each input buffer, and assembles each buffer's pack from its blocks and its close into a
+``pack_t``: buffer, base graph, S, the mask of used slots and a ``slot_cfg_t`` per slot
+(job, reorder slot, Zc, set, Kb, K', CRC kind, iteration limit, early termination,
+adaptive normalization, abort and normalization table). The pack is offered to the
+decoder once it is closed and every block is loaded. ``bt_load`` writes a block's
+positions into its own lanes only and reads a block's lanes back for write-back.
+
+==================== ================= ======================================================
+From, to             Signals           Content
+==================== ================= ======================================================
+bt_core, bt_dsched,  start_*           ``pack_t``, valid/ready; bt_chk takes it in the cycle
+bt_chk                                 the decoder accepts it
+bt_dsched, bt_dpath  zc, alpha,        per slot: ``shift_t [PACK_SLOTS]`` lifting sizes (0
+                     slots_log         for an unused slot), ``alpha_t [PACK_SLOTS]`` factors
+                                       by pass parity, and S
+bt_dsched, bt_dpath  read_*, write_*   ``read_op_t`` and ``write_op_t`` with per-slot
+                                       ``down`` and ``up`` shifts and per-slot ``update``,
+                                       ``hard`` and ``bank`` masks
+bt_dpath, bt_dsched  layer_*, write_*  per-slot unsatisfied-check counts and update flags
+                                       at each layer end, and per-slot sign-change flags at
+                                       each write
+bt_dpath, bt_chk     hd_*              a hard-decision column, its per-slot bank and write
+                                       mask
+bt_dsched, bt_chk    crc_req_*,        one CRC request at a time, for a lane slot and its
+                     crc_done, crc_ok  bank
+bt_dsched, bt_chk    end_*             ``dec_end_t``, one per used slot in any order, the
+                                       last with ``pack_last``, after the datapath has
+                                       drained
+bt_dsched, bt_bg_rom rom_*             circulant index in read order; the word holds that
+                                       circulant's shift for every set
+==================== ================= ======================================================
+
+A slot whose ``update`` bit is clear in a read leaves its lanes' APP values and messages
+as they were, and its counts at the layer end belong to a check pass. A slot whose
+``hard`` bit is clear writes no hard decisions. A stopped slot has both bits clear. Lanes
+of a slot at or above its Zc hold zero and take no part in any count.
+
+A slot stops after a clean iteration whose CRC matched, with early termination enabled,
+after the check pass at its own iteration limit, or at the next layer boundary after an
+abort of its job. Its end record is offered once its last hard decisions are written and
+its bank is no longer written. The decoder takes the next pack after the last end record
+of the running one.

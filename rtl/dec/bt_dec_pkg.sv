@@ -18,34 +18,63 @@ package bt_dec_pkg;
   localparam int unsigned MIN_W = APP_W - 1;
   localparam int unsigned ALPHA_W = NORM_W;
 
-  // base-graph rom words: shift values of consecutive circulants in read order
-  localparam int unsigned SHIFTS_PER_WORD = 8;
-  localparam int unsigned BG1_WORDS =
-      (bt_order_pkg::BG1_CIRCULANTS + SHIFTS_PER_WORD - 1) / SHIFTS_PER_WORD;
-  localparam int unsigned BG2_WORDS =
-      (bt_order_pkg::BG2_CIRCULANTS + SHIFTS_PER_WORD - 1) / SHIFTS_PER_WORD;
-  localparam int unsigned ROM_INDEX_W = $clog2(BG1_WORDS);
-  localparam int unsigned SHIFT_TABLE_DEPTH = 2 * BG1_WORDS;
+  // base-graph rom words: the shift values of one circulant for every set, in read order
+  localparam int unsigned ROM_SETS = bt_bg_pkg::BG_SETS;
+  localparam int unsigned ROM_INDEX_W = CIRC_W;
+  localparam int unsigned SHIFT_TABLE_DEPTH = 2 * MAX_CIRCULANTS;
   localparam int unsigned SHIFT_ADDR_W = $clog2(SHIFT_TABLE_DEPTH);
 
   typedef logic [SHIFT_W-1:0] shift_t;
-  typedef shift_t [SHIFTS_PER_WORD-1:0] rom_word_t;
+  typedef shift_t [ROM_SETS-1:0] rom_word_t;
   typedef logic [ALPHA_W-1:0] alpha_t;
+  typedef shift_t [PACK_SLOTS-1:0] slot_shift_t;
+  typedef logic [PACK_SLOTS-1:0] slot_mask_t;
+
+  typedef enum logic [1:0] {
+    CRC_KIND_24A = 2'd0,
+    CRC_KIND_24B = 2'd1,
+    CRC_KIND_16  = 2'd2
+  } crc_kind_e;
+
+  // one block of a pack, as the decoder and bt_chk need it
+  typedef struct packed {
+    job_id_t                  job;
+    rob_t                     rob;
+    logic [ZC_W-1:0]          zc;
+    logic [ILS_W-1:0]         ils;
+    logic [KB_W-1:0]          kb;
+    logic [K_W-1:0]           kp;
+    crc_kind_e                crc_kind;
+    logic [ITER_W-1:0]        iter_limit;
+    logic                     et_en;
+    logic                     adapt_en;
+    logic                     aborted;
+    norm_t [NORM_ENTRIES-1:0] norm;
+  } slot_cfg_t;
+
+  // a closed and loaded pack, from the core's pack assembly to the decoder and bt_chk
+  typedef struct packed {
+    logic                        buffer;
+    logic                        bg2;
+    pack_log_t                   slots_log;
+    slot_mask_t                  used;
+    slot_cfg_t [PACK_SLOTS-1:0]  slot;
+  } pack_t;
 
   // one circulant read, as issued by the scheduler
   typedef struct packed {
     logic [COL_W-1:0]  column;
-    shift_t            down;
-    shift_t            up;
+    slot_shift_t       down;
+    slot_shift_t       up;
     logic [CIRC_W-1:0] circulant;
     logic [ROW_W-1:0]  layer;
     logic [POS_W-1:0]  position;
     logic              first;
     logic              last;
-    logic              update;
+    slot_mask_t        update;
     logic              fresh;
-    logic              hard;
-    logic              bank;
+    slot_mask_t        hard;
+    slot_mask_t        bank;
     logic [POOL_W-1:0] slot;
     logic [CTX_W-1:0]  context_slot;
     logic              pass_last;
@@ -54,8 +83,9 @@ package bt_dec_pkg;
   // one column write-back
   typedef struct packed {
     logic [COL_W-1:0]  column;
-    shift_t            down;
-    shift_t            up;
+    slot_shift_t       down;
+    slot_shift_t       up;
+    slot_mask_t        update;
     logic [CIRC_W-1:0] circulant;
     logic [POOL_W-1:0] slot;
     logic [CTX_W-1:0]  context_slot;
@@ -78,8 +108,8 @@ package bt_dec_pkg;
     logic              first;
     logic              last;
     logic              pass_last;
-    shift_t            down;
-    shift_t            up;
+    slot_shift_t       down;
+    slot_shift_t       up;
   } candidate_t;
 
   // order table fields used at read and at write-back
@@ -136,9 +166,11 @@ package bt_dec_pkg;
     return result;
   endfunction
 
-  // block completion
+  // end of one slot of a pack; the last record of a pack has pack_last set
   typedef struct packed {
-    blk_t              blk;
+    logic              buffer;
+    lane_slot_t        lane_slot;
+    logic              pack_last;
     logic              bank;
     logic [ITER_W-1:0] iterations;
     logic              pass;

@@ -10,6 +10,16 @@ package bt_pkg;
   localparam int unsigned MAX_CB = 152;
   localparam int unsigned ADDR_W = 40;
 
+  // code-block packing
+  localparam int unsigned PACK_SLOTS = 8;
+  localparam int unsigned PACK_W = $clog2(PACK_SLOTS);
+  localparam int unsigned PACK_COUNT_W = $clog2(PACK_SLOTS + 1);
+  localparam int unsigned PACK_LOG_W = $clog2(PACK_W + 1);
+  localparam int unsigned ROB_SLOT_WORDS = 40;
+  localparam int unsigned ITER_CYCLES_BG1 = 348;
+  localparam int unsigned ITER_CYCLES_BG2 = 232;
+  localparam int unsigned WORK_W = 14;
+
   // axi ports
   localparam int unsigned SYS_DATA_W = 256;
   localparam int unsigned SYS_STRB_W = SYS_DATA_W / 8;
@@ -56,7 +66,7 @@ package bt_pkg;
   localparam int unsigned K_MAX = MAX_INFO_COLS * ZC_MAX;
   localparam int unsigned HARQ_BEATS_MAX = (NCB_MAX + POS_PER_BEAT - 1) / POS_PER_BEAT;
   localparam int unsigned ROB_WORD_W = SYS_DATA_W;
-  localparam int unsigned ROB_WORDS = (K_MAX + ROB_WORD_W - 1) / ROB_WORD_W;
+  localparam int unsigned ROB_WORDS = ROB_SLOT_WORDS;
 
   // field widths
   localparam int unsigned TBS_W = 24;
@@ -86,6 +96,7 @@ package bt_pkg;
   localparam int unsigned COL_W = $clog2(MAX_COLS);
   localparam int unsigned ROW_W = $clog2(MAX_ROWS);
   localparam int unsigned UNSAT_W = $clog2(MAX_ROWS * ZC_MAX + 1);
+  localparam int unsigned BLKID_W = ROB_W + PACK_W;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [RING_W-1:0] ring_t;
@@ -97,6 +108,10 @@ package bt_pkg;
   typedef logic [HAZ_W-1:0] haz_t;
   typedef logic [CB_W-1:0] cb_t;
   typedef logic [NORM_W-1:0] norm_t;
+  typedef logic [PACK_W-1:0] lane_slot_t;
+  typedef logic [PACK_LOG_W-1:0] pack_log_t;
+  typedef logic [PACK_COUNT_W-1:0] pack_count_t;
+  typedef logic [WORK_W-1:0] work_t;
 
   // vectors
   typedef logic signed [LLR_W-1:0] llr_t;
@@ -186,10 +201,18 @@ package bt_pkg;
     addr_t harq_addr;
   } task_t;
 
+  // place of a block in its pack
+  typedef struct packed {
+    logic       first;
+    pack_log_t  slots_log;
+    lane_slot_t lane_slot;
+  } pack_pos_t;
+
   // a dispatched block, as every front-end unit and the core receive it
   typedef struct packed {
     task_t task_info;
     rob_t rob;
+    pack_pos_t pack;
     core_t core;
     logic buffer;
     logic harq_read;
@@ -216,9 +239,24 @@ package bt_pkg;
     logic [ITER_W-1:0] iterations;
   } cb_status_t;
 
+  // a block in flight: its pack's reorder slot and its lane slot
+  typedef struct packed {
+    rob_t       rob;
+    lane_slot_t lane_slot;
+  } blkid_t;
+
+  // end of a pack's dispatch, to its core and to bt_out
+  typedef struct packed {
+    rob_t        rob;
+    core_t       core;
+    logic        buffer;
+    pack_count_t count;
+  } pack_close_t;
+
   // block completion from a core
   typedef struct packed {
     rob_t rob;
+    lane_slot_t lane_slot;
     core_t core;
     logic buffer;
     job_id_t job;
