@@ -1,5 +1,16 @@
 module bt_dsched_ctrl
-  import bt_pkg::ILS_W, bt_pkg::ITER_W, bt_pkg::KB_W, bt_pkg::NORM_ENTRIES, bt_pkg::UNSAT_W, bt_pkg::blk_t, bt_pkg::job_id_t, bt_pkg::norm_t;
+  import bt_pkg::ILS_W;
+  import bt_pkg::ITER_CYCLES_BG1;
+  import bt_pkg::ITER_CYCLES_BG2;
+  import bt_pkg::ITER_W;
+  import bt_pkg::KB_W;
+  import bt_pkg::PACK_SLOTS;
+  import bt_pkg::PACK_W;
+  import bt_pkg::WORK_W;
+  import bt_pkg::job_id_t;
+  import bt_pkg::lane_slot_t;
+  import bt_pkg::pack_log_t;
+  import bt_pkg::work_t;
   import bt_dec_pkg::*;
 #(
     parameter  int unsigned LANES   = bt_pkg::LANES,
@@ -9,115 +20,136 @@ module bt_dsched_ctrl
     input logic i_clk,
     input logic i_rst_n,
 
-    // block start
-    input  logic i_start_valid,
-    output logic o_start_ready,
-    input  blk_t i_start,
+    // pack start
+    input  logic  i_start_valid,
+    output logic  o_start_ready,
+    input  pack_t i_start,
 
     // abort
     input logic    i_abort_valid,
     input job_id_t i_abort_job,
 
-    // block end
+    // slot ends
     output logic     o_end_valid,
     input  logic     i_end_ready,
     output dec_end_t o_end,
 
-    // crc check of a hard-decision bank
-    output logic o_crc_req_valid,
-    input  logic i_crc_req_ready,
-    output logic o_crc_req_bank,
-    input  logic i_crc_done,
-    input  logic i_crc_ok,
+    // crc check of a slot's hard-decision bank
+    output logic       o_crc_req_valid,
+    input  logic       i_crc_req_ready,
+    output lane_slot_t o_crc_req_slot,
+    output logic       o_crc_req_bank,
+    input  logic       i_crc_done,
+    input  logic       i_crc_ok,
 
-    // shift table fill for the next block
-    output logic               o_fill_start,
-    output logic               o_fill_bg2,
-    output logic   [ILS_W-1:0] o_fill_ils,
-    output shift_t             o_fill_zc,
-    output logic               o_fill_half,
-    input  logic               i_fill_done,
+    // shift table fill for the next pack
+    output logic                                    o_fill_start,
+    output logic                                    o_fill_bg2,
+    output pack_log_t                               o_fill_slots_log,
+    output slot_mask_t                              o_fill_used,
+    output slot_shift_t                             o_fill_zc,
+    output logic        [PACK_SLOTS-1:0][ILS_W-1:0] o_fill_ils,
+    output logic                                    o_fill_half,
+    input  logic                                    i_fill_busy,
 
-    // current block
-    output logic              o_block_start,
-    output logic              o_bg2,
-    output shift_t            o_zc,
-    output logic   [KB_W-1:0] o_kb,
-    output logic              o_buffer,
-    output logic              o_half,
-    output alpha_t            o_alpha      [2],
+    // current pack
+    output logic                                   o_block_start,
+    output logic                                   o_bg2,
+    output pack_log_t                              o_slots_log,
+    output slot_shift_t                            o_zc,
+    output logic        [PACK_SLOTS-1:0][KB_W-1:0] o_kb,
+    output logic                                   o_buffer,
+    output logic                                   o_half,
+    output alpha_t      [PACK_SLOTS-1:0]           o_alpha      [2],
 
-    // pass control
-    output logic [PASS_W-1:0] o_iter_allowed,
-    output logic              o_check_go,
-    output logic              o_stop,
-    input  logic              i_quiet,
-    input  logic              i_dpath_busy,
+    // pass control of every slot
+    output slot_mask_t                              o_running,
+    output logic       [PACK_SLOTS-1:0][PASS_W-1:0] o_limit,
+    output logic       [PACK_SLOTS-1:0][PASS_W-1:0] o_allowed,
+    output slot_mask_t                              o_final,
+    output slot_mask_t                              o_check_go,
+    input  logic                                    i_quiet,
+    input  slot_mask_t                              i_slot_quiet,
+    input  logic                                    i_dpath_busy,
+
+    // write-backs as issued, for the update mask of each pass's last one
+    input logic       i_issue_write_valid,
+    input logic       i_issue_write_pass_last,
+    input slot_mask_t i_issue_write_update,
 
     // datapath results
-    input logic               i_layer_valid,
-    input logic               i_layer_update,
-    input logic               i_layer_pass_last,
-    input logic [COUNT_W-1:0] i_layer_unsat,
-    input logic               i_write_valid,
-    input logic               i_write_pass_last,
-    input logic               i_write_changed,
+    input logic                                     i_layer_valid,
+    input slot_mask_t                               i_layer_update,
+    input logic                                     i_layer_pass_last,
+    input logic       [PACK_SLOTS-1:0][COUNT_W-1:0] i_layer_unsat,
+    input logic                                     i_write_valid,
+    input logic                                     i_write_pass_last,
+    input slot_mask_t                               i_write_changed,
 
-    output logic o_busy,
-    output logic o_iter_pulse
+    output logic  o_busy,
+    output logic  o_iter_pulse,
+    output work_t o_work_left
 );
 
   typedef enum logic [1:0] {
     S_IDLE,
     S_RUN,
-    S_DRAIN,
     S_END
   } state_e;
 
-  typedef logic [UNSAT_W-1:0] unsat_t;
-
   state_e state_r;
-  logic   iteration_event;
-  logic   check_event;
 
-  // next block, accepted early so that its shift values are ready in time
-  logic   next_valid_r;
-  blk_t   next_blk_r;
-  logic   next_abort_r;
-  logic   fill_started_r;
-  logic   fill_half_r;
-  logic   held_abort_r;
-  logic   accept;
-  logic   promote;
-  logic   next_aborted;
+  // next pack, accepted early so that its shift values are ready in time
+  logic next_valid_r;
+  pack_t next_pack_r;
+  slot_mask_t next_abort_r;
+  slot_mask_t held_abort_r;
+  slot_mask_t next_aborted;
+  slot_mask_t start_abort;
+  slot_mask_t next_abort;
+  logic fill_started_r;
+  logic fill_half_r;
+  logic accept;
+  logic promote;
 
   assign o_start_ready = !next_valid_r;
   assign accept = i_start_valid && o_start_ready;
-  assign promote = (state_r == S_IDLE) && next_valid_r && fill_started_r && i_fill_done;
 
-  // An abort in the promotion cycle itself is taken here, because the running state only
-  // matches aborts against the block it already holds.
-  assign next_aborted = next_abort_r
-      || (next_valid_r && i_abort_valid && i_abort_job == next_blk_r.task_info.job.job);
+  // The first pass may follow the fill, so the pack is promoted once its fill has started.
+  assign promote = (state_r == S_IDLE) && next_valid_r && fill_started_r;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      start_abort[slot] = i_abort_valid && i_abort_job == i_start.slot[slot].job;
+      next_abort[slot]  = i_abort_valid && i_abort_job == next_pack_r.slot[slot].job;
+    end
+  end
+
+  // An abort in the promotion cycle itself is taken here, because the slots only match aborts
+  // against the pack they already hold.
+  assign next_aborted = next_abort_r | (next_valid_r ? next_abort : slot_mask_t'('0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_valid_r <= 1'b0;
-      next_abort_r <= 1'b0;
+      next_abort_r <= '0;
+      held_abort_r <= '0;
       fill_started_r <= 1'b0;
       fill_half_r <= 1'b0;
-      held_abort_r <= 1'b0;
     end else begin
       if (accept) begin
-        next_valid_r <= 1'b1;
-        next_abort_r <= held_abort_r || (i_abort_valid && i_abort_job == i_start.task_info.job.job);
+        next_valid_r   <= 1'b1;
         fill_started_r <= 1'b0;
-        held_abort_r <= 1'b0;
-      end else if (i_abort_valid && i_start_valid && i_abort_job == i_start.task_info.job.job) begin
-        held_abort_r <= 1'b1;
+        held_abort_r   <= '0;
+        for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+          next_abort_r[slot] <= held_abort_r[slot] || start_abort[slot] ||
+              i_start.slot[slot].aborted;
+        end
+      end else if (i_start_valid) begin
+        held_abort_r <= held_abort_r | start_abort;
       end
-      if (next_valid_r && i_abort_valid && i_abort_job == next_blk_r.task_info.job.job) begin
-        next_abort_r <= 1'b1;
+      if (next_valid_r) begin
+        next_abort_r <= next_abort_r | next_abort;
       end
       if (o_fill_start) begin
         fill_started_r <= 1'b1;
@@ -131,278 +163,328 @@ module bt_dsched_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_blk_r <= '0;
+      next_pack_r <= '0;
     end else if (accept) begin
-      next_blk_r <= i_start;
+      next_pack_r <= i_start;
     end
   end
 
-  assign o_fill_start = next_valid_r && !fill_started_r && i_fill_done;
-  assign o_fill_bg2 = next_blk_r.task_info.job.bg2;
-  assign o_fill_ils = next_blk_r.task_info.job.ils;
-  assign o_fill_zc = next_blk_r.task_info.job.zc;
+  assign o_fill_start = next_valid_r && !fill_started_r && !i_fill_busy;
+  assign o_fill_bg2 = next_pack_r.bg2;
+  assign o_fill_slots_log = next_pack_r.slots_log;
+  assign o_fill_used = next_pack_r.used;
   assign o_fill_half = fill_half_r;
 
-  // current block
-  blk_t block_r;
-  logic half_r;
-  logic [PASS_W-1:0] limit;
-  logic et_en;
-  logic adapt_en;
-  norm_t [NORM_ENTRIES-1:0] norm;
-  job_id_t job_id;
+  always_comb begin
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      o_fill_zc[slot]  = next_pack_r.slot[slot].zc;
+      o_fill_ils[slot] = next_pack_r.slot[slot].ils;
+    end
+  end
 
-  assign limit = PASS_W'(block_r.task_info.job.iter_limit);
-  assign et_en = block_r.task_info.job.et_en;
-  assign adapt_en = block_r.task_info.job.adapt_en;
-  assign norm = block_r.task_info.job.norm;
-  assign job_id = block_r.task_info.job.job;
-  assign o_bg2 = block_r.task_info.job.bg2;
-  assign o_zc = block_r.task_info.job.zc;
-  assign o_kb = block_r.task_info.job.kb;
-  assign o_buffer = block_r.buffer;
-  assign o_half = half_r;
-  // the block starts one cycle after promotion, once its fields are registered
+  // current pack, with the fields that the scheduler uses
+  typedef struct packed {
+    job_id_t                                  job;
+    logic [KB_W-1:0]                          kb;
+    logic [ITER_W-1:0]                        iter_limit;
+    logic                                     et_en;
+    logic                                     adapt_en;
+    bt_pkg::norm_t [bt_pkg::NORM_ENTRIES-1:0] norm;
+  } run_slot_t;
+
+  typedef struct packed {
+    logic                       buffer;
+    logic                       bg2;
+    pack_log_t                  slots_log;
+    run_slot_t [PACK_SLOTS-1:0] slot;
+  } run_pack_t;
+
+  run_pack_t pack_r;
+  slot_shift_t zc_r;
+  logic half_r;
+  logic started;
+
+  assign started = (next_valid_r ? next_pack_r.used & ~next_aborted : slot_mask_t'('0)) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pack_r <= '0;
+      zc_r   <= '0;
+      half_r <= 1'b0;
+    end else if (promote) begin
+      pack_r.buffer <= next_pack_r.buffer;
+      pack_r.bg2 <= next_pack_r.bg2;
+      pack_r.slots_log <= next_pack_r.slots_log;
+      half_r <= fill_half_r;
+      for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+        pack_r.slot[slot].job <= next_pack_r.slot[slot].job;
+        pack_r.slot[slot].kb <= next_pack_r.slot[slot].kb;
+        pack_r.slot[slot].iter_limit <= next_pack_r.slot[slot].iter_limit;
+        pack_r.slot[slot].et_en <= next_pack_r.slot[slot].et_en;
+        pack_r.slot[slot].adapt_en <= next_pack_r.slot[slot].adapt_en;
+        pack_r.slot[slot].norm <= next_pack_r.slot[slot].norm;
+        zc_r[slot] <= next_pack_r.used[slot] ? next_pack_r.slot[slot].zc : '0;
+      end
+    end
+  end
+
+  // the pack starts one cycle after promotion, once its fields are registered
+  logic decoding_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_block_start <= 1'b0;
     end else begin
-      o_block_start <= promote && !next_aborted;
+      o_block_start <= promote && started;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      block_r <= '0;
-      half_r  <= 1'b0;
-    end else if (promote) begin
-      block_r <= next_blk_r;
-      half_r  <= fill_half_r;
-    end
-  end
+  assign o_bg2 = pack_r.bg2;
+  assign o_slots_log = pack_r.slots_log;
+  assign o_zc = zc_r;
+  assign o_buffer = pack_r.buffer;
+  assign o_half = half_r;
 
-  // unsatisfied checks and sign changes per pass
-  unsat_t unsat_sum;
-  unsat_t unsat_acc_r;
-  unsat_t unsat_r;
-  unsat_t unsat_prev_r;
-  logic unsat_ready_r;
-  logic alpha_step_r;
-  logic [PASS_W-1:0] alpha_pass_r;
-  alpha_t alpha_r[2];
-  alpha_t alpha_current_r;
-  alpha_t alpha_next;
-  logic changed_acc_r;
-  logic changed_r;
-  logic changed_ready_r;
-  unsat_t check_acc_r;
-  logic check_ready_r;
-  logic check_syndrome_ok_r;
-
-  assign unsat_sum = (i_layer_update ? unsat_acc_r : check_acc_r) + UNSAT_W'(i_layer_unsat);
-  assign o_alpha   = alpha_r;
-
-  // A pass of a stopped block can complete while it drains, and its results must not reach the
-  // next block, which runs from the cycle after promotion. They are cleared at promotion.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || promote) begin
-      unsat_acc_r <= '0;
-      unsat_ready_r <= 1'b0;
-      check_acc_r <= '0;
-      check_ready_r <= 1'b0;
-      changed_acc_r <= 1'b0;
-      changed_ready_r <= 1'b0;
-      alpha_step_r <= 1'b0;
-    end else begin
-      alpha_step_r <= 1'b0;
-      if (i_layer_valid && i_layer_update) begin
-        unsat_acc_r <= i_layer_pass_last ? '0 : unsat_sum;
-        if (i_layer_pass_last) begin
-          unsat_ready_r <= 1'b1;
-          alpha_step_r  <= 1'b1;
-        end
-      end
-      if (i_layer_valid && !i_layer_update) begin
-        check_acc_r <= i_layer_pass_last ? '0 : unsat_sum;
-        if (i_layer_pass_last) begin
-          check_ready_r <= 1'b1;
-        end
-      end
-      if (i_write_valid) begin
-        changed_acc_r <= i_write_pass_last ? 1'b0 : (changed_acc_r || i_write_changed);
-        if (i_write_pass_last) begin
-          changed_ready_r <= 1'b1;
-        end
-      end
-      if (iteration_event) begin
-        unsat_ready_r   <= 1'b0;
-        changed_ready_r <= 1'b0;
-      end
-      if (check_event) begin
-        check_ready_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unsat_r <= '0;
-      check_syndrome_ok_r <= 1'b0;
-      changed_r <= 1'b0;
-    end else begin
-      if (i_layer_valid && i_layer_pass_last) begin
-        if (i_layer_update) begin
-          unsat_r <= unsat_sum;
-        end else begin
-          check_syndrome_ok_r <= unsat_sum == '0;
-        end
-      end
-      if (i_write_valid && i_write_pass_last) begin
-        changed_r <= changed_acc_r || i_write_changed;
-      end
-    end
-  end
-
-  // normalization factor of the next iteration, one cycle after its count is known
   always_comb begin
-    logic [PASS_W-1:0] entry;
-    entry = alpha_pass_r + 1'b1;
-    if (entry > PASS_W'(NORM_ENTRIES - 1)) begin
-      entry = PASS_W'(NORM_ENTRIES - 1);
-    end
-    if (!adapt_en) begin
-      alpha_next = norm[entry[$clog2(NORM_ENTRIES)-1:0]];
-    end else if (alpha_pass_r != '0 && unsat_r >= unsat_prev_r && alpha_current_r > alpha_t'(1)) begin
-      alpha_next = alpha_current_r - 1'b1;
-    end else begin
-      alpha_next = alpha_current_r;
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      o_kb[slot] = pack_r.slot[slot].kb;
     end
   end
+
+  // update mask of each update pass's last write-back, until the datapath reports it
+  localparam int unsigned PASS_FIFO = 2;
+  localparam int unsigned PASS_COUNT_W = $clog2(PASS_FIFO + 1);
+
+  slot_mask_t pass_update_r[PASS_FIFO];
+  logic [PASS_COUNT_W-1:0] pass_count_r;
+  logic [PASS_COUNT_W-1:0] pass_count_kept;
+  logic pass_push;
+  logic pass_pop;
+
+  assign pass_push = i_issue_write_valid && i_issue_write_pass_last;
+  assign pass_pop = i_write_valid && i_write_pass_last;
+  assign pass_count_kept = pass_count_r - PASS_COUNT_W'(pass_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alpha_r[0] <= '0;
-      alpha_r[1] <= '0;
-      alpha_current_r <= '0;
-      alpha_pass_r <= '0;
-      unsat_prev_r <= '0;
-    end else if (o_block_start) begin
-      alpha_r[0] <= norm[0];
-      alpha_current_r <= norm[0];
-      alpha_pass_r <= '0;
-      unsat_prev_r <= '0;
-    end else if (alpha_step_r) begin
-      alpha_r[!alpha_pass_r[0]] <= alpha_next;
-      alpha_current_r <= alpha_next;
-      alpha_pass_r <= alpha_pass_r + 1'b1;
-      unsat_prev_r <= unsat_r;
+      pass_count_r <= '0;
+      for (int unsigned entry = 0; entry < PASS_FIFO; entry++) begin
+        pass_update_r[entry] <= '0;
+      end
+    end else begin
+      pass_count_r <= pass_count_kept + PASS_COUNT_W'(pass_push);
+      for (int unsigned entry = 0; entry < PASS_FIFO; entry++) begin
+        if (pass_push && pass_count_kept == PASS_COUNT_W'(entry)) begin
+          pass_update_r[entry] <= i_issue_write_update;
+        end else if (pass_pop && entry + 1 < PASS_FIFO) begin
+          pass_update_r[entry] <= pass_update_r[entry+1];
+        end
+      end
     end
   end
 
-  // iteration results in order, with the crc check of clean iterations
-  logic clean;
-  logic last_iteration;
-  logic [PASS_W-1:0] event_pass_r;
-  logic [PASS_W-1:0] resolved_r;
-  logic stop_r;
-  logic crc_req_r;
-  logic crc_wait_r;
-  logic crc_for_check_r;
-  logic [PASS_W-1:0] crc_pass_r;
-  logic check_go_r;
-  logic finish;
-  logic abort;
+  // slots
+  slot_mask_t slot_abort;
+  slot_mask_t ended;
+  slot_mask_t crc_want;
+  slot_mask_t crc_bank;
+  slot_mask_t crc_taken;
+  slot_mask_t crc_done;
+  slot_mask_t slot_event;
+  slot_mask_t stopped;
+  slot_mask_t crc_idle;
+  logic [PACK_SLOTS-1:0][PASS_W-1:0] event_pass;
+  logic [PACK_SLOTS-1:0][ITER_W-1:0] remaining;
+  logic [PACK_SLOTS-1:0] result_bank;
+  logic [PACK_SLOTS-1:0][ITER_W-1:0] result_iterations;
+  slot_mask_t result_pass;
+  slot_mask_t result_crc_ok;
+  slot_mask_t result_syndrome_ok;
+  slot_mask_t result_check_pass;
+  slot_mask_t result_aborted;
+  alpha_t slot_alpha[PACK_SLOTS][2];
+  lane_slot_t crc_slot_r;
+
+  for (genvar slot = 0; slot < PACK_SLOTS; slot++) begin : g_slot
+    assign slot_abort[slot] = i_abort_valid && i_abort_job == pack_r.slot[slot].job;
+    assign crc_taken[slot] = o_crc_req_valid && i_crc_req_ready && crc_slot_r == lane_slot_t'(slot);
+    assign crc_done[slot] = i_crc_done && crc_slot_r == lane_slot_t'(slot);
+    assign o_alpha[0][slot] = slot_alpha[slot][0];
+    assign o_alpha[1][slot] = slot_alpha[slot][1];
+
+    bt_dsched_slot #(
+        .LANES(LANES)
+    ) u_slot (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_promote        (promote),
+        .i_promote_used   (next_pack_r.used[slot]),
+        .i_promote_aborted(next_aborted[slot]),
+        .i_block_start    (o_block_start),
+        .i_iter_limit     (pack_r.slot[slot].iter_limit),
+        .i_et_en          (pack_r.slot[slot].et_en),
+        .i_adapt_en       (pack_r.slot[slot].adapt_en),
+        .i_norm           (pack_r.slot[slot].norm),
+        .i_abort          (slot_abort[slot]),
+        .i_ended          (ended[slot]),
+        .i_layer_valid    (i_layer_valid),
+        .i_layer_update   (i_layer_update[slot]),
+        .i_layer_pass_last(i_layer_pass_last),
+        .i_layer_unsat    (i_layer_unsat[slot]),
+        .i_write_valid    (i_write_valid),
+        .i_write_pass_last(i_write_pass_last),
+        .i_write_changed  (i_write_changed[slot]),
+        .i_write_update   (pass_update_r[0][slot]),
+        .o_crc_want       (crc_want[slot]),
+        .o_crc_bank       (crc_bank[slot]),
+        .i_crc_taken      (crc_taken[slot]),
+        .i_crc_done       (crc_done[slot]),
+        .i_crc_ok         (i_crc_ok),
+        .o_running        (o_running[slot]),
+        .o_limit          (o_limit[slot]),
+        .o_allowed        (o_allowed[slot]),
+        .o_final          (o_final[slot]),
+        .o_check_go       (o_check_go[slot]),
+        .o_alpha          (slot_alpha[slot]),
+        .o_event          (slot_event[slot]),
+        .o_event_pass     (event_pass[slot]),
+        .o_remaining      (remaining[slot]),
+        .o_stopped        (stopped[slot]),
+        .o_crc_idle       (crc_idle[slot]),
+        .o_bank           (result_bank[slot]),
+        .o_iterations     (result_iterations[slot]),
+        .o_pass           (result_pass[slot]),
+        .o_crc_ok         (result_crc_ok[slot]),
+        .o_syndrome_ok    (result_syndrome_ok[slot]),
+        .o_check_pass     (result_check_pass[slot]),
+        .o_aborted        (result_aborted[slot])
+    );
+  end
+
+  // one crc engine, whose requests are taken in turn and one at a time
+  logic crc_valid_r;
+  logic crc_bank_r;
+  logic crc_busy_r;
+  logic crc_pick;
+  slot_mask_t crc_grant;
+  lane_slot_t crc_grant_index;
+
+  assign crc_pick = !crc_valid_r && !crc_busy_r && crc_want != '0;
+
+  bt_rr_arb #(
+      .N(PACK_SLOTS)
+  ) u_crc_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (crc_want),
+      .i_accept     (crc_pick),
+      .o_grant      (crc_grant),
+      .o_grant_index(crc_grant_index)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crc_valid_r <= 1'b0;
+      crc_busy_r  <= 1'b0;
+      crc_slot_r  <= '0;
+      crc_bank_r  <= 1'b0;
+    end else begin
+      if (crc_pick) begin
+        crc_valid_r <= 1'b1;
+        crc_slot_r  <= crc_grant_index;
+        crc_bank_r  <= (crc_bank & crc_grant) != '0;
+      end
+      if (o_crc_req_valid && i_crc_req_ready) begin
+        crc_valid_r <= 1'b0;
+        crc_busy_r  <= 1'b1;
+      end
+      if (i_crc_done) begin
+        crc_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_crc_req_valid = crc_valid_r;
+  assign o_crc_req_slot  = crc_slot_r;
+  assign o_crc_req_bank  = crc_bank_r;
+
+  // end records, lowest slot first; the pack's last waits until the datapath has drained
+  slot_mask_t end_ready;
+  slot_mask_t unsent;
+  logic end_any;
+  lane_slot_t end_slot;
+  logic end_last;
   logic drained;
+  logic end_load;
+  logic end_valid_r;
 
-  // results
-  logic result_bank_r;
-  logic [ITER_W-1:0] result_iterations_r;
-  logic result_pass_r;
-  logic result_crc_ok_r;
-  logic result_syndrome_ok_r;
-  logic result_check_pass_r;
-  logic result_aborted_r;
-
-  assign clean = unsat_r == '0 && !changed_r;
-  assign last_iteration = event_pass_r == limit - 1'b1;
-  assign iteration_event = (state_r == S_RUN) && !stop_r && unsat_ready_r && changed_ready_r &&
-      !crc_req_r && !crc_wait_r;
-  assign check_event = (state_r == S_RUN) && !stop_r && check_ready_r && !crc_req_r && !crc_wait_r;
-  assign abort = i_abort_valid && (state_r == S_RUN || state_r == S_DRAIN) && i_abort_job == job_id;
-  assign drained = i_quiet && !i_dpath_busy && !crc_req_r && !crc_wait_r;
-
-  assign o_iter_allowed = (resolved_r + PASS_W'(2) < limit) ? resolved_r + PASS_W'(2) : limit;
-  assign o_check_go = check_go_r;
-  assign o_stop = stop_r;
-  assign o_crc_req_valid = crc_req_r;
-  assign o_crc_req_bank = crc_pass_r[0];
-  assign o_iter_pulse = iteration_event;
-  assign o_busy = (state_r == S_RUN) || (state_r == S_DRAIN);
+  assign end_ready = stopped & crc_idle & i_slot_quiet;
+  assign unsent = o_running | stopped;
+  assign drained = i_quiet && !i_dpath_busy && !crc_valid_r && !crc_busy_r && crc_want == '0;
 
   always_comb begin
-    finish = 1'b0;
-    if (state_r == S_RUN && !stop_r && crc_wait_r && i_crc_done) begin
-      finish = crc_for_check_r || (i_crc_ok && et_en) || (crc_pass_r == limit - 1'b1);
+    end_any  = 1'b0;
+    end_slot = '0;
+    for (int slot = PACK_SLOTS - 1; slot >= 0; slot--) begin
+      if (end_ready[slot]) begin
+        end_any  = 1'b1;
+        end_slot = lane_slot_t'(slot);
+      end
     end
   end
 
+  assign end_last = (unsent & ~(slot_mask_t'(1) << end_slot)) == '0;
+  assign end_load = (state_r == S_RUN) && end_any && (!end_last || drained) &&
+      (!end_valid_r || i_end_ready);
+
+  always_comb begin
+    ended = '0;
+    ended[end_slot] = end_load;
+  end
+
+  // an abort in the cycle the record is loaded still reaches it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_valid_r <= 1'b0;
+      o_end <= '0;
+    end else begin
+      if (end_load) begin
+        end_valid_r <= 1'b1;
+        o_end.buffer <= pack_r.buffer;
+        o_end.lane_slot <= end_slot;
+        o_end.pack_last <= end_last;
+        o_end.bank <= result_bank[end_slot];
+        o_end.iterations <= result_iterations[end_slot];
+        o_end.pass <= result_pass[end_slot] && !slot_abort[end_slot];
+        o_end.crc_ok <= result_crc_ok[end_slot];
+        o_end.syndrome_ok <= result_syndrome_ok[end_slot];
+        o_end.check_pass <= result_check_pass[end_slot];
+        o_end.aborted <= result_aborted[end_slot] || slot_abort[end_slot];
+      end else if (i_end_ready) begin
+        end_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_end_valid = end_valid_r;
+
+  // pack state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_IDLE;
-      stop_r <= 1'b0;
-      crc_req_r <= 1'b0;
-      crc_wait_r <= 1'b0;
-      check_go_r <= 1'b0;
-      resolved_r <= '0;
-      event_pass_r <= '0;
-      result_aborted_r <= 1'b0;
+      decoding_r <= 1'b0;
     end else begin
       case (state_r)
         S_IDLE: begin
           if (promote) begin
-            state_r <= next_aborted ? S_END : S_RUN;
-            // a block aborted while waiting never starts, so the stop must hold until the next
-            // start flushes the candidates that the previous block left queued
-            stop_r <= next_aborted;
-            check_go_r <= 1'b0;
-            resolved_r <= '0;
-            event_pass_r <= '0;
-            result_aborted_r <= next_aborted;
+            state_r <= S_RUN;
+            decoding_r <= started;
           end
         end
-        S_RUN, S_DRAIN: begin
-          if (iteration_event) begin
-            event_pass_r <= event_pass_r + 1'b1;
-            if (clean && (et_en || last_iteration)) begin
-              crc_req_r <= 1'b1;
-            end else if (last_iteration) begin
-              check_go_r <= 1'b1;
-            end else begin
-              resolved_r <= event_pass_r + 1'b1;
-            end
-          end
-          if (check_event) begin
-            crc_req_r <= 1'b1;
-          end
-          if (crc_req_r && i_crc_req_ready) begin
-            crc_req_r  <= 1'b0;
-            crc_wait_r <= 1'b1;
-          end
-          if (crc_wait_r && i_crc_done) begin
-            crc_wait_r <= 1'b0;
-            if (!finish && !crc_for_check_r) begin
-              resolved_r <= crc_pass_r + 1'b1;
-            end
-          end
-          if (finish || abort) begin
-            stop_r  <= 1'b1;
-            state_r <= S_DRAIN;
-          end
-          if (abort) begin
-            result_aborted_r <= 1'b1;
-          end
-          if (state_r == S_DRAIN && drained) begin
+        S_RUN: begin
+          if (end_load && end_last) begin
             state_r <= S_END;
+            decoding_r <= 1'b0;
           end
         end
         S_END: begin
@@ -415,54 +497,58 @@ module bt_dsched_ctrl
     end
   end
 
+  assign o_busy = decoding_r;
+
+  // one pulse per iteration of the pack, when its first slot has the iteration's result
+  logic [PASS_W-1:0] pack_iteration_r;
+  logic iteration_first;
+
+  always_comb begin
+    iteration_first = 1'b0;
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      if (slot_event[slot] && event_pass[slot] == pack_iteration_r) begin
+        iteration_first = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      crc_for_check_r <= 1'b0;
-      crc_pass_r <= '0;
-    end else if (check_event) begin
-      crc_for_check_r <= 1'b1;
-      crc_pass_r <= limit;
-    end else if (iteration_event) begin
-      crc_for_check_r <= 1'b0;
-      crc_pass_r <= event_pass_r;
-    end
-  end
-
-  // end record
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || promote) begin
-      result_bank_r <= 1'b0;
-      result_iterations_r <= '0;
-      result_pass_r <= 1'b0;
-      result_crc_ok_r <= 1'b0;
-      result_syndrome_ok_r <= 1'b0;
-      result_check_pass_r <= 1'b0;
+      pack_iteration_r <= '0;
+      o_iter_pulse <= 1'b0;
     end else begin
-      if (iteration_event) begin
-        result_iterations_r <= ITER_W'(event_pass_r + 1'b1);
-      end
-      if (finish) begin
-        result_bank_r <= crc_pass_r[0];
-        result_crc_ok_r <= i_crc_ok;
-        result_check_pass_r <= crc_for_check_r;
-        result_syndrome_ok_r <= crc_for_check_r ? check_syndrome_ok_r : 1'b1;
-        result_pass_r <= i_crc_ok && (!crc_for_check_r || check_syndrome_ok_r);
-      end
-      if (abort) begin
-        result_pass_r <= 1'b0;
+      o_iter_pulse <= iteration_first;
+      if (promote) begin
+        pack_iteration_r <= '0;
+      end else if (iteration_first) begin
+        pack_iteration_r <= pack_iteration_r + 1'b1;
       end
     end
   end
 
-  assign o_end_valid = state_r == S_END;
-  assign o_end.blk = block_r;
-  assign o_end.bank = result_bank_r;
-  assign o_end.iterations = result_iterations_r;
-  assign o_end.pass = result_pass_r && !result_aborted_r;
-  assign o_end.crc_ok = result_crc_ok_r;
-  assign o_end.syndrome_ok = result_syndrome_ok_r;
-  assign o_end.check_pass = result_check_pass_r;
-  assign o_end.aborted = result_aborted_r;
+  // work left: the largest remaining limit among the running slots, times the iteration time
+  logic [ITER_W-1:0] remaining_max;
+  logic [ITER_W-1:0] remaining_max_r;
+
+  always_comb begin
+    remaining_max = '0;
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      if (remaining[slot] > remaining_max) begin
+        remaining_max = remaining[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      remaining_max_r <= '0;
+      o_work_left <= '0;
+    end else begin
+      remaining_max_r <= remaining_max;
+      o_work_left <= pack_r.bg2 ? WORK_W'(remaining_max_r) * WORK_W'(ITER_CYCLES_BG2) :
+          WORK_W'(remaining_max_r) * WORK_W'(ITER_CYCLES_BG1);
+    end
+  end
 
 `ifndef SYNTHESIS
   end_held :
@@ -475,23 +561,15 @@ module bt_dsched_ctrl
   crc_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_crc_req_valid && !i_crc_req_ready |=> o_crc_req_valid && $stable(
+      o_crc_req_slot
+  ) && $stable(
       o_crc_req_bank
   ))
   else $error("crc request dropped while waiting");
 
   crc_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_crc_done |-> crc_wait_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_crc_done |-> crc_busy_r)
   else $error("crc result without a request");
-
-  unsat_consumed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_layer_valid && i_layer_update && i_layer_pass_last |-> !unsat_ready_r)
-  else $error("iteration count overwritten before its result was used");
-
-  changed_consumed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write_valid && i_write_pass_last |-> !changed_ready_r)
-  else $error("iteration sign change overwritten before its result was used");
 
   start_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -500,14 +578,26 @@ module bt_dsched_ctrl
   ))
   else $error("start request changed while waiting");
 
-  no_stale_results :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_block_start |-> !unsat_ready_r && !changed_ready_r && !check_ready_r)
-  else $error("results of the previous block pending at the block start");
+  pack_has_slot_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_start.used[0])
+  else $error("pack without a block in slot 0");
 
-  limit_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_block_start |-> limit != '0)
-  else $error("iteration limit of zero");
+  pass_fifo_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_push |-> pass_count_r < PASS_COUNT_W'(PASS_FIFO) || pass_pop)
+  else $error("more update passes in flight than the pass queue holds");
+
+  pass_fifo_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_pop |-> pass_count_r != '0)
+  else $error("last write-back reported without an update pass");
+
+  promote_when_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) promote |-> pass_count_r == '0)
+  else $error("pack promoted while the previous pack has write-backs in flight");
+
+  end_only_when_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> state_r != S_IDLE)
+  else $error("end record offered with no pack");
 `endif
 
 endmodule

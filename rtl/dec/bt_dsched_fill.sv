@@ -1,54 +1,62 @@
 module bt_dsched_fill
-  import bt_pkg::*;
+  import bt_pkg::ILS_W;
+  import bt_pkg::PACK_SLOTS;
+  import bt_pkg::ZC_MAX;
+  import bt_pkg::pack_log_t;
   import bt_dec_pkg::*;
+  import bt_dsched_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // block whose shift values are wanted
-    input  logic               i_start,
-    input  logic               i_bg2,
-    input  logic   [ILS_W-1:0] i_ils,
-    input  shift_t             i_zc,
-    input  logic               i_half,
-    output logic               o_done,
+    // pack whose shift values are wanted
+    input  logic                                    i_start,
+    input  logic                                    i_bg2,
+    input  pack_log_t                               i_slots_log,
+    input  slot_mask_t                              i_used,
+    input  slot_shift_t                             i_zc,
+    input  logic        [PACK_SLOTS-1:0][ILS_W-1:0] i_ils,
+    input  logic                                    i_half,
+    output logic                                    o_busy,
+    output logic                                    o_half,
+    output logic        [      CIRC_W:0]            o_count,
 
     // base-graph rom
     output logic                        o_rom_req,
     output logic                        o_rom_bg2,
-    output logic      [      ILS_W-1:0] o_rom_ils,
     output logic      [ROM_INDEX_W-1:0] o_rom_index,
     input  logic                        i_rom_gnt,
     input  logic                        i_rom_valid,
     input  rom_word_t                   i_rom_data,
 
     // shift table write port
-    output logic                         o_table_we,
-    output logic      [SHIFT_ADDR_W-1:0] o_table_waddr,
-    output rom_word_t                    o_table_wdata
+    output logic                           o_table_we,
+    output logic        [SHIFT_ADDR_W-1:0] o_table_waddr,
+    output table_word_t                    o_table_wdata
 );
 
-  // quotient bits of p / zc for p below 512 and zc of at least 2
-  localparam int unsigned STEPS = SHIFT_W - 1;
-  localparam int unsigned WIDE_W = 2 * SHIFT_W;
+  // unused slots reduce a zero by this modulus, which keeps the modulo pipeline in range
+  localparam shift_t IDLE_MODULUS = SHIFT_W'(2);
 
   logic busy_r;
   logic bg2_r;
-  logic [ILS_W-1:0] ils_r;
-  shift_t zc_r;
+  pack_log_t slots_log_r;
+  slot_mask_t used_r;
+  slot_shift_t zc_r;
+  logic [PACK_SLOTS-1:0][ILS_W-1:0] ils_r;
   logic half_r;
-  logic [ROM_INDEX_W-1:0] words;
-  logic [ROM_INDEX_W-1:0] requested_r;
-  logic [ROM_INDEX_W-1:0] received_r;
-  logic [ROM_INDEX_W-1:0] written_r;
+  logic [CIRC_W:0] circulants;
+  logic [CIRC_W:0] requested_r;
+  logic [CIRC_W:0] received_r;
+  logic [CIRC_W:0] written_r;
 
-  assign words = bg2_r ? ROM_INDEX_W'(BG2_WORDS) : ROM_INDEX_W'(BG1_WORDS);
+  assign circulants = bg2_r ? (CIRC_W + 1)'(bt_order_pkg::BG2_CIRCULANTS) :
+      (CIRC_W + 1)'(bt_order_pkg::BG1_CIRCULANTS);
 
-  // rom requests
-  assign o_rom_req = busy_r && (requested_r != words);
+  // rom requests in read order
+  assign o_rom_req = busy_r && (requested_r != circulants);
   assign o_rom_bg2 = bg2_r;
-  assign o_rom_ils = ils_r;
-  assign o_rom_index = requested_r;
+  assign o_rom_index = requested_r[CIRC_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -71,7 +79,7 @@ module bt_dsched_fill
       if (o_table_we) begin
         written_r <= written_r + 1'b1;
       end
-      if (busy_r && written_r == words) begin
+      if (busy_r && written_r == circulants) begin
         busy_r <= 1'b0;
       end
     end
@@ -79,55 +87,63 @@ module bt_dsched_fill
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bg2_r  <= 1'b0;
-      ils_r  <= '0;
-      zc_r   <= '0;
+      bg2_r <= 1'b0;
+      slots_log_r <= '0;
+      used_r <= '0;
+      zc_r <= '0;
+      ils_r <= '0;
       half_r <= 1'b0;
     end else if (i_start) begin
-      bg2_r  <= i_bg2;
-      ils_r  <= i_ils;
-      zc_r   <= i_zc;
+      bg2_r <= i_bg2;
+      slots_log_r <= i_slots_log;
+      used_r <= i_used;
+      zc_r <= i_zc;
+      ils_r <= i_ils;
       half_r <= i_half;
     end
   end
 
-  assign o_done = !busy_r;
+  assign o_busy  = busy_r;
+  assign o_half  = half_r;
+  assign o_count = written_r;
 
-  // modulo by conditional subtraction, one quotient bit per stage
-  logic [STEPS:0] stage_valid_r;
-  logic [STEPS:0][ROM_INDEX_W-1:0] stage_index_r;
-  rom_word_t stage_value_r[STEPS+1];
+  // one reduction modulo Zc per slot, each slot taking the value of its own set
+  logic [PACK_SLOTS-1:0] reduced_valid;
+  slot_mask_t reduced_used;
+  slot_shift_t reduced_modulus;
+  slot_shift_t reduced_value;
+  slot_shift_t reduced;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= '0;
-    end else begin
-      stage_valid_r <= {stage_valid_r[STEPS-1:0], i_rom_valid};
-    end
+  for (genvar slot = 0; slot < PACK_SLOTS; slot++) begin : g_slot
+    shift_t value;
+    shift_t modulus;
+
+    assign value   = used_r[slot] ? i_rom_data[ils_r[slot]] : '0;
+    assign modulus = used_r[slot] ? zc_r[slot] : IDLE_MODULUS;
+
+    bt_shift_mod #(
+        .VALUE_W(SHIFT_W)
+    ) u_mod (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_enable (1'b1),
+        .i_valid  (i_rom_valid),
+        .i_value  (value),
+        .i_modulus(modulus),
+        .i_tag    (used_r[slot]),
+        .o_valid  (reduced_valid[slot]),
+        .o_value  (reduced_value[slot]),
+        .o_modulus(reduced_modulus[slot]),
+        .o_tag    (reduced_used[slot])
+    );
+
+    assign reduced[slot] = reduced_used[slot] ? reduced_value[slot] : '0;
   end
 
-  always_ff @(posedge i_clk) begin
-    stage_value_r[0] <= i_rom_data;
-    stage_index_r[0] <= received_r;
-    for (int unsigned s = 1; s <= STEPS; s++) begin
-      stage_index_r[s] <= stage_index_r[s-1];
-      for (int unsigned k = 0; k < SHIFTS_PER_WORD; k++) begin
-        logic [WIDE_W-1:0] divisor;
-        divisor = WIDE_W'(zc_r) << (STEPS - s);
-        if (WIDE_W'(stage_value_r[s-1][k]) >= divisor) begin
-          stage_value_r[s][k] <= SHIFT_W'(WIDE_W'(stage_value_r[s-1][k]) - divisor);
-        end else begin
-          stage_value_r[s][k] <= stage_value_r[s-1][k];
-        end
-      end
-    end
-  end
-
-  // shift table, one half per block
-  assign o_table_we = stage_valid_r[STEPS];
-  assign o_table_waddr = half_r ? SHIFT_ADDR_W'(BG1_WORDS + stage_index_r[STEPS]) :
-      SHIFT_ADDR_W'(stage_index_r[STEPS]);
-  assign o_table_wdata = stage_value_r[STEPS];
+  // shift table, one half per pack
+  assign o_table_we = reduced_valid[0];
+  assign o_table_waddr = (half_r ? SHIFT_ADDR_W'(MAX_CIRCULANTS) : '0) + written_r;
+  assign o_table_wdata = pack_shifts(reduced, slots_log_r);
 
 `ifndef SYNTHESIS
   start_when_idle :
@@ -138,13 +154,32 @@ module bt_dsched_fill
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rom_valid |-> received_r < requested_r)
   else $error("rom word without a request");
 
-  lifting_size_supported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_zc >= SHIFT_W'(2) && i_zc <= SHIFT_W'(ZC_MAX))
-  else $error("lifting size %0d out of range", i_zc);
+  lifting_sizes_supported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> (i_used[0] && (1 << i_slots_log) <= PACK_SLOTS))
+  else $error("pack without slot 0 or with %0d slots", 1 << i_slots_log);
 
-  shift_below_lifting_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_table_we |-> o_table_wdata[0] < zc_r)
-  else $error("shift value not reduced below the lifting size");
+  slot_lifting_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> (i_used & ~slot_mask_t'((1 << (1 << i_slots_log)) - 1)) == '0)
+  else $error("used slot past the pack's %0d slots", 1 << i_slots_log);
+
+  for (genvar slot = 0; slot < PACK_SLOTS; slot++) begin : g_check
+    zc_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_start && i_used[slot] |->
+        i_zc[slot] >= SHIFT_W'(2) && i_zc[slot] <= SHIFT_W'(ZC_MAX >> i_slots_log))
+    else $error("slot %0d lifting size %0d out of range", slot, i_zc[slot]);
+
+    shift_below_lifting_size :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_table_we && reduced_used[slot] |-> reduced[slot] < reduced_modulus[slot])
+    else $error("slot %0d shift value not reduced below the lifting size", slot);
+
+    reductions_in_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reduced_valid[slot] == reduced_valid[0])
+    else $error("slot %0d reduction out of step", slot);
+  end
 `endif
 
 endmodule

@@ -1,21 +1,29 @@
 module bt_dsched_front
-  import bt_pkg::*;
+  import bt_pkg::PACK_SLOTS;
+  import bt_pkg::pack_log_t;
   import bt_dec_pkg::*;
+  import bt_dsched_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // block constants; i_restart flushes and starts again at circulant 0
-    input logic   i_restart,
-    input logic   i_enable,
-    input logic   i_bg2,
-    input shift_t i_zc,
-    input logic   i_half,
+    // pack constants; i_restart flushes and starts again at circulant 0
+    input logic        i_restart,
+    input logic        i_enable,
+    input logic        i_bg2,
+    input pack_log_t   i_slots_log,
+    input slot_shift_t i_zc,
+    input logic        i_half,
+
+    // progress of the shift table fill
+    input logic            i_fill_busy,
+    input logic            i_fill_half,
+    input logic [CIRC_W:0] i_fill_count,
 
     // shift table read port
-    output logic                         o_table_re,
-    output logic      [SHIFT_ADDR_W-1:0] o_table_raddr,
-    input  rom_word_t                    i_table_rdata,
+    output logic                           o_table_re,
+    output logic        [SHIFT_ADDR_W-1:0] o_table_raddr,
+    input  table_word_t                    i_table_rdata,
 
     // candidates in read order
     output logic       o_valid,
@@ -26,10 +34,10 @@ module bt_dsched_front
   localparam int unsigned DEPTH = 4;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned WORD_INDEX_W = CIRC_W - $clog2(SHIFTS_PER_WORD);
 
   logic [CIRC_W-1:0] fetch_r;
   logic [CIRC_W-1:0] last_circulant;
+  logic filled;
   logic fetch;
   logic lookup_valid_r;
   logic [CIRC_W-1:0] lookup_circulant_r;
@@ -41,8 +49,15 @@ module bt_dsched_front
   assign last_circulant = i_bg2 ? CIRC_W'(bt_order_pkg::BG2_CIRCULANTS - 1) :
       CIRC_W'(bt_order_pkg::BG1_CIRCULANTS - 1);
 
+  // The first pass of a pack may start while its shift table is still being filled. A word
+  // is fetched only once the fill has written it in an earlier cycle, so that the table read
+  // never meets the write of its own word.
+  assign filled = !i_fill_busy || (i_fill_half != i_half) ||
+      ((CIRC_W + 1)'(fetch_r) < i_fill_count);
+
   // the credit counts the lookup in flight, so a full queue never overflows
-  assign fetch = i_enable && !i_restart && (count_r + COUNT_W'(lookup_valid_r) < COUNT_W'(DEPTH));
+  assign fetch = i_enable && !i_restart && filled &&
+      (count_r + COUNT_W'(lookup_valid_r) < COUNT_W'(DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -67,15 +82,13 @@ module bt_dsched_front
   end
 
   assign o_table_re = fetch;
-  assign o_table_raddr = i_half ?
-      SHIFT_ADDR_W'(BG1_WORDS + fetch_r[CIRC_W-1-:WORD_INDEX_W]) :
-      SHIFT_ADDR_W'(fetch_r[CIRC_W-1-:WORD_INDEX_W]);
+  assign o_table_raddr = i_half ? SHIFT_ADDR_W'(MAX_CIRCULANTS + fetch_r) : SHIFT_ADDR_W'(fetch_r);
 
-  // candidate from the looked-up entry and its shift value
-  candidate_t fetched;
-  shift_t down;
+  // candidate from the looked-up entry and the shift values of its slots
+  candidate_t  fetched;
+  slot_shift_t down;
 
-  assign down = i_table_rdata[lookup_circulant_r[$clog2(SHIFTS_PER_WORD)-1:0]];
+  assign down = unpack_shifts(i_table_rdata, i_slots_log);
 
   always_comb begin
     fetched.circulant = lookup_circulant_r;
@@ -86,7 +99,9 @@ module bt_dsched_front
     fetched.last = lookup_entry_r.last;
     fetched.pass_last = lookup_circulant_r == last_circulant;
     fetched.down = down;
-    fetched.up = i_zc - down;
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      fetched.up[slot] = i_zc[slot] - down[slot];
+    end
   end
 
   // candidate queue
@@ -137,9 +152,17 @@ module bt_dsched_front
   ))
   else $error("candidate changed while waiting");
 
-  shift_below_lifting_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fetched.down < i_zc)
-  else $error("shift value %0d not below the lifting size", fetched.down);
+  for (genvar slot = 0; slot < PACK_SLOTS; slot++) begin : g_check
+    shift_below_lifting_size :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push && i_zc[slot] != '0 |-> fetched.down[slot] < i_zc[slot])
+    else $error("slot %0d shift value %0d not below the lifting size", slot, fetched.down[slot]);
+
+    unused_slot_unshifted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push && i_zc[slot] == '0 |-> fetched.down[slot] == '0)
+    else $error("unused slot %0d has a shift", slot);
+  end
 `endif
 
 endmodule

@@ -1,24 +1,29 @@
 module bt_dsched_issue
   import bt_pkg::*;
   import bt_dec_pkg::*;
+  import bt_dsched_pkg::*;
 #(
     localparam int unsigned PASS_W = ITER_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // block constants
-    input logic              i_block_start,
-    input logic              i_bg2,
-    input shift_t            i_zc,
-    input logic   [KB_W-1:0] i_kb,
-    input logic              i_buffer,
+    // pack constants
+    input logic                                   i_block_start,
+    input logic                                   i_bg2,
+    input pack_log_t                              i_slots_log,
+    input slot_shift_t                            i_zc,
+    input logic        [PACK_SLOTS-1:0][KB_W-1:0] i_kb,
+    input logic                                   i_buffer,
 
-    // pass control
-    input  logic [PASS_W-1:0] i_iter_allowed,
-    input  logic              i_check_go,
-    input  logic              i_stop,
-    output logic              o_quiet,
+    // pass control of every slot
+    input  slot_mask_t                              i_running,
+    input  logic       [PACK_SLOTS-1:0][PASS_W-1:0] i_limit,
+    input  logic       [PACK_SLOTS-1:0][PASS_W-1:0] i_allowed,
+    input  slot_mask_t                              i_final,
+    input  slot_mask_t                              i_check_go,
+    output logic                                    o_quiet,
+    output slot_mask_t                              o_slot_quiet,
 
     // candidates in read order
     input  logic       i_cand_valid,
@@ -43,11 +48,13 @@ module bt_dsched_issue
   localparam int unsigned CLEAR_STAGES = WRITE_TO_READ - 1;
   localparam int unsigned COUNT_W = $clog2(CONTEXTS + 1);
   localparam int unsigned GAP_W = $clog2(ALPHA_GAP + 1);
+  // cycles from a read's issue until its hard decisions have been written
+  localparam int unsigned HARD_DRAIN = 6;
 
+  // the inverse rotation of every slot, packed as in the shift table
   typedef struct packed {
     logic [COL_W-1:0] column;
-    shift_t           down;
-    shift_t           up;
+    table_word_t      inverse;
   } pool_meta_t;
 
   logic [CIRC_W-1:0] last_circulant;
@@ -77,7 +84,11 @@ module bt_dsched_issue
   logic [POOL_W-1:0] write_slot_r;
   logic pass_active_r;
   logic pass_update_r;
-  logic check_done_r;
+  slot_mask_t pass_roles_r;
+  slot_mask_t pass_update_roles_r;
+  slot_mask_t layer_active_r;
+  slot_mask_t context_update_r[CONTEXTS];
+  logic [HARD_DRAIN-1:0][PACK_SLOTS-1:0] hard_pipe_r;
   logic layer_open_r;
   logic [PASS_W-1:0] pass_r;
   logic [GAP_W-1:0] gap_r;
@@ -106,9 +117,41 @@ module bt_dsched_issue
 
   assign free_any = free_r != '0;
 
+  // Roles of the slots in the pass at pass_r. A slot updates in the passes below its limit and
+  // runs its check pass at its limit. It holds every slot back from a pass that would write the
+  // hard-decision bank of its own unresolved iteration, and from the pass at its limit until its
+  // last iteration has decided between the check pass and the crc.
+  slot_mask_t start_update;
+  slot_mask_t start_check;
+  slot_mask_t start_ok;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      logic below;
+      logic at;
+      below = pass_r < i_limit[slot];
+      at = pass_r == i_limit[slot];
+      start_update[slot] = i_running[slot] && below;
+      start_check[slot] = i_running[slot] && at && i_check_go[slot];
+      if (!i_running[slot]) begin
+        start_ok[slot] = 1'b1;
+      end else if (below) begin
+        start_ok[slot] = pass_r < i_allowed[slot];
+      end else begin
+        start_ok[slot] = !at || i_final[slot];
+      end
+    end
+  end
+
   // read issue
   logic mode_ok;
   logic mode_update;
+  slot_mask_t roles;
+  slot_mask_t update_roles;
+  slot_mask_t read_active;
+  slot_mask_t read_update;
+  slot_mask_t read_hard;
+  logic no_active;
   logic issue;
   logic issue_update;
   logic hazard_free;
@@ -121,11 +164,24 @@ module bt_dsched_issue
     if (pass_active_r) begin
       mode_ok = 1'b1;
       mode_update = pass_update_r;
-    end else if (pass_r < i_iter_allowed) begin
+    end else if (start_ok == '1 && start_update != '0) begin
       mode_ok = 1'b1;
       mode_update = 1'b1;
-    end else if (i_check_go && !check_done_r) begin
+    end else if (start_ok == '1 && start_check != '0) begin
       mode_ok = 1'b1;
+    end
+  end
+
+  // a slot joins or leaves the reads only at a layer boundary
+  assign roles = pass_active_r ? pass_roles_r : (start_update | start_check);
+  assign update_roles = pass_active_r ? pass_update_roles_r : start_update;
+  assign read_active = i_cand.first ? (roles & i_running) : layer_active_r;
+  assign no_active = i_cand.first && (roles & i_running) == '0;
+  assign read_update = mode_update ? (read_active & update_roles) : '0;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      read_hard[slot] = read_active[slot] && i_cand.column < COL_W'(i_kb[slot]);
     end
   end
 
@@ -152,8 +208,7 @@ module bt_dsched_issue
   assign resources_ok = !mode_update || (free_any &&
       (!i_cand.first || in_flight_r < COUNT_W'(CONTEXTS)) &&
       (!i_cand.last || gap_r == GAP_W'(ALPHA_GAP)));
-  assign issue = i_cand_valid && mode_ok && !(i_stop && i_cand.first) && hazard_free &&
-      resources_ok;
+  assign issue = i_cand_valid && mode_ok && !no_active && hazard_free && resources_ok;
   assign issue_update = issue && mode_update;
   assign o_cand_ready = issue;
   assign read_context = i_cand.first ? next_context_r : open_context_r;
@@ -176,22 +231,24 @@ module bt_dsched_issue
       o_read.position <= i_cand.position;
       o_read.first <= i_cand.first;
       o_read.last <= i_cand.last;
-      o_read.update <= mode_update;
+      o_read.update <= read_update;
       o_read.fresh <= pass_r == '0;
-      o_read.hard <= i_cand.column < COL_W'(i_kb);
-      o_read.bank <= pass_r[0];
+      o_read.hard <= read_hard;
+      o_read.bank <= {PACK_SLOTS{pass_r[0]}};
       o_read.slot <= free_slot;
       o_read.context_slot <= read_context;
       o_read.pass_last <= i_cand.pass_last;
     end
   end
 
-  // pass and layer bookkeeping
+  // pass and layer bookkeeping; every pass that reads all layers counts, check passes included
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_block_start) begin
       pass_active_r <= 1'b0;
       pass_update_r <= 1'b0;
-      check_done_r <= 1'b0;
+      pass_roles_r <= '0;
+      pass_update_roles_r <= '0;
+      layer_active_r <= '0;
       layer_open_r <= 1'b0;
       pass_r <= '0;
       gap_r <= GAP_W'(ALPHA_GAP);
@@ -202,18 +259,19 @@ module bt_dsched_issue
         gap_r <= gap_r + 1'b1;
       end
       if (issue) begin
-        layer_open_r <= !i_cand.last;
+        layer_open_r   <= !i_cand.last;
+        layer_active_r <= read_active;
         if (i_cand.pass_last) begin
           pass_active_r <= 1'b0;
+          pass_r <= pass_r + 1'b1;
           if (mode_update) begin
-            pass_r <= pass_r + 1'b1;
-            gap_r  <= '0;
-          end else begin
-            check_done_r <= 1'b1;
+            gap_r <= '0;
           end
         end else if (!pass_active_r) begin
           pass_active_r <= 1'b1;
           pass_update_r <= mode_update;
+          pass_roles_r <= roles;
+          pass_update_roles_r <= update_roles;
         end
       end
       if (issue_update && i_cand.first) begin
@@ -224,13 +282,18 @@ module bt_dsched_issue
   end
 
   // pool entries and their columns
-  // the inverse rotation (down by zc - v, or none for v = 0) is formed at the read, so that the
-  // write-back issue only selects it
-  pool_meta_t read_meta;
+  // the inverse rotation of a slot (down by zc - v, or none for v = 0) is formed at the read
+  pool_meta_t  read_meta;
+  slot_shift_t read_inverse;
 
-  assign read_meta.column = i_cand.column;
-  assign read_meta.down = (i_cand.down == '0) ? '0 : i_cand.up;
-  assign read_meta.up = (i_cand.down == '0) ? i_zc : i_cand.down;
+  always_comb begin
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      read_inverse[slot] = (i_cand.down[slot] == '0) ? '0 : i_cand.up[slot];
+    end
+  end
+
+  assign read_meta.column  = i_cand.column;
+  assign read_meta.inverse = pack_shifts(read_inverse, i_slots_log);
 
   // Both tables hold pointers that the write-back issue uses to free pool entries and clear
   // scoreboard bits, so they are reset rather than left to the masking of ready_r.
@@ -250,11 +313,25 @@ module bt_dsched_issue
     end
   end
 
+  // update mask of each layer in flight, for its write-backs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        context_update_r[c] <= '0;
+      end
+    end else if (issue_update && i_cand.first) begin
+      context_update_r[read_context] <= read_update;
+    end
+  end
+
   // write issue, in read order of the layers
   logic [CIRC_W-1:0] write_circulant_next;
   logic write;
   logic [POOL_W-1:0] write_slot;
   pool_meta_t write_meta;
+  slot_shift_t write_down;
+  slot_shift_t write_up;
+  slot_mask_t write_update;
   logic [CTX_W-1:0] head_context;
   logic [POS_W-1:0] head_position;
 
@@ -267,6 +344,14 @@ module bt_dsched_issue
   assign write = (ready_r != '0) && !loading_r;
   assign write_slot = write_slot_r;
   assign write_meta = pool_meta_padded[write_slot];
+  assign write_down = unpack_shifts(write_meta.inverse, i_slots_log);
+  assign write_update = context_update_r[write_context_r];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
+      write_up[slot] = (write_down[slot] == '0) ? i_zc[slot] : i_zc[slot] - write_down[slot];
+    end
+  end
 
   // the oldest closed layer's next column, as it stands after this cycle
   assign head_context = (write && write_entry_r.last) ? next_ring(
@@ -310,8 +395,9 @@ module bt_dsched_issue
   always_ff @(posedge i_clk) begin
     if (write) begin
       o_write.column <= write_meta.column;
-      o_write.down <= write_meta.down;
-      o_write.up <= write_meta.up;
+      o_write.down <= write_down;
+      o_write.up <= write_up;
+      o_write.update <= write_update;
       o_write.circulant <= write_entry_r.circulant;
       o_write.slot <= write_slot;
       o_write.context_slot <= write_context_r;
@@ -439,6 +525,26 @@ module bt_dsched_issue
       close_r == '0 && clear_valid_r == '0 && !o_read_valid && !o_write_valid &&
       !o_load_valid;
 
+  // slots whose reads have stopped and whose last hard decisions are written
+  logic [PACK_SLOTS-1:0] hard_recent;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hard_pipe_r <= '0;
+    end else begin
+      hard_pipe_r <= {hard_pipe_r[HARD_DRAIN-2:0], issue ? read_hard : slot_mask_t'('0)};
+    end
+  end
+
+  always_comb begin
+    hard_recent = '0;
+    for (int unsigned stage = 0; stage < HARD_DRAIN; stage++) begin
+      hard_recent = hard_recent | hard_pipe_r[stage];
+    end
+  end
+
+  assign o_slot_quiet = ~((layer_open_r ? layer_active_r : slot_mask_t'('0)) | hard_recent);
+
 `ifndef SYNTHESIS
   read_waits_for_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !pending_r[i_cand.column])
@@ -497,6 +603,15 @@ module bt_dsched_issue
   write_slot_matches_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> pending_r[write_meta.column])
   else $error("write of column %0d that is not pending", write_meta.column);
+
+  active_slots_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && i_cand.first |-> (read_active & ~i_running) == '0)
+  else $error("a layer started for a slot that has stopped");
+
+  check_pass_reads_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && !mode_update |-> read_update == '0)
+  else $error("check pass read with an update bit set");
 
   start_when_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block_start |-> o_quiet)
