@@ -1,12 +1,19 @@
 Decoder core
 ============
 
-Each core decodes one code block at a time with layered normalized min-sum, reading one
-circulant per cycle. The core (``bt_dec``) consists of the scheduler ``bt_dsched``, which
-decides every cycle which circulant is read and which column is written back, and the
-datapath ``bt_dpath``, which holds the LANES-wide storage and arithmetic. The arithmetic
-follows the decoder arithmetic chapter bit for bit. The shift values come from one base-graph
-ROM (``bt_bg_rom``) that the cores share.
+Each core decodes one pack of up to eight code blocks at a time with layered normalized
+min-sum, reading one circulant per cycle for every block of the pack. The core (``bt_dec``)
+consists of the scheduler ``bt_dsched``, which decides every cycle which circulant is read
+and which column is written back, and the datapath ``bt_dpath``, which holds the LANES-wide
+storage and arithmetic. The arithmetic follows the decoder arithmetic chapter bit for bit.
+The shift values come from one base-graph ROM (``bt_bg_rom``) that the cores share.
+
+A pack has S slots of W = LANES / S lanes, with S one of 1, 2, 4 and 8, and its block in slot
+``g`` occupies lanes ``g * W`` onward. Every block of a pack has the same base graph, so the
+pack runs the schedule of one block, and the iteration time does not depend on S. The
+scheduler keeps the iteration control of every slot apart, so each block stops, and reports
+its status and iterations, exactly as it would when decoded alone. A pack of one slot is the
+decoder as it was before packing.
 
 .. table:: Core storage (LANES = 384)
 
@@ -17,7 +24,7 @@ ROM (``bt_bg_rom``) that the cores share.
    row messages             46 x 5,760             1R1W RAM     layer close / read
    message signs            316 x 384              1R1W RAM     write-back / read
    variable-to-check pool   38 x 3,456             1R1W RAM     read / write-back
-   shift table              80 x 72                1R1W RAM     fill / read
+   shift table              632 x 48               1R1W RAM     fill / read
    layer contexts           5 x 6,144              flops        layer close / write-back
    ======================== ====================== ============ =====================
 
@@ -94,8 +101,10 @@ Pool and contexts
 -----------------
 
 Each update read takes a free pool entry, chosen lowest first from a 38-bit free list, and
-records the entry, column and inverse rotation amounts for the write-back. The write-back of
-the column frees the entry in its issue cycle. A layer takes one of five contexts at its
+records the entry, the column and the inverse rotation of every slot, packed as in the shift
+table, for the write-back. The write-back of the column frees the entry in its issue cycle
+and expands the rotations there. A context also holds the update mask of its layer, which
+the write-backs of the layer carry. A layer takes one of five contexts at its
 first read and returns it at its last write-back issue. The read of a layer's first column
 waits when five layers are in flight, and any update read waits when no pool entry is free.
 The order table is generated so that neither wait occurs once the APP load is complete.
@@ -147,15 +156,41 @@ the pool or the contexts would overflow or make a read wait.
 The measured figures are the gaps between iteration pulses of a block with early
 termination off, from the core testbench node
 ``dv/unit/dec/test_dec.py::test_full_size``, which ``make test`` runs. The schedule does not
-depend on Zc, so every lifting size takes the same number of cycles per iteration.
+depend on Zc, so every lifting size takes the same number of cycles per iteration. The
+scheduler testbench node ``dv/unit/dsched/test_dsched.py::test_dsched[iteration_time]``,
+which ``make test`` also runs, measures the same figures for packs of 1, 2, 4 and 8 slots on
+both base graphs with a stand-in for the datapath.
 
 Shift table and base-graph ROM
 ------------------------------
 
-The shift values ``V = P mod Zc`` of a block are computed while the previous block decodes,
-into one half of a two-half shift table. The core fetches 40 (BG1) or 25 (BG2) ROM words of
-8 shift values each, in read order. Each word passes an 8-stage pipeline that subtracts
-``Zc * 2^k`` for ``k`` from 7 down to 0 where it fits, so one word per cycle is reduced.
+The shift values ``V = P mod Zc`` of a pack are computed for every slot in one pass over the
+ROM, into one half of a two-half shift table, so the next pack fills while the current one
+decodes. Each ROM word holds one circulant's value ``P`` for all eight sets, and the core
+fetches 316 (BG1) or 197 (BG2) words in read order. Every slot selects the value of its own
+set and reduces it modulo its own Zc in a ``bt_shift_mod`` pipeline of four stages with two
+conditional subtractions each, so one word per cycle is reduced. Unused slots reduce zero.
+
+A table word holds the shifts of one circulant for the slots of the pack, packed by S, so
+that the table is 48 bits wide.
+
+.. table:: Shift-table word layout
+
+   === ============= ==================
+   S   Bits per slot Slot ``g`` at bits
+   === ============= ==================
+   1   9             8 to 0
+   2   8             ``8g + 7`` to ``8g``
+   4   7             ``7g + 6`` to ``7g``
+   8   6             ``6g + 5`` to ``6g``
+   === ============= ==================
+
+The front end expands a word into the per-slot ``down`` amounts and forms ``up = Zc - down``
+for every slot. A pack can start while its own table is still being filled. Its first pass
+then reads a word only after the fill has written it in an earlier cycle, so a pack that
+arrives at an idle core waits for the first words of its fill rather than for the whole
+table. The fill of the next pack starts once the current fill is complete.
+
 ``bt_bg_rom`` builds its table at elaboration from ``bt_bg_pkg`` and the order package and
 serves one word per cycle to the cores in round-robin order. Data returns 2 cycles after the
 grant.
@@ -163,53 +198,83 @@ grant.
 Iteration control
 -----------------
 
+Every slot runs the iteration control of a block decoded alone, with its own iteration
+limit, early-termination and adaptive options and factor table. The slots of a pack start
+together, so pass ``p`` of the pack is iteration ``p`` of every slot that updates in it, and
+the bank of every slot's hard decisions is the parity of ``p``.
+
 The normalization factor of iteration ``i + 1`` is computed one cycle after the
-unsatisfied-check count ``u_i`` is complete. It is ``table[min(i + 1, 15)]``, or in adaptive
-mode the previous factor lowered by one (never below 1) when ``i >= 1`` and
-``u_i >= u_(i-1)``.
-The first layer of an iteration normalizes at least 10 cycles after the last read of the
-previous iteration, because a layer-closing read waits until 4 cycles after that read. The
-two factors in use are held by iteration parity.
+unsatisfied-check count ``u_i`` of the slot is complete. It is ``table[min(i + 1, 15)]`` of
+the slot's table, or in adaptive mode the previous factor lowered by one (never below 1)
+when ``i >= 1`` and ``u_i >= u_(i-1)``. The first layer of an iteration normalizes at least 10
+cycles after the last read of the previous iteration, because a layer-closing read waits until
+4 cycles after that read. The two factors in use are held by iteration parity, one for every
+slot.
 
-An iteration is clean when its unsatisfied-check count is zero and no write-back changed the
-sign of an APP value. With early termination, or in the last iteration, a clean iteration
-requests a CRC check of its hard-decision bank. Reads of the next iteration continue while
-the CRC is checked, but an iteration two ahead of an unresolved one does not start, so the
-bank under check is never written. A matching CRC with early termination, or the end of the
-last iteration, stops the block. When the last iteration is not clean, the core runs a
-check pass that reads every layer without updating, and requests the CRC of the check
-pass's bank.
+An iteration of a slot is clean when its unsatisfied-check count is zero and no write-back
+changed the sign of an APP value in the slot's lanes. With early termination, or in the last
+iteration, a clean iteration requests a CRC check of the slot's bank. A matching CRC with early
+termination, or the end of the last iteration, stops the slot. When the last iteration is not
+clean, the slot takes a check pass, and the CRC of the check pass's bank is requested.
 
-Stopping, for a result or an abort, takes effect at the next layer boundary. The layers in
-flight complete their write-backs, any CRC request in progress completes, and the end record
-is posted.
+The pass at index ``p`` starts only when every running slot allows it:
+
+* a slot with ``p`` below its limit updates in the pass once its iterations up to ``p - 2``
+  are resolved, so that the bank under a CRC check is never written,
+* a slot at its limit waits until its last iteration has decided, and then either takes the
+  pass as its check pass or, with its CRC requested, has no part in it,
+* a slot past its limit has no part in the pass.
+
+A pass in which some slot updates issues write-backs for every layer, and the slots without
+an update bit leave their lanes unchanged. A pass in which the slots only check reads every
+layer without write-backs. The results of a slot are taken from the layer ends and the last
+write-back of its update passes in order, and the counts of its first pass without an update
+bit are those of its check pass. Counts of later passes are ignored.
+
+The CRC requests of the slots share one engine in ``bt_chk``. The requests are offered in
+round-robin order, one at a time, each with its lane slot and bank, and the next iteration
+continues while they wait.
+
+A slot stops after its result, or at the next layer boundary after an abort of its job. Its
+reads then carry no update or hard-decision bit, and its end record is offered once its last
+hard decision is written and any CRC request in progress has completed. The other slots go
+on. Once every slot has stopped, no further layer starts, the layers in flight complete their
+write-backs, and the last end record, with ``pack_last``, is posted.
+
+``o_work_left`` gives the largest number of iterations left to a running slot (its limit
+minus the iterations it has finished) times ``ITER_CYCLES_BG1`` or ``ITER_CYCLES_BG2``, and 0
+with no slot running. It is registered and follows a slot's iteration count within three
+cycles. ``o_iter_pulse`` pulses once for every
+iteration of the pack, when the first slot has the iteration's result, which is once per
+iteration used for a pack of one slot.
 
 Hard decisions
 --------------
 
-Every read of a column below ``kb`` reports the signs of the APP values as read, in natural
-lane order, with the parity of the pass as the bank. In a clean iteration every read of a
-column gives its final sign and every information column is read, so the bank of a clean
-iteration, or of the check pass, holds the final hard decisions. The end record names that
-bank.
+Every read of a column below the slot's ``kb`` sets the slot's hard-decision bit, and the
+datapath writes the signs of the APP values as read, in natural lane order, into the bank of
+the read. In a clean iteration every read of a column gives its final sign and every
+information column is read, so the bank of a clean iteration, or of the check pass, holds the
+final hard decisions. The end record names that bank. A stopped slot has no hard-decision bit,
+so neither of its banks is written again.
 
-Block sequencing
-----------------
+Pack sequencing
+---------------
 
-The core accepts the next block while one decodes and fills its shift table at once. The
-next block starts when the current end record has been accepted and its shift table is
-complete. The results of the last pass (the unsatisfied-check count and its ready flags)
-are cleared when the next block is promoted, because a pass of an aborted block can still
-complete while it drains. The APP load reads input-buffer columns 0 to 65 (BG1) or 0 to 49
-(BG2) at one per cycle, writes zeros to APP columns 0 and 1, and clears the lanes at and
-above Zc.
+The core accepts the next pack while one decodes and fills its shift table at once. The next
+pack starts when the last end record of the current one has been accepted and its fill has
+started. The results of the last pass of every slot are cleared when the next pack is
+promoted, because a pass of a stopped slot can still complete while the pack drains. The APP
+load reads input-buffer columns 0 to 65 (BG1) or 0 to 49 (BG2) at one per cycle, writes zeros
+to APP columns 0 and 1, and clears the lanes at and above each slot's Zc.
 
-An abort names a job. It stops the decoding block of that job at the next layer boundary,
-marks a waiting next block of the job, which then ends without decoding, and is held for a
-block of the job that waits at the start port. The end record of an aborted block has
-``aborted`` set and ``pass`` clear, and its iteration count is the number of iterations
-completed. An abort that arrives once the end record is offered leaves the record unchanged,
-and ``bt_chk`` applies it instead.
+An abort names a job. It stops the slots of that job in the decoding pack at the next layer
+boundary, marks the slots of that job in a waiting next pack, which then end without
+decoding, and is held for a slot of the job in the pack that waits at the start port. The end
+record of an aborted slot has ``aborted`` set and ``pass`` clear, and its iteration count is
+the number of iterations completed. An abort that arrives once the end record is offered
+leaves the record unchanged, and ``bt_chk`` applies it instead. A pack whose every slot is
+aborted before it starts does not decode and posts its end records at once.
 
 Ports
 -----
@@ -256,7 +321,7 @@ stable while ``i_start_valid`` is high and ``o_start_ready`` low, and the same h
 previous end record has been accepted, and writes no hard decision into a bank whose CRC is
 being checked.
 
-.. table:: bt_bg_rom ports (parameters NUM_CORES and SHIFTS_PER_WORD, default 8)
+.. table:: bt_bg_rom ports (parameter NUM_CORES)
 
    =========== ===== ============================= ==========================================
    Port        Dir   Type                          Description
@@ -265,9 +330,38 @@ being checked.
    i_rst_n     in    logic                         synchronous active-low reset
    i_req       in    [NUM_CORES]                   request per core
    i_bg2       in    [NUM_CORES]                   base graph per request
-   i_ils       in    [NUM_CORES][ILS_W]            set index per request
-   i_index     in    [NUM_CORES][ROM_INDEX_W]      word index per request
+   i_index     in    [NUM_CORES][ROM_INDEX_W]      circulant index in read order per request
    o_gnt       out   [NUM_CORES]                   one-hot grant, combinational, round robin
    o_valid     out   [NUM_CORES]                   word for that core, 2 cycles after the grant
-   o_data      out   rom_word_t                    8 shift values of circulants ``8w`` to ``8w + 7`` in read order
+   o_data      out   rom_word_t                    the circulant's value ``P`` of sets 0 to 7
    =========== ===== ============================= ==========================================
+
+The scheduler's ports towards the datapath are listed below. Its start, end, abort, CRC and
+ROM ports are those of ``bt_dec`` with the same names. Arrays of slots are packed with slot 0
+in the lowest bits.
+
+.. table:: bt_dsched ports towards bt_dpath (parameter LANES, COUNT_W = clog2(LANES + 1))
+
+   ================== ===== ========================== ==============================================
+   Port               Dir   Type                       Description
+   ================== ===== ========================== ==============================================
+   o_block_start      out   logic                      pack start, one cycle before the APP load
+   o_zc               out   slot_shift_t               lifting size of each slot, 0 for an unused slot
+   o_slots_log        out   pack_log_t                 log2 S
+   o_alpha            out   alpha_t [8], two           factor of each slot, by pass parity
+   o_read_valid       out   logic                      circulant read
+   o_read             out   read_op_t                  with per-slot shifts and update, hard and bank bits
+   o_write_valid      out   logic                      column write-back
+   o_write            out   write_op_t                 with per-slot inverse shifts and update bits
+   o_load_valid       out   logic                      APP load of one column
+   o_load             out   load_op_t                  column, zero for columns 0 and 1
+   i_layer_valid      in    logic                      end of a layer's count
+   i_layer_update     in    slot_mask_t                update bit of the layer in each slot
+   i_layer_pass_last  in    logic                      last layer of a pass
+   i_layer_unsat      in    [8][COUNT_W]               unsatisfied checks of the layer in each slot
+   i_write_valid      in    logic                      write-back done
+   i_write_pass_last  in    logic                      last write-back of a pass
+   i_write_changed    in    slot_mask_t                a hard decision changed in each slot
+   i_dpath_busy       in    logic                      operations in the datapath pipeline
+   o_work_left        out   work_t                     cycles of work left, registered
+   ================== ===== ========================== ==============================================
