@@ -106,6 +106,8 @@ class Bench:
         # crc responder
         self.crc_job = None
         self.work_samples = []
+        # directed tests drive inputs after the bench, before the cycle is sampled
+        self.hook = None
 
     async def start(self, reset_cycles=4):
         dut = self.dut
@@ -315,6 +317,8 @@ class Bench:
         dut.i_other_req.value = int(self.rng.random() < self.rom_load)
         dut.i_other_bg2.value = self.rng.getrandbits(1)
         dut.i_other_index.value = self.rng.randrange(197)
+        if self.hook is not None:
+            self.hook(self)
 
         # sample
         await ReadOnly()

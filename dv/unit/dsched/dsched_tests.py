@@ -204,3 +204,60 @@ async def random_mix(dut):
         bench.submit(pack)
     await bench.run_until_done()
     bench.check_work_left()
+
+
+@cocotb.test()
+async def slow_crc(dut):
+    """Limits 1 to 8 in one pack and a crc engine slower than a pass, so crcs span passes."""
+    bench = Bench(dut, seed=21, crc_delay=(300, 700), crc_stall=0.5)
+    await bench.start()
+    rng = random.Random(21)
+    packs = []
+    for number in range(4):
+        pack = random_pack(rng, number % 2 == 1, 3, next_job=number * 8)
+        for g, job in pack.slots.items():
+            fresh = random_job(rng, pack.bg2, job.zc, job.job, limit=g + 1)
+            fresh.et_en = number >= 2
+            pack.slots[g] = fresh
+        packs.append(pack)
+    label(packs)
+    for pack in packs:
+        bench.submit(pack)
+    await bench.run_until_done()
+    bench.check_work_left()
+
+
+@cocotb.test()
+async def abort_at_end_load(dut):
+    """An abort in the cycle a stopped slot's end record is loaded still marks the record."""
+    bench = Bench(dut, seed=22, end_stall=1.0)
+    await bench.start()
+    rng = random.Random(22)
+    pack = random_pack(rng, True, 3, next_job=0, limit=4, converge=1, et_en=True)
+    for job in pack.slots.values():
+        job.crc = [True] * 6
+    label([pack])
+    bench.submit(pack)
+    ctrl = dut.u_dsched.u_ctrl
+    state = {"aborted": None}
+
+    # the slot that the end register takes next, once the record ahead of it leaves
+    def hook(bench):
+        if state["aborted"] is None and int(dut.o_end_valid.value) and int(ctrl.end_any.value):
+            slot = int(ctrl.end_slot.value)
+            if slot in pack.slots and slot not in pack.records and not int(ctrl.end_last.value):
+                state["aborted"] = slot
+                pack.aborted_slots.add(slot)
+                dut.i_abort_valid.value = 1
+                dut.i_abort_job.value = pack.slots[slot].job
+                dut.i_end_ready.value = 1
+        elif state["aborted"] is not None or bench.cycle > 6000:
+            dut.i_end_ready.value = int(bench.rng.random() < 0.7)
+
+    bench.hook = hook
+    await bench.run_until_done()
+    if state["aborted"] is None:
+        raise AssertionError("no end record was loaded behind another")
+    record = pack.records[state["aborted"]]
+    if not record["aborted"] or record["pass"]:
+        raise AssertionError(f"abort in the load cycle missed slot {state['aborted']}: {record}")

@@ -48,6 +48,8 @@ TESTS = [
     "fill_follow",
     "rom_contention",
     "random_mix",
+    "slow_crc",
+    "abort_at_end_load",
 ]
 
 
