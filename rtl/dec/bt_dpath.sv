@@ -1,5 +1,6 @@
 module bt_dpath
-  import bt_pkg::APP_W, bt_pkg::COL_W, bt_pkg::MAG_W, bt_pkg::MAX_COLS, bt_pkg::MAX_ROWS, bt_pkg::ROW_W, bt_pkg::llr_t;
+  import bt_pkg::APP_W, bt_pkg::COL_W, bt_pkg::MAG_W, bt_pkg::MAX_COLS, bt_pkg::MAX_ROWS;
+  import bt_pkg::PACK_SLOTS, bt_pkg::PACK_W, bt_pkg::ROW_W, bt_pkg::llr_t, bt_pkg::pack_log_t;
   import bt_dec_pkg::*;
 #(
     parameter  int unsigned LANES   = bt_pkg::LANES,
@@ -8,10 +9,11 @@ module bt_dpath
     input logic i_clk,
     input logic i_rst_n,
 
-    // block constants
-    input shift_t i_zc,
-    input alpha_t i_alpha[2],
-    input logic i_block_start,
+    // pack constants
+    input slot_shift_t                  i_zc,
+    input pack_log_t                    i_slots_log,
+    input alpha_t      [PACK_SLOTS-1:0] i_alpha      [2],
+    input logic                         i_block_start,
 
     // operations from the scheduler
     input logic      i_read_valid,
@@ -24,64 +26,85 @@ module bt_dpath
     // input buffer data, two cycles after the load request
     input llr_t [LANES-1:0] i_in_rd_data,
 
-    // hard decisions as read
-    output logic             o_hd_valid,
-    output logic             o_hd_bank,
-    output logic [COL_W-1:0] o_hd_col,
-    output logic [LANES-1:0] o_hd_bits,
+    // hard decisions as read, with the bank and write mask of each slot
+    output logic                   o_hd_valid,
+    output slot_mask_t             o_hd_bank,
+    output slot_mask_t             o_hd_mask,
+    output logic       [COL_W-1:0] o_hd_col,
+    output logic       [LANES-1:0] o_hd_bits,
 
-    // per layer unsatisfied checks
-    output logic               o_layer_valid,
-    output logic               o_layer_update,
-    output logic               o_layer_pass_last,
-    output logic [COUNT_W-1:0] o_layer_unsat,
+    // unsatisfied checks of each slot at a layer end
+    output logic                                     o_layer_valid,
+    output slot_mask_t                               o_layer_update,
+    output logic                                     o_layer_pass_last,
+    output logic       [PACK_SLOTS-1:0][COUNT_W-1:0] o_layer_unsat,
 
-    // per write sign change
-    output logic o_write_valid,
-    output logic o_write_pass_last,
-    output logic o_write_changed,
+    // sign change of each slot at a write
+    output logic       o_write_valid,
+    output logic       o_write_pass_last,
+    output slot_mask_t o_write_changed,
 
     output logic o_busy
 );
 
   localparam int unsigned ROW_ENTRY_W = 2 * MAG_W + POS_W;
   localparam int unsigned POOL_ENTRY_W = APP_W + 1;
+  localparam int unsigned BANKS = PACK_SLOTS;
+  localparam int unsigned BANK_LANES = LANES / BANKS;
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUP_W = $clog2(GROUP + 1);
-  localparam int unsigned GROUPS1 = (LANES + GROUP - 1) / GROUP;
-  localparam int unsigned GROUPS2 = (GROUPS1 + GROUP - 1) / GROUP;
-  localparam int unsigned SUM2_W = $clog2(GROUP * GROUP + 1);
+  localparam int unsigned BANK_GROUPS = (BANK_LANES + GROUP - 1) / GROUP;
+  localparam int unsigned BANK_COUNT_W = $clog2(BANK_LANES + 1);
+  localparam int unsigned LOCAL_W = SHIFT_W + 1;
 
   typedef logic [LANES-1:0][APP_W-1:0] app_vector_t;
+  typedef logic [BANK_LANES-1:0][APP_W-1:0] app_bank_t;
+  typedef logic [BANKS-1:0] bank_mask_t;
+  typedef logic [LOCAL_W-1:0] local_t;
+
+  // Every memory is split into banks of LANES / PACK_SLOTS lanes, and each bank belongs to one
+  // slot of the pack. A slot that does not update has its banks' writes disabled, so its app
+  // values and messages stay exactly as they were.
+  function automatic int unsigned bank_slot(input int unsigned bank, input pack_log_t slots_log);
+    return bank >> (PACK_W - int'(slots_log));
+  endfunction
+
+  function automatic bank_mask_t slot_banks(input slot_mask_t mask, input pack_log_t slots_log);
+    bank_mask_t banks;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      banks[b] = mask[bank_slot(b, slots_log)];
+    end
+    return banks;
+  endfunction
 
   // read pipeline control
   typedef struct packed {
     logic              first;
     logic              last;
-    logic              update;
+    slot_mask_t        update;
     logic [POS_W-1:0]  position;
     logic [POOL_W-1:0] slot;
     logic [ROW_W-1:0]  layer;
     logic [CTX_W-1:0]  context_slot;
-    logic              bank;
+    slot_mask_t        bank;
     logic              pass_last;
   } read_tail_t;
 
   typedef struct packed {
     logic [COL_W-1:0] column;
-    shift_t           down;
-    shift_t           up;
+    slot_shift_t      down;
+    slot_shift_t      up;
     logic             fresh;
-    logic             hard;
+    slot_mask_t       hard;
     read_tail_t       tail;
   } read_head_t;
 
   typedef struct packed {
-    logic             update;
+    slot_mask_t       update;
     logic             last;
     logic [ROW_W-1:0] layer;
     logic [CTX_W-1:0] context_slot;
-    logic             bank;
+    slot_mask_t       bank;
   } norm_stage_t;
 
   logic rb_valid_r;
@@ -143,8 +166,9 @@ module bt_dpath
   // write pipeline control
   typedef struct packed {
     logic [COL_W-1:0]  column;
-    shift_t            down;
-    shift_t            up;
+    slot_shift_t       down;
+    slot_shift_t       up;
+    slot_mask_t        update;
     logic [CIRC_W-1:0] circulant;
     logic              pass_last;
   } write_shift_t;
@@ -159,7 +183,9 @@ module bt_dpath
   write_shift_t wc_op_r;
   logic [COL_W-1:0] wd_column_r;
   logic wd_pass_last_r;
+  slot_mask_t wd_update_r;
   logic [COL_W-1:0] we_column_r;
+  slot_mask_t we_update_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,13 +208,16 @@ module bt_dpath
         column: i_write.column,
         down: i_write.down,
         up: i_write.up,
+        update: i_write.update,
         circulant: i_write.circulant,
         pass_last: i_write.pass_last
     };
     wc_op_r <= wb_op_r;
     wd_column_r <= wc_op_r.column;
     wd_pass_last_r <= wc_op_r.pass_last;
+    wd_update_r <= wc_op_r.update;
     we_column_r <= wd_column_r;
+    we_update_r <= wd_update_r;
   end
 
   // load pipeline, matched to the input buffer latency
@@ -222,66 +251,85 @@ module bt_dpath
     end
   end
 
-  // lanes at and above zc stay zero in the app ram, so hard decisions there read as zero
+  // lanes at and above their slot's zc stay zero in the app ram, so hard decisions there read
+  // as zero and no count sees them
   always_ff @(posedge i_clk) begin
     for (int unsigned z = 0; z < LANES; z++) begin
-      lane_inside_r[z] <= (SHIFT_W + 1)'(z) < {1'b0, i_zc};
+      int unsigned bank;
+      int unsigned banks_per_slot;
+      local_t lane;
+      bank = z / BANK_LANES;
+      banks_per_slot = BANKS >> int'(i_slots_log);
+      lane = LOCAL_W'((bank % banks_per_slot) * BANK_LANES + z % BANK_LANES);
+      lane_inside_r[z] <= lane < {1'b0, i_zc[bank_slot(bank, i_slots_log)]};
     end
   end
 
-  // app ram and write-to-read bypass
-  logic app_we;
+  // app ram banks and write-to-read bypass
+  logic [BANKS-1:0] app_we;
   logic [COL_W-1:0] app_waddr;
   app_vector_t app_wdata;
   app_vector_t app_rdata;
   app_vector_t inverse_shifted;
   app_vector_t app_wdata_d1_r;
   app_vector_t app_read;
+  bank_mask_t we_banks;
+  bank_mask_t wd_banks;
 
-  assign app_we = we_valid_r || load_d_valid_r;
+  assign we_banks  = slot_banks(we_update_r, i_slots_log);
+  assign wd_banks  = slot_banks(wd_update_r, i_slots_log);
   assign app_waddr = we_valid_r ? we_column_r : load_d_column_r;
   assign app_wdata = we_valid_r ? inverse_shifted : load_d_data_r;
 
-  bt_ram_1r1w #(
-      .WIDTH(LANES * APP_W),
-      .DEPTH(MAX_COLS)
-  ) u_app_ram (
-      .i_clk  (i_clk),
-      .i_we   (app_we),
-      .i_waddr(app_waddr),
-      .i_wdata(app_wdata),
-      .i_re   (i_read_valid),
-      .i_raddr(i_read.column),
-      .o_rdata(app_rdata)
-  );
+  for (genvar b = 0; b < BANKS; b++) begin : g_app_bank
+    assign app_we[b] = (we_valid_r && we_banks[b]) || load_d_valid_r;
+
+    bt_ram_1r1w #(
+        .WIDTH(BANK_LANES * APP_W),
+        .DEPTH(MAX_COLS)
+    ) u_app_ram (
+        .i_clk  (i_clk),
+        .i_we   (app_we[b]),
+        .i_waddr(app_waddr),
+        .i_wdata(app_wdata[b*BANK_LANES+:BANK_LANES]),
+        .i_re   (i_read_valid),
+        .i_raddr(i_read.column),
+        .o_rdata(app_rdata[b*BANK_LANES+:BANK_LANES])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     app_wdata_d1_r <= app_wdata;
   end
 
   // The ram returns the old word for a write in the read cycle, so the writes of the read
-  // cycle and the data cycle bypass it. Both are known a cycle ahead, so the select is a register.
-  logic bypass_new_r;
-  logic bypass_old_r;
+  // cycle and the data cycle bypass it, bank by bank. Both are known a cycle ahead, so the
+  // select is a register.
+  bank_mask_t bypass_new_r;
+  bank_mask_t bypass_old_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bypass_new_r <= 1'b0;
-      bypass_old_r <= 1'b0;
+      bypass_new_r <= '0;
+      bypass_old_r <= '0;
     end else begin
-      bypass_new_r <= (wd_valid_r && wd_column_r == i_read.column) ||
-          (load_c_valid_r && load_c_r.column == i_read.column);
-      bypass_old_r <= app_we && app_waddr == i_read.column;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        bypass_new_r[b] <= (wd_valid_r && wd_banks[b] && wd_column_r == i_read.column) ||
+            (load_c_valid_r && load_c_r.column == i_read.column);
+        bypass_old_r[b] <= app_we[b] && app_waddr == i_read.column;
+      end
     end
   end
 
   always_comb begin
-    if (bypass_new_r) begin
-      app_read = app_wdata;
-    end else if (bypass_old_r) begin
-      app_read = app_wdata_d1_r;
-    end else begin
-      app_read = app_rdata;
+    for (int unsigned z = 0; z < LANES; z++) begin
+      if (bypass_new_r[z/BANK_LANES]) begin
+        app_read[z] = app_wdata[z];
+      end else if (bypass_old_r[z/BANK_LANES]) begin
+        app_read[z] = app_wdata_d1_r[z];
+      end else begin
+        app_read[z] = app_rdata[z];
+      end
     end
   end
 
@@ -290,12 +338,13 @@ module bt_dpath
     if (!i_rst_n) begin
       o_hd_valid <= 1'b0;
     end else begin
-      o_hd_valid <= rb_valid_r && rb_op_r.hard;
+      o_hd_valid <= rb_valid_r && rb_op_r.hard != '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_hd_bank <= rb_op_r.tail.bank;
+    o_hd_mask <= rb_op_r.hard;
     o_hd_col  <= rb_op_r.column;
     for (int unsigned z = 0; z < LANES; z++) begin
       o_hd_bits[z] <= app_read[z][APP_W-1];
@@ -305,59 +354,69 @@ module bt_dpath
   // read shifter
   app_vector_t app_shifted;
 
-  bt_dpath_shift #(
+  bt_dpath_seg_shift #(
       .LANES(LANES),
       .WIDTH(APP_W)
   ) u_read_shift (
-      .i_clk (i_clk),
-      .i_data(app_read),
-      .i_down(rb_op_r.down),
-      .i_up  (rb_op_r.up),
-      .i_zc  (i_zc),
-      .o_data(app_shifted)
+      .i_clk      (i_clk),
+      .i_data     (app_read),
+      .i_down     (rb_op_r.down),
+      .i_up       (rb_op_r.up),
+      .i_zc       (i_zc),
+      .i_slots_log(i_slots_log),
+      .o_data     (app_shifted)
   );
 
-  // message store: n1, n2 and index per row, one sign per circulant
+  // message store banks: n1, n2 and index per row, one sign per circulant
   logic [LANES-1:0][ROW_ENTRY_W-1:0] row_rdata;
   logic [LANES-1:0][ROW_ENTRY_W-1:0] row_wdata;
   logic [LANES-1:0] sign_rdata;
   logic [LANES-1:0] sign_wdata;
-  logic row_we;
+  bank_mask_t row_we;
+  bank_mask_t sign_we;
+  bank_mask_t rf_banks;
+  bank_mask_t wc_banks;
 
-  assign row_we = rf_valid_r && rf_op_r.update && rf_op_r.last;
+  assign rf_banks = slot_banks(rf_op_r.update, i_slots_log);
+  assign wc_banks = slot_banks(wc_op_r.update, i_slots_log);
 
-  bt_ram_1r1w #(
-      .WIDTH(LANES * ROW_ENTRY_W),
-      .DEPTH(MAX_ROWS)
-  ) u_row_ram (
-      .i_clk  (i_clk),
-      .i_we   (row_we),
-      .i_waddr(rf_op_r.layer),
-      .i_wdata(row_wdata),
-      .i_re   (i_read_valid),
-      .i_raddr(i_read.layer),
-      .o_rdata(row_rdata)
-  );
+  for (genvar b = 0; b < BANKS; b++) begin : g_message_bank
+    assign row_we[b]  = rf_valid_r && rf_op_r.last && rf_banks[b];
+    assign sign_we[b] = wc_valid_r && wc_banks[b];
 
-  bt_ram_1r1w #(
-      .WIDTH(LANES),
-      .DEPTH(MAX_CIRCULANTS)
-  ) u_sign_ram (
-      .i_clk  (i_clk),
-      .i_we   (wc_valid_r),
-      .i_waddr(wc_op_r.circulant),
-      .i_wdata(sign_wdata),
-      .i_re   (i_read_valid),
-      .i_raddr(i_read.circulant),
-      .o_rdata(sign_rdata)
-  );
+    bt_ram_1r1w #(
+        .WIDTH(BANK_LANES * ROW_ENTRY_W),
+        .DEPTH(MAX_ROWS)
+    ) u_row_ram (
+        .i_clk  (i_clk),
+        .i_we   (row_we[b]),
+        .i_waddr(rf_op_r.layer),
+        .i_wdata(row_wdata[b*BANK_LANES+:BANK_LANES]),
+        .i_re   (i_read_valid),
+        .i_raddr(i_read.layer),
+        .o_rdata(row_rdata[b*BANK_LANES+:BANK_LANES])
+    );
 
-  // variable-to-check pool
+    bt_ram_1r1w #(
+        .WIDTH(BANK_LANES),
+        .DEPTH(MAX_CIRCULANTS)
+    ) u_sign_ram (
+        .i_clk  (i_clk),
+        .i_we   (sign_we[b]),
+        .i_waddr(wc_op_r.circulant),
+        .i_wdata(sign_wdata[b*BANK_LANES+:BANK_LANES]),
+        .i_re   (i_read_valid),
+        .i_raddr(i_read.circulant),
+        .o_rdata(sign_rdata[b*BANK_LANES+:BANK_LANES])
+    );
+  end
+
+  // variable-to-check pool, written whole when any slot updates
   logic [LANES-1:0][POOL_ENTRY_W-1:0] pool_wdata;
   logic [LANES-1:0][POOL_ENTRY_W-1:0] pool_rdata;
   logic pool_we;
 
-  assign pool_we = re_valid_r && re_op_r.update;
+  assign pool_we = re_valid_r && re_op_r.update != '0;
 
   bt_ram_1r1w #(
       .WIDTH(LANES * POOL_ENTRY_W),
@@ -372,13 +431,22 @@ module bt_dpath
       .o_rdata(pool_rdata)
   );
 
-  // check-node lanes
+  // check-node lanes, with the factor of each bank's slot at its pass parity
   logic [LANES-1:0] parity;
   logic [LANES-1:0] changed;
   app_vector_t updated;
-  alpha_t norm_alpha;
+  bank_mask_t re_banks;
+  alpha_t [BANKS-1:0] norm_alpha;
 
-  assign norm_alpha = i_alpha[rf_op_r.bank];
+  assign re_banks = slot_banks(re_op_r.update, i_slots_log);
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      int unsigned slot;
+      slot = bank_slot(b, i_slots_log);
+      norm_alpha[b] = i_alpha[rf_op_r.bank[slot]][slot];
+    end
+  end
 
   for (genvar z = 0; z < LANES; z++) begin : g_lane
     bt_dpath_cnu u_cnu (
@@ -393,12 +461,12 @@ module bt_dpath
         .i_sub_app       (app_shifted[z]),
         .o_pool_entry    (pool_wdata[z]),
         .o_parity        (parity[z]),
-        .i_min_valid     (re_valid_r && re_op_r.update),
+        .i_min_valid     (re_valid_r && re_banks[z/BANK_LANES]),
         .i_min_first     (re_op_r.first),
         .i_min_position  (re_op_r.position),
-        .i_norm_valid    (row_we),
+        .i_norm_valid    (row_we[z/BANK_LANES]),
         .i_norm_context  (rf_op_r.context_slot),
-        .i_norm_alpha    (norm_alpha),
+        .i_norm_alpha    (norm_alpha[z/BANK_LANES]),
         .o_norm_row      (row_wdata[z]),
         .i_sel_valid     (wb_valid_r),
         .i_sel_context   (wb_context_r),
@@ -411,31 +479,31 @@ module bt_dpath
   end
 
   // inverse shifter
-  bt_dpath_shift #(
+  bt_dpath_seg_shift #(
       .LANES(LANES),
       .WIDTH(APP_W)
   ) u_write_shift (
-      .i_clk (i_clk),
-      .i_data(updated),
-      .i_down(wc_op_r.down),
-      .i_up  (wc_op_r.up),
-      .i_zc  (i_zc),
-      .o_data(inverse_shifted)
+      .i_clk      (i_clk),
+      .i_data     (updated),
+      .i_down     (wc_op_r.down),
+      .i_up       (wc_op_r.up),
+      .i_zc       (i_zc),
+      .i_slots_log(i_slots_log),
+      .o_data     (inverse_shifted)
   );
 
-  // sign change of the written values
-  logic [GROUPS1-1:0] changed_group;
-  logic [GROUPS1-1:0] changed_group_r;
+  // sign change of the written values, by slot
+  bank_mask_t changed_bank;
+  bank_mask_t changed_bank_r;
 
   always_comb begin
-    changed_group = '0;
-    for (int unsigned z = 0; z < LANES; z++) begin
-      changed_group[z/GROUP] = changed_group[z/GROUP] | changed[z];
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      changed_bank[b] = |changed[b*BANK_LANES+:BANK_LANES];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    changed_group_r <= changed_group;
+    changed_bank_r <= changed_bank;
   end
 
   always_ff @(posedge i_clk) begin
@@ -448,16 +516,27 @@ module bt_dpath
 
   always_ff @(posedge i_clk) begin
     o_write_pass_last <= wd_pass_last_r;
-    o_write_changed   <= |changed_group_r;
+    for (int unsigned g = 0; g < PACK_SLOTS; g++) begin
+      logic any;
+      any = 1'b0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (bank_slot(b, i_slots_log) == g) begin
+          any = any | changed_bank_r[b];
+        end
+      end
+      o_write_changed[g] <= any && wd_update_r[g];
+    end
   end
 
-  // unsatisfied checks per layer
+  // unsatisfied checks of each slot at a layer end: groups of eight lanes, banks, slots
   logic count_a_valid_r;
   logic count_b_valid_r;
-  logic [1:0] count_a_op_r;
-  logic [1:0] count_b_op_r;
-  logic [GROUPS1-1:0][GROUP_W-1:0] count_a_r;
-  logic [GROUPS2-1:0][SUM2_W-1:0] count_b_r;
+  slot_mask_t count_a_update_r;
+  slot_mask_t count_b_update_r;
+  logic count_a_pass_last_r;
+  logic count_b_pass_last_r;
+  logic [BANKS-1:0][BANK_GROUPS-1:0][GROUP_W-1:0] count_a_r;
+  logic [BANKS-1:0][BANK_COUNT_W-1:0] count_b_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -472,44 +551,51 @@ module bt_dpath
   end
 
   always_ff @(posedge i_clk) begin
-    count_a_op_r <= {re_op_r.update, re_op_r.pass_last};
-    count_b_op_r <= count_a_op_r;
-    {o_layer_update, o_layer_pass_last} <= count_b_op_r;
+    count_a_update_r <= re_op_r.update;
+    count_a_pass_last_r <= re_op_r.pass_last;
+    count_b_update_r <= count_a_update_r;
+    count_b_pass_last_r <= count_a_pass_last_r;
+    o_layer_update <= count_b_update_r;
+    o_layer_pass_last <= count_b_pass_last_r;
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned g = 0; g < GROUPS1; g++) begin
-      logic [GROUP_W-1:0] sum;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
+        logic [GROUP_W-1:0] sum;
+        sum = '0;
+        for (int unsigned k = 0; k < GROUP; k++) begin
+          if (g * GROUP + k < BANK_LANES) begin
+            sum = sum + GROUP_W'(parity[b*BANK_LANES+g*GROUP+k]);
+          end
+        end
+        count_a_r[b][g] <= sum;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [BANK_COUNT_W-1:0] sum;
       sum = '0;
-      for (int unsigned k = 0; k < GROUP; k++) begin
-        if (g * GROUP + k < LANES) begin
-          sum = sum + GROUP_W'(parity[g*GROUP+k]);
+      for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
+        sum = sum + BANK_COUNT_W'(count_a_r[b][g]);
+      end
+      count_b_r[b] <= sum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned g = 0; g < PACK_SLOTS; g++) begin
+      logic [COUNT_W-1:0] sum;
+      sum = '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (bank_slot(b, i_slots_log) == g) begin
+          sum = sum + COUNT_W'(count_b_r[b]);
         end
       end
-      count_a_r[g] <= sum;
+      o_layer_unsat[g] <= sum;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned g = 0; g < GROUPS2; g++) begin
-      logic [SUM2_W-1:0] sum;
-      sum = '0;
-      for (int unsigned k = 0; k < GROUP; k++) begin
-        if (g * GROUP + k < GROUPS1) begin
-          sum = sum + SUM2_W'(count_a_r[g*GROUP+k]);
-        end
-      end
-      count_b_r[g] <= sum;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [COUNT_W-1:0] sum;
-    sum = '0;
-    for (int unsigned g = 0; g < GROUPS2; g++) begin
-      sum = sum + COUNT_W'(count_b_r[g]);
-    end
-    o_layer_unsat <= sum;
   end
 
   assign o_busy = i_read_valid || rb_valid_r || rc_valid_r || rd_valid_r || re_valid_r ||
@@ -524,17 +610,20 @@ module bt_dpath
   owed_t owed_r[MAX_COLS];
   logic [MAX_COLS-1:0] loaded_r;
   logic [POOL_ENTRIES-1:0] pool_full_r;
-  logic [CONTEXTS-1:0] context_normalized_r;
+  bank_mask_t [CONTEXTS-1:0] context_normalized_r;
+  logic app_write;
+
+  assign app_write = we_valid_r || load_d_valid_r;
 
   // every value comes in as an argument, so the assertion samples all of them; a free
   // variable read inside the function would be taken after the clock edge by some simulators
   function automatic owed_t owed_after(input owed_t owed, input logic [COL_W-1:0] column,
-                                       input logic app_write, input logic [COL_W-1:0] app_column,
+                                       input logic any_write, input logic [COL_W-1:0] app_column,
                                        input logic wd_write, input logic [COL_W-1:0] wd_column,
                                        input logic load_write, input logic [COL_W-1:0] load_column);
     owed_t count;
     count = owed;
-    if (app_write && app_column == column) begin
+    if (any_write && app_column == column) begin
       count = count - 1'b1;
     end
     if (wd_write && wd_column == column) begin
@@ -557,9 +646,9 @@ module bt_dpath
     end else begin
       for (int unsigned c = 0; c < MAX_COLS; c++) begin
         owed_r[c] <= owed_r[c] +
-            owed_t'(i_read_valid && i_read.update && i_read.column == COL_W'(c)) +
+            owed_t'(i_read_valid && i_read.update != '0 && i_read.column == COL_W'(c)) +
             owed_t'(i_load_valid && i_load.column == COL_W'(c)) -
-            owed_t'(app_we && app_waddr == COL_W'(c));
+            owed_t'(app_write && app_waddr == COL_W'(c));
       end
       if (i_block_start) begin
         loaded_r <= '0;
@@ -572,11 +661,13 @@ module bt_dpath
       if (i_write_valid) begin
         pool_full_r[i_write.slot] <= 1'b0;
       end
-      if (i_read_valid && i_read.update && i_read.first) begin
-        context_normalized_r[i_read.context_slot] <= 1'b0;
-      end
-      if (row_we) begin
-        context_normalized_r[rf_op_r.context_slot] <= 1'b1;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (i_read_valid && i_read.first && slot_banks(i_read.update, i_slots_log) [b]) begin
+          context_normalized_r[i_read.context_slot][b] <= 1'b0;
+        end
+        if (row_we[b]) begin
+          context_normalized_r[rf_op_r.context_slot][b] <= 1'b1;
+        end
       end
     end
   end
@@ -585,7 +676,7 @@ module bt_dpath
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_valid |-> owed_after(
       owed_r[i_read.column],
       i_read.column,
-      app_we,
+      app_write,
       app_waddr,
       wd_valid_r,
       wd_column_r,
@@ -607,16 +698,59 @@ module bt_dpath
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_we |-> !pool_full_r[re_op_r.slot])
   else $error("pool entry %0d overwritten before write-back", re_op_r.slot);
 
+  // a write-back only follows a read that updates some slot, and never updates a slot that
+  // its read left alone
+  write_updates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid |-> i_write.update != '0)
+  else $error("write-back of column %0d updates no slot", i_write.column);
+
   // the layer contexts of the check-node lanes are not reset, so a write-back must select
-  // one that its own layer has normalized
+  // one that its own layer has normalized in every bank it writes
   context_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wb_valid_r |-> context_normalized_r[wb_context_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_valid_r |-> (slot_banks(
+      wb_op_r.update, i_slots_log
+  ) & ~context_normalized_r[wb_context_r]) == '0)
   else $error("write-back selects layer context %0d before its layer closed", wb_context_r);
 
   owed_never_wraps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(app_we && owed_r[app_waddr] == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(app_write && owed_r[app_waddr] == '0))
   else $error("app write of column %0d that nothing owed", app_waddr);
+
+  // slot shifts: below the lifting size and summing to it in every used slot, none elsewhere
+  function automatic logic shifts_fit(input slot_shift_t down, input slot_shift_t up,
+                                      input slot_shift_t zc, input pack_log_t slots_log,
+                                      input slot_mask_t masks);
+    logic fit;
+    fit = 1'b1;
+    for (int unsigned g = 0; g < PACK_SLOTS; g++) begin
+      if (g >= (1 << slots_log)) begin
+        fit &= zc[g] == '0 && !masks[g];
+      end else if (zc[g] != '0) begin
+        fit &= down[g] < zc[g] && LOCAL_W'(down[g]) + LOCAL_W'(up[g]) == LOCAL_W'(zc[g]) &&
+            LOCAL_W'(zc[g]) <= LOCAL_W'(LANES >> slots_log);
+      end else begin
+        fit &= !masks[g];
+      end
+    end
+    return fit;
+  endfunction
+
+  read_shifts_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_valid |-> shifts_fit(
+      i_read.down, i_read.up, i_zc, i_slots_log, i_read.update | i_read.hard
+  ))
+  else $error("read of column %0d with a slot shift outside its lifting size", i_read.column);
+
+  write_shifts_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid |-> shifts_fit(
+      i_write.down, i_write.up, i_zc, i_slots_log, i_write.update
+  ))
+  else $error("write of column %0d with a slot shift outside its lifting size", i_write.column);
+
+  initial begin
+    assert (LANES % BANKS == 0)
+    else $fatal(1, "lane count %0d is not a multiple of %0d banks", LANES, BANKS);
+  end
 `endif
 
 endmodule
