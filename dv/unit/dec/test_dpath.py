@@ -19,8 +19,8 @@ PACKAGES = ["rtl/pkg/bt_pkg.sv", "rtl/pkg/bt_bg_pkg.sv", "rtl/pkg/bt_order_pkg.s
 
 def dpath_sources():
     listed = (REPO / "rtl" / "dec" / "dec.f").read_text().split()
-    keep = [path for path in listed if "/dec/bt_d" not in path or "bt_dpath" in path]
-    keep = [path for path in keep if "bt_bg_rom" not in path and "bt_rr_arb" not in path]
+    skip = ("bt_dsched", "bt_dec.sv", "bt_bg_rom", "bt_rr_arb")
+    keep = [path for path in listed if not any(name in path for name in skip)]
     return [REPO / path for path in keep] + [HERE / "tb_dpath.sv"]
 
 
@@ -53,3 +53,9 @@ def test_seg_shift(lanes):
     """Every slot count and every lifting size from 2 to W, against the lane model."""
     sources = [REPO / path for path in PACKAGES] + [REPO / "rtl" / "dec" / "bt_dpath_seg_shift.sv"]
     run(f"seg_shift_{lanes}", "bt_dpath_seg_shift", sources, "seg_shift_tests", lanes, expect_tests=1)
+
+
+@pytest.mark.parametrize("lanes", [16, 384])
+def test_dpath(lanes):
+    """bt_dpath with packs at every slot count against a per-slot layered min-sum model."""
+    run(f"dpath_{lanes}", "tb_dpath", dpath_sources(), "dpath_tests", lanes, expect_tests=3)
