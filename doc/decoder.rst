@@ -71,6 +71,78 @@ by ``V`` and one moving them up by ``Zc - V``, and takes lane ``z`` from the fir
 with ``Zc - V`` (or zero for ``V = 0``). Both amounts come from the shift table, so no
 modulo or wide subtraction sits on the datapath.
 
+Slots of a pack
+---------------
+
+The datapath divides its lanes into eight banks of LANES / 8 lanes (48 at LANES = 384).
+A pack of S slots gives slot ``g`` the banks ``8g / S`` to ``8(g + 1) / S - 1``, so slot
+``g`` owns lanes ``g * W`` to ``g * W + W - 1`` with W = LANES / S. The APP, row-message
+and sign RAMs are built as eight bank instances with their own write enables, because the
+RAM wrappers write whole words. The pool RAM is written whole.
+
+Each bank steers its lanes with the shift amounts of its own slot, and the lane select of
+the shifter compares a lane's place within its slot with the slot's ``Zc - V`` and ``Zc``.
+A lane below ``Zc - V`` comes from the downward path, which moves data by ``V`` lanes, and
+the others from the upward path, which moves it by ``Zc - V``. Either way the data passes
+only lanes of the same slot, so the full-width logarithmic shifters serve every S with
+per-bank controls and no masks at slot edges. Both shifters keep their two stages, and the
+hazard loop is unchanged. With S = 1 every bank takes the amounts of slot 0, and the
+datapath computes exactly what it did for one block.
+
+.. table:: Per-slot controls of the datapath
+
+   ================ ===========================================================================
+   Control          Effect in the slot's banks
+   ================ ===========================================================================
+   ``update`` clear no min search, and no write of the row-message, sign and APP banks, so the
+                    slot's APP values and messages stay as they were; its parity still counts,
+                    so its layer count is that of a check pass
+   ``hard`` clear   its lanes carry no hard decision (``o_hd_mask`` bit clear)
+   ``bank``         hard-decision bank of its lanes, and the parity that selects its factor
+   Zc               lanes at and above Zc are loaded as zero and cleared by both shifters,
+                    so they hold zero and add nothing to a count; an unused slot has Zc = 0
+   factor           ``i_alpha[bank][g]`` normalizes the layers of slot ``g``
+   ================ ===========================================================================
+
+A read issues a write-back when any slot updates, and the write-back carries the same update
+mask. The write-to-read bypass works bank by bank, so a bank that a write-back leaves alone
+is read from the RAM. The unsatisfied-check count of a layer is summed over groups of eight
+lanes, then over each bank and then over the banks of each slot, in the three stages of the
+single-block count. The sign-change flag of a write-back is the OR over a slot's lanes,
+cleared for a slot that does not update.
+
+.. table:: bt_dpath ports (parameter LANES, default ``bt_pkg::LANES``; COUNT_W = clog2(LANES + 1))
+
+   ================= ===== ======================== ===========================================
+   Port              Dir   Type                     Description
+   ================= ===== ======================== ===========================================
+   i_clk, i_rst_n    in    logic                    clock, synchronous active-low reset
+   i_zc              in    slot_shift_t             lifting size of each slot, 0 when unused
+   i_slots_log       in    pack_log_t               log2 S
+   i_alpha           in    alpha_t [PACK_SLOTS] [2] factor of each slot, by pass parity
+   i_block_start     in    logic                    start of a pack (testbench checks only)
+   i_read_valid      in    logic                    circulant read
+   i_read            in    read_op_t                per-slot shifts, update, hard and bank masks
+   i_write_valid     in    logic                    column write-back
+   i_write           in    write_op_t               per-slot inverse shifts and update mask
+   i_load_valid      in    logic                    APP load of a column
+   i_load            in    load_op_t                column, and zero for columns 0 and 1
+   i_in_rd_data      in    llr_t [LANES]            input-buffer data, 2 cycles after the load
+   o_hd_valid        out   logic                    hard decisions of a column, some slot's bit set
+   o_hd_bank         out   slot_mask_t              bank of each slot
+   o_hd_mask         out   slot_mask_t              slots whose lanes are to be written
+   o_hd_col          out   [COL_W]                  base-graph column
+   o_hd_bits         out   [LANES]                  sign of every APP value, in natural lane order
+   o_layer_valid     out   logic                    end of a layer
+   o_layer_update    out   slot_mask_t              slots that updated the layer
+   o_layer_pass_last out   logic                    last layer of the pass
+   o_layer_unsat     out   [PACK_SLOTS][COUNT_W]    unsatisfied checks of each slot in the layer
+   o_write_valid     out   logic                    a write-back has computed its values
+   o_write_pass_last out   logic                    write-back of the last layer of the pass
+   o_write_changed   out   slot_mask_t              slots with a sign change in the column
+   o_busy            out   logic                    an operation is in the pipeline
+   ================= ===== ======================== ===========================================
+
 Hazard loop
 -----------
 
@@ -220,34 +292,37 @@ Ports
    Port                    Dir   Type               Description
    ======================= ===== ================== ==================================================
    i_clk, i_rst_n          in    logic              clock, synchronous active-low reset
-   i_start_valid           in    logic              a block with a complete input buffer
-   o_start_ready           out   logic              the core has room for the next block
-   i_start                 in    blk_t              the block (job fields, buffer)
+   i_start_valid           in    logic              a closed pack whose blocks are all loaded
+   o_start_ready           out   logic              the core has room for the next pack
+   i_start                 in    pack_t             buffer, base graph, S, used slots, fields of each slot
    o_in_rd_valid           out   logic              input-buffer read request
    o_in_rd_buffer          out   logic              buffer of the request
    o_in_rd_col             out   [COL_W]            input-buffer column (base-graph column minus 2)
    i_in_rd_data            in    llr_t [LANES]      data exactly 2 cycles after the request
    o_hd_valid              out   logic              hard decisions of one column as read
-   o_hd_bank               out   logic              bank (pass parity)
-   o_hd_col                out   [COL_W]            base-graph column, below ``kb``
-   o_hd_bits               out   [LANES]            lane ``z`` = sign of APP value ``z``, zero at Zc and above
-   o_crc_req_valid         out   logic              check the CRC of a bank
+   o_hd_bank               out   slot_mask_t        bank of each slot (pass parity)
+   o_hd_mask               out   slot_mask_t        slots whose lanes are to be written
+   o_hd_col                out   [COL_W]            base-graph column
+   o_hd_bits               out   [LANES]            lane ``z`` = sign of APP value ``z``, zero at and above a slot's Zc
+   o_crc_req_valid         out   logic              check the CRC of a slot's bank
    i_crc_req_ready         in    logic              request accepted
+   o_crc_req_slot          out   lane_slot_t        slot to check
    o_crc_req_bank          out   logic              bank to check
    i_crc_done              in    logic              one-cycle pulse with the result
    i_crc_ok                in    logic              remainder zero, valid with ``i_crc_done``
    o_end_valid             out   logic              end record valid
    i_end_ready             in    logic              end record accepted
-   o_end                   out   dec_end_t          block, bank, iterations, pass, crc_ok, syndrome_ok, check_pass, aborted
-   i_abort_valid           in    logic              abort the block of a job
+   o_end                   out   dec_end_t          one per used slot, the last with ``pack_last``
+   i_abort_valid           in    logic              abort the slots of a job
    i_abort_job             in    job_id_t           job to abort
    o_rom_req               out   logic              ROM word wanted
-   o_rom_bg2, o_rom_ils    out   logic, [ILS_W]     table of the word
-   o_rom_index             out   [ROM_INDEX_W]      word index (0 to 39 or 0 to 24)
+   o_rom_bg2               out   logic              base graph of the word
+   o_rom_index             out   [ROM_INDEX_W]      circulant index in read order
    i_rom_gnt               in    logic              request taken this cycle
-   i_rom_valid, i_rom_data in    logic, rom_word_t  word, in request order
-   o_busy                  out   logic              a block is being decoded
+   i_rom_valid, i_rom_data in    logic, rom_word_t  the circulant's shift for every set, in request order
+   o_busy                  out   logic              a pack is being decoded
    o_iter_pulse            out   logic              one pulse per finished update iteration
+   o_work_left             out   work_t             remaining work of the running pack, from ``bt_dsched``
    ======================= ===== ================== ==================================================
 
 The core holds ``o_start_ready`` low while a next block is waiting. ``i_start`` must stay

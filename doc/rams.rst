@@ -103,9 +103,9 @@ its macros.
 ==================================================== ===== ===== ===== ================================= ====
 Instance                                             Ports Depth Width Macros                            Fill
 ==================================================== ===== ===== ===== ================================= ====
-``bt_dec u_dpath.u_app_ram``                         1R1W     68 3,072 1 x 48 ``fakeregfile_128x64``      53%
-``bt_dec u_dpath.u_row_ram``                         1R1W     46 5,760 1 x 90 ``fakeregfile_64x64``       72%
-``bt_dec u_dpath.u_sign_ram``                        1R1W    316   384 3 x 6 ``fakeregfile_128x64``       82%
+``bt_dec u_dpath.g_app_bank[0..7].u_app_ram``        1R1W     68   384 1 x 6 ``fakeregfile_128x64`` each 53%
+``bt_dec u_dpath.g_message_bank[0..7].u_row_ram``    1R1W     46   720 1 x 12 ``fakeregfile_64x64`` each 67%
+``bt_dec u_dpath.g_message_bank[0..7].u_sign_ram``   1R1W    316    48 3 x 1 ``fakeregfile_128x64`` each 62%
 ``bt_dec u_dpath.u_pool_ram``                        1R1W     38 3,456 1 x 54 ``fakeregfile_64x64``       59%
 ``bt_dec u_dsched.u_shift_table``                    1R1W     80    72 1 x 2 ``fakeregfile_128x64``       35%
 ``bt_load g_buffer[0..1].u_ram``                     1RW      66 3,072 1 x 12 ``fakeram7_256x256`` each   26%
@@ -120,20 +120,26 @@ Instance                                             Ports Depth Width Macros   
 ``bt_jobq u_sched.u_jobs``                           1R1W     16   464 1 x 8 ``fakeregfile_64x64``        23%
 ==================================================== ===== ===== ===== ================================= ====
 
-The rows are given first. A core holds 242 macros (218 ``fakeregfile`` and 24 ``fakeram``),
-the four cores 968, and the block 1,157, of about 528,000 µm² in all.
+The rows are given first. A core holds 254 macros (230 ``fakeregfile`` and 24 ``fakeram``),
+the four cores 1,016, and the block 1,205, of about 540,000 µm² in all.
 
 Fill
 ----
 
 Most empty words lie in arrays that are wide and shallow, and a reshape would cost cycles
-there. The decoder reads a word of ``u_row_ram`` (5,760 bits), ``u_pool_ram`` (3,456 bits)
-and ``u_app_ram`` (3,072 bits) for each circulant, which is in 316 of the 348 cycles of a
-BG1 iteration. A macro gives 64 bits a cycle, so these arrays need 90, 54 and 48 macros
-whatever their depth. Folding two words into one macro word would halve the macros but take
+there. The decoder reads 5,760 bits of row messages, a word of ``u_pool_ram`` (3,456 bits)
+and 3,072 bits of APP values for each circulant, which is in 316 of the 348 cycles of a
+BG1 iteration. A macro gives 64 bits a cycle, so these arrays need at least 90, 54 and 48
+macros whatever their depth. Folding two words into one macro word would halve the macros but take
 two cycles for each read, and the ``fakeregfile`` shapes are no shallower than 64 words (the
 32-word shape is 46 bits wide, which takes more macros). ``u_jobs`` and ``u_shift_table``
 are bound by their width in the same way. The arrays were therefore left as they are.
+
+The APP, row-message and sign RAMs of the datapath are split into eight banks of 48 lanes,
+because a slot of a pack that does not update must leave its lanes unwritten and the
+wrappers write whole words. A row-message bank of 720 bits takes 12 macros and a sign bank
+of 48 bits a macro column of its own, so the banks cost 6 macros more in each of the two
+arrays (96 instead of 90, and 24 instead of 18). The APP banks take 48 macros as before.
 
 ``bt_load`` is the exception. Its buffers read 3,072 bits a cycle, which 12
 ``fakeram7_256x256`` give at a fill of 26%, and 48 ``fakeram7_128x64`` at 52% with the same
