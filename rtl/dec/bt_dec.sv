@@ -1,5 +1,6 @@
 module bt_dec
-  import bt_pkg::COL_W, bt_pkg::ILS_W, bt_pkg::blk_t, bt_pkg::job_id_t, bt_pkg::llr_t;
+  import bt_pkg::COL_W, bt_pkg::PACK_SLOTS, bt_pkg::job_id_t, bt_pkg::lane_slot_t, bt_pkg::llr_t;
+  import bt_pkg::pack_log_t, bt_pkg::work_t;
   import bt_dec_pkg::*;
 #(
     parameter int unsigned LANES = bt_pkg::LANES
@@ -7,10 +8,10 @@ module bt_dec
     input logic i_clk,
     input logic i_rst_n,
 
-    // block start
-    input  logic i_start_valid,
-    output logic o_start_ready,
-    input  blk_t i_start,
+    // pack start
+    input  logic  i_start_valid,
+    output logic  o_start_ready,
+    input  pack_t i_start,
 
     // input buffer, data two cycles after the request
     output logic             o_in_rd_valid,
@@ -18,20 +19,22 @@ module bt_dec
     output logic [COL_W-1:0] o_in_rd_col,
     input  llr_t [LANES-1:0] i_in_rd_data,
 
-    // hard decisions as read, by iteration parity
-    output logic             o_hd_valid,
-    output logic             o_hd_bank,
-    output logic [COL_W-1:0] o_hd_col,
-    output logic [LANES-1:0] o_hd_bits,
+    // hard decisions as read, with the bank and write mask of each slot
+    output logic                   o_hd_valid,
+    output slot_mask_t             o_hd_bank,
+    output slot_mask_t             o_hd_mask,
+    output logic       [COL_W-1:0] o_hd_col,
+    output logic       [LANES-1:0] o_hd_bits,
 
-    // crc check of a bank
-    output logic o_crc_req_valid,
-    input  logic i_crc_req_ready,
-    output logic o_crc_req_bank,
-    input  logic i_crc_done,
-    input  logic i_crc_ok,
+    // crc check of a slot's bank
+    output logic       o_crc_req_valid,
+    input  logic       i_crc_req_ready,
+    output lane_slot_t o_crc_req_slot,
+    output logic       o_crc_req_bank,
+    input  logic       i_crc_done,
+    input  logic       i_crc_ok,
 
-    // block end
+    // end of each slot
     output logic     o_end_valid,
     input  logic     i_end_ready,
     output dec_end_t o_end,
@@ -43,21 +46,22 @@ module bt_dec
     // shared base-graph rom
     output logic                        o_rom_req,
     output logic                        o_rom_bg2,
-    output logic      [      ILS_W-1:0] o_rom_ils,
     output logic      [ROM_INDEX_W-1:0] o_rom_index,
     input  logic                        i_rom_gnt,
     input  logic                        i_rom_valid,
     input  rom_word_t                   i_rom_data,
 
-    output logic o_busy,
-    output logic o_iter_pulse
+    output logic  o_busy,
+    output logic  o_iter_pulse,
+    output work_t o_work_left
 );
 
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
 
   logic block_start;
-  shift_t zc;
-  alpha_t alpha[2];
+  slot_shift_t zc;
+  pack_log_t slots_log;
+  alpha_t [PACK_SLOTS-1:0] alpha[2];
   logic read_valid;
   read_op_t read;
   logic write_valid;
@@ -65,12 +69,12 @@ module bt_dec
   logic load_valid;
   load_op_t load;
   logic layer_valid;
-  logic layer_update;
+  slot_mask_t layer_update;
   logic layer_pass_last;
-  logic [COUNT_W-1:0] layer_unsat;
+  logic [PACK_SLOTS-1:0][COUNT_W-1:0] layer_unsat;
   logic write_done_valid;
   logic write_pass_last;
-  logic write_changed;
+  slot_mask_t write_changed;
   logic dpath_busy;
 
   bt_dsched #(
@@ -88,12 +92,12 @@ module bt_dec
       .i_abort_job      (i_abort_job),
       .o_crc_req_valid  (o_crc_req_valid),
       .i_crc_req_ready  (i_crc_req_ready),
+      .o_crc_req_slot   (o_crc_req_slot),
       .o_crc_req_bank   (o_crc_req_bank),
       .i_crc_done       (i_crc_done),
       .i_crc_ok         (i_crc_ok),
       .o_rom_req        (o_rom_req),
       .o_rom_bg2        (o_rom_bg2),
-      .o_rom_ils        (o_rom_ils),
       .o_rom_index      (o_rom_index),
       .i_rom_gnt        (i_rom_gnt),
       .i_rom_valid      (i_rom_valid),
@@ -103,6 +107,7 @@ module bt_dec
       .o_in_rd_col      (o_in_rd_col),
       .o_block_start    (block_start),
       .o_zc             (zc),
+      .o_slots_log      (slots_log),
       .o_alpha          (alpha),
       .o_read_valid     (read_valid),
       .o_read           (read),
@@ -119,7 +124,8 @@ module bt_dec
       .i_write_changed  (write_changed),
       .i_dpath_busy     (dpath_busy),
       .o_busy           (o_busy),
-      .o_iter_pulse     (o_iter_pulse)
+      .o_iter_pulse     (o_iter_pulse),
+      .o_work_left      (o_work_left)
   );
 
   bt_dpath #(
@@ -128,6 +134,7 @@ module bt_dec
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_zc             (zc),
+      .i_slots_log      (slots_log),
       .i_alpha          (alpha),
       .i_block_start    (block_start),
       .i_read_valid     (read_valid),
@@ -139,6 +146,7 @@ module bt_dec
       .i_in_rd_data     (i_in_rd_data),
       .o_hd_valid       (o_hd_valid),
       .o_hd_bank        (o_hd_bank),
+      .o_hd_mask        (o_hd_mask),
       .o_hd_col         (o_hd_col),
       .o_hd_bits        (o_hd_bits),
       .o_layer_valid    (layer_valid),
