@@ -2,6 +2,7 @@ rtl/pkg/bt_pkg.sv
 rtl/pkg/bt_bg_pkg.sv
 rtl/pkg/bt_order_pkg.sv
 rtl/dec/bt_dec_pkg.sv
+rtl/dec/bt_dsched_pkg.sv
 rtl/common/bt_ram_1r1w.sv
 rtl/common/bt_ram_macro_1rw.sv
 rtl/common/bt_ram_macro_1r1w.sv
@@ -26,10 +27,12 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/common/bt_rr_arb.sv
+rtl/common/bt_shift_mod.sv
 rtl/dec/bt_bg_rom.sv
 rtl/dec/bt_dsched_fill.sv
 rtl/dec/bt_dsched_front.sv
 rtl/dec/bt_dsched_issue.sv
+rtl/dec/bt_dsched_slot.sv
 rtl/dec/bt_dsched_ctrl.sv
 rtl/dec/bt_dsched.sv
 rtl/dec/bt_dpath_seg_shift.sv
