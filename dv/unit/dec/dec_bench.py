@@ -159,6 +159,19 @@ def codeword_block(rng, bg2, zc, iter_limit, et_en, adapt_en, snr_db=3.0, amplit
     )
 
 
+SLOTS = 8
+ZC_W = 9
+ILS_W = 3
+KB_W = 5
+K_W = 14
+ITER_W = 5
+NORM_W = 5
+JOB_W = 4
+ROB_W = 4
+JOBS = 1 << JOB_W
+CRC_KIND = {"24A": 0, "24B": 1, "16": 2}
+
+
 def column_word(values, lanes):
     """Lane z of a column in bits 8z + 7 .. 8z."""
     padded = np.zeros(lanes, dtype=np.int16)
@@ -166,8 +179,39 @@ def column_word(values, lanes):
     return int.from_bytes((padded & 0xFF).astype(np.uint8).tobytes(), "little")
 
 
+def slots_log_for(zc, lanes):
+    """The largest slot count whose slots still hold a block of this lifting size."""
+    slots_log = 0
+    while slots_log < 3 and zc <= lanes >> (slots_log + 1):
+        slots_log += 1
+    return slots_log
+
+
+def pack_fields(values, bits):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value) & ((1 << bits) - 1)) << (bits * index)
+    return word
+
+
+@dataclasses.dataclass
+class Pack:
+    """Blocks of one base graph in the slots of a pack; None marks an unused slot."""
+    blocks: list
+    slots_log: int = 0
+    buffer: int = None
+    start: int = None
+
+    @property
+    def bg2(self):
+        return next(b for b in self.blocks if b is not None).bg2
+
+    def used(self):
+        return [g for g, b in enumerate(self.blocks) if b is not None]
+
+
 class Bench:
-    """Drives bt_dec one cycle at a time and checks every block end against the model."""
+    """Drives bt_dec one cycle at a time and checks every slot's end against the model."""
 
     def __init__(self, dut, seed, end_stall=0.0, crc_stall=0.0, crc_delay=(4, 40), rom_load=0.0,
                  watchdog=200_000):
@@ -187,8 +231,9 @@ class Bench:
         self.next_buffer = 0
         self.in_flight = collections.deque()
         self.read_queue = collections.deque()
-        self.banks = [dict(), dict()]
-        self.bank_written = [0, 0]
+        self.banks = [[dict(), dict()] for _ in range(SLOTS)]
+        self.bank_written = [[0, 0] for _ in range(SLOTS)]
+        self.ended = set()
         self.crc_job = None
         self.crc_due = None
         self.aborts = []
@@ -197,6 +242,7 @@ class Bench:
         self.iter_pulses = []
         self.started = {}
         self.submitted = 0
+        self.previous_end = 0
 
     async def start(self, reset_cycles=4):
         dut = self.dut
@@ -212,56 +258,90 @@ class Bench:
         dut = self.dut
         for name in ("i_start_valid", "i_crc_req_ready", "i_crc_done", "i_crc_ok", "i_end_ready",
                      "i_abort_valid", "i_abort_job", "i_other_req", "i_other_index", "i_in_rd_data",
-                     "i_bg2", "i_zc", "i_ils", "i_kb", "i_kp", "i_iter_limit", "i_et_en",
-                     "i_adapt_en", "i_norm", "i_job", "i_c", "i_crc16", "i_buffer", "i_rob"):
+                     "i_buffer", "i_bg2", "i_slots_log", "i_used", "i_zc", "i_ils", "i_kb", "i_kp",
+                     "i_crc_kind", "i_iter_limit", "i_et_en", "i_adapt_en", "i_aborted", "i_norm",
+                     "i_job", "i_rob"):
             getattr(dut, name).value = 0
 
-    def submit(self, block):
+    def _name(self, block):
         if block.job is None:
-            block.job = self.submitted % 16
+            block.job = self.submitted % JOBS
         self.submitted += 1
-        self.pending.append(block)
+
+    def submit(self, block):
+        """One block alone, in a pack of one slot."""
+        self.submit_pack([block], 0)
+
+    def submit_pack(self, blocks, slots_log):
+        blocks = list(blocks) + [None] * (SLOTS - len(blocks))
+        width = self.lanes >> slots_log
+        for block in blocks:
+            if block is not None:
+                if block.zc > width:
+                    raise ValueError(f"zc {block.zc} does not fit a slot of {width} lanes")
+                self._name(block)
+        self.pending.append(Pack(blocks, slots_log))
 
     def error(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
         self.dut._log.error(f"cycle {self.cycle}: {text}")
 
-    # drive one block onto the start port
+    def label(self, block, slot=None):
+        where = "" if slot is None else f" slot {slot}"
+        return f"block {block.name or block.job}{where} (bg{2 if block.bg2 else 1}, zc {block.zc})"
+
+    def pack_columns(self, pack_):
+        width = self.lanes >> pack_.slots_log
+        columns = []
+        for j in range(2, COLS[pack_.bg2]):
+            word = 0
+            for g, block in enumerate(pack_.blocks):
+                if block is not None:
+                    word |= column_word(block.app[j], block.zc) << (8 * g * width)
+            columns.append(word)
+        return columns
+
+    # drive one pack onto the start port
     def _drive_start(self):
         dut = self.dut
         if self.presented is None and self.pending and not self.buffer_busy[self.next_buffer]:
-            block = self.pending.popleft()
+            pack_ = self.pending.popleft()
             buffer = self.next_buffer
             self.next_buffer ^= 1
             self.buffer_busy[buffer] = True
-            self.buffers[buffer] = [column_word(block.app[j], self.lanes) for j in range(2, block.app.shape[0])]
-            self.presented = (block, buffer)
-            dut.i_bg2.value = int(block.bg2)
-            dut.i_zc.value = block.zc
-            dut.i_ils.value = block.ils
-            dut.i_kb.value = block.kb
-            dut.i_kp.value = block.kp
-            dut.i_iter_limit.value = block.iter_limit
-            dut.i_et_en.value = int(block.et_en)
-            dut.i_adapt_en.value = int(block.adapt_en)
-            norm = 0
-            for index, value in enumerate(block.norm):
-                norm |= (value & 0x1F) << (5 * index)
-            dut.i_norm.value = norm
-            dut.i_job.value = block.job
-            dut.i_c.value = 2 if block.crc_kind == "24B" else 1
-            dut.i_crc16.value = int(block.crc_kind == "16")
+            pack_.buffer = buffer
+            self.buffers[buffer] = self.pack_columns(pack_)
+            self.presented = pack_
+            blocks = pack_.blocks
+
+            def field(get, bits):
+                return pack_fields([get(b) if b is not None else 0 for b in blocks], bits)
+
             dut.i_buffer.value = buffer
-            dut.i_rob.value = len(self.started) % 16
+            dut.i_bg2.value = int(pack_.bg2)
+            dut.i_slots_log.value = pack_.slots_log
+            dut.i_used.value = sum(1 << g for g in pack_.used())
+            dut.i_zc.value = field(lambda b: b.zc, ZC_W)
+            dut.i_ils.value = field(lambda b: b.ils, ILS_W)
+            dut.i_kb.value = field(lambda b: b.kb, KB_W)
+            dut.i_kp.value = field(lambda b: b.kp, K_W)
+            dut.i_crc_kind.value = field(lambda b: CRC_KIND[b.crc_kind], 2)
+            dut.i_iter_limit.value = field(lambda b: b.iter_limit, ITER_W)
+            dut.i_et_en.value = field(lambda b: int(b.et_en), 1)
+            dut.i_adapt_en.value = field(lambda b: int(b.adapt_en), 1)
+            dut.i_aborted.value = 0
+            dut.i_norm.value = field(lambda b: pack_fields(b.norm, NORM_W), 16 * NORM_W)
+            dut.i_job.value = field(lambda b: b.job, JOB_W)
+            dut.i_rob.value = field(lambda b: len(self.started) % 16, ROB_W)
         dut.i_start_valid.value = int(self.presented is not None)
 
-    def _crc_of_bank(self, block, bank):
+    def _crc_of_bank(self, block, slot, bank):
         bits = []
         for col in range((block.kp + block.zc - 1) // block.zc):
-            if col not in self.banks[bank]:
-                self.error(f"crc requested on bank {bank} without column {col}")
+            if col not in self.banks[slot][bank]:
+                self.error(f"{self.label(block, slot)}: crc requested on bank {bank} without column {col}")
                 return False
-            word = self.banks[bank][col]
+            word = self.banks[slot][bank][col]
             bits += [(word >> z) & 1 for z in range(block.zc)]
         return btmodel.crc_remainder(np.array(bits[: block.kp]), block.crc_kind) == 0
 
@@ -281,29 +361,32 @@ class Bench:
         dut.i_end_ready.value = int(self.rng.random() >= self.end_stall)
         dut.i_crc_req_ready.value = int(self.crc_job is None and self.rng.random() >= self.crc_stall)
         if self.crc_job is not None and self.crc_due == self.cycle:
-            block, bank, written = self.crc_job
-            if self.bank_written[bank] != written:
-                self.error(f"bank {bank} written while its crc was in progress")
+            block, slot, bank, written = self.crc_job
+            if self.bank_written[slot][bank] != written:
+                self.error(f"{self.label(block, slot)}: bank {bank} written while its crc was in progress")
             dut.i_crc_done.value = 1
-            dut.i_crc_ok.value = int(self._crc_of_bank(block, bank))
+            dut.i_crc_ok.value = int(self._crc_of_bank(block, slot, bank))
             self.crc_job = None
         else:
             dut.i_crc_done.value = 0
             dut.i_crc_ok.value = int(self.rng.random() < 0.5)
         abort = [a for a in self.aborts if a[0] == self.cycle]
         dut.i_abort_valid.value = int(bool(abort))
-        dut.i_abort_job.value = abort[0][1] if abort else self.rng.randrange(16)
+        dut.i_abort_job.value = abort[0][1] if abort else self.rng.randrange(JOBS)
         dut.i_other_req.value = int(self.rng.random() < self.rom_load)
         dut.i_other_index.value = self.rng.randrange(40)
 
         # sample
         await ReadOnly()
         if dut.i_start_valid.value and dut.o_start_ready.value:
-            block, buffer = self.presented
-            self.in_flight.append((block, buffer))
-            self.started[id(block)] = self.cycle
-            if block.abort_after is not None:
-                self.aborts.append((self.cycle + block.abort_after, block.job))
+            pack_ = self.presented
+            pack_.start = self.cycle
+            self.in_flight.append(pack_)
+            for block in pack_.blocks:
+                if block is not None:
+                    self.started[id(block)] = self.cycle
+                    if block.abort_after is not None:
+                        self.aborts.append((self.cycle + block.abort_after, block.job))
             self.presented = None
         if dut.o_in_rd_valid.value:
             buffer = int(dut.o_in_rd_buffer.value)
@@ -313,32 +396,54 @@ class Bench:
             else:
                 self.read_queue.append((self.cycle + 2, self.buffers[buffer][col]))
         if dut.o_hd_valid.value:
-            bank = int(dut.o_hd_bank.value)
-            col = int(dut.o_hd_col.value)
-            bits = int(dut.o_hd_bits.value)
-            self.banks[bank][col] = bits
-            self.bank_written[bank] += 1
-            if self.in_flight:
-                block = self.in_flight[0][0]
-                if col >= block.kb:
-                    self.error(f"hard decisions of column {col} beyond kb {block.kb}")
-                if bits >> block.zc:
-                    self.error("hard decisions above the lifting size")
+            self._hard_decisions()
         if dut.o_crc_req_valid.value and dut.i_crc_req_ready.value:
+            slot = int(dut.o_crc_req_slot.value)
             bank = int(dut.o_crc_req_bank.value)
-            self.crc_job = (self.in_flight[0][0], bank, self.bank_written[bank])
-            self.crc_due = self.cycle + self.rng.randint(*self.crc_delay)
+            block = self.in_flight[0].blocks[slot] if self.in_flight else None
+            if block is None:
+                self.error(f"crc request for slot {slot} without a block")
+            else:
+                self.crc_job = (block, slot, bank, self.bank_written[slot][bank])
+                self.crc_due = self.cycle + self.rng.randint(*self.crc_delay)
         if dut.o_iter_pulse.value:
             self.iter_pulses.append(self.cycle)
         if dut.o_end_valid.value and dut.i_end_ready.value:
             self._check_end()
 
+    def _hard_decisions(self):
+        dut = self.dut
+        banks = int(dut.o_hd_bank.value)
+        mask = int(dut.o_hd_mask.value)
+        col = int(dut.o_hd_col.value)
+        bits = int(dut.o_hd_bits.value)
+        pack_ = self.in_flight[0] if self.in_flight else None
+        width = self.lanes >> (pack_.slots_log if pack_ else 0)
+        for slot in range(SLOTS):
+            if not mask >> slot & 1:
+                continue
+            block = pack_.blocks[slot] if pack_ and slot < len(pack_.blocks) else None
+            if block is None:
+                self.error(f"hard decisions for slot {slot} without a block")
+                continue
+            if slot in self.ended:
+                self.error(f"{self.label(block, slot)}: hard decisions after its end")
+            bank = banks >> slot & 1
+            word = (bits >> (slot * width)) & ((1 << width) - 1)
+            self.banks[slot][bank][col] = word
+            self.bank_written[slot][bank] += 1
+            if col >= block.kb:
+                self.error(f"{self.label(block, slot)}: hard decisions of column {col} beyond kb {block.kb}")
+            if word >> block.zc:
+                self.error(f"{self.label(block, slot)}: hard decisions above the lifting size")
+
     def _check_end(self):
         dut = self.dut
         if not self.in_flight:
-            self.error("block end without a block")
+            self.error("slot end without a pack")
             return
-        block, buffer = self.in_flight.popleft()
+        pack_ = self.in_flight[0]
+        slot = int(dut.o_end_lane_slot.value)
         record = {
             "bank": int(dut.o_end_bank.value),
             "iterations": int(dut.o_end_iterations.value),
@@ -347,17 +452,33 @@ class Bench:
             "syndrome_ok": bool(dut.o_end_syndrome_ok.value),
             "check_pass": bool(dut.o_end_check_pass.value),
             "aborted": bool(dut.o_end_aborted.value),
-            "job": int(dut.o_end_job.value),
             "buffer": int(dut.o_end_buffer.value),
+            "slot": slot,
+            "pack_last": bool(dut.o_end_pack_last.value),
             "cycle": self.cycle,
-            "start": self.started[id(block)],
-            "previous_end": self.results[-1][1]["cycle"] if self.results else 0,
+            "start": pack_.start,
+            "previous_end": self.previous_end,
         }
-        self.results.append((block, record))
-        self.buffer_busy[buffer] = False
-        label = f"block {block.name or len(self.results) - 1} (bg{2 if block.bg2 else 1}, zc {block.zc})"
-        if record["job"] != block.job or record["buffer"] != buffer:
-            self.error(f"{label}: end names job {record['job']} buffer {record['buffer']}")
+        block = pack_.blocks[slot] if slot < len(pack_.blocks) else None
+        if record["buffer"] != pack_.buffer:
+            self.error(f"end of slot {slot} names buffer {record['buffer']}, pack on {pack_.buffer}")
+        if block is None or slot in self.ended:
+            self.error(f"end of slot {slot}, which is unused or has ended")
+        else:
+            self.ended.add(slot)
+            self.results.append((block, record))
+            self._check_block(block, slot, record)
+        if record["pack_last"]:
+            missing = [g for g in pack_.used() if g not in self.ended]
+            if missing:
+                self.error(f"pack ends without the ends of slots {missing}")
+            self.in_flight.popleft()
+            self.buffer_busy[pack_.buffer] = False
+            self.ended = set()
+            self.previous_end = self.cycle
+
+    def _check_block(self, block, slot, record):
+        label = self.label(block, slot)
         if block.abort_after is not None:
             if not record["aborted"] or record["pass"]:
                 self.error(f"{label}: abort not reported ({record})")
@@ -376,7 +497,7 @@ class Bench:
         for key, value in wanted.items():
             if record[key] != value:
                 self.error(f"{label}: {key} {record[key]}, model {value}")
-        bank = self.banks[record["bank"]]
+        bank = self.banks[slot][record["bank"]]
         for col in range(block.kb):
             want = int(sum(int(b) << z for z, b in enumerate(expect.hard[col])))
             if bank.get(col) != want:

@@ -6,7 +6,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from dec_bench import LIFTING_SIZES, Bench, codeword_block, random_block, settings
+from dec_bench import LIFTING_SIZES, SLOTS, Bench, codeword_block, random_block, settings
 
 TARGET = {False: 379, True: 236}
 
@@ -225,26 +225,25 @@ async def abort_at_pass_end(dut):
 
 
 class PaddedBench(Bench):
-    """Fills the input-buffer lanes at and above Zc with random values, which the load must clear."""
+    """Fills each slot's input-buffer lanes at and above its Zc with random values, which the load must clear."""
 
     def __init__(self, dut, seed, **kwargs):
         super().__init__(dut, seed, **kwargs)
         self.pad_rng = np.random.default_rng(seed)
 
-    def _drive_start(self):
-        presented = self.presented
-        super()._drive_start()
-        if self.presented is None or self.presented is presented:
-            return
-        block, buffer = self.presented
-        high = self.lanes - block.zc
-        if high == 0:
-            return
-        columns = self.buffers[buffer]
-        for index, word in enumerate(columns):
-            pad = self.pad_rng.integers(-127, 128, high).astype(np.int16)
-            pad[pad == 0] = -1
-            columns[index] = word | (int.from_bytes((pad & 0xFF).astype(np.uint8).tobytes(), "little") << (8 * block.zc))
+    def pack_columns(self, pack_):
+        columns = super().pack_columns(pack_)
+        width = self.lanes >> pack_.slots_log
+        for g, block in enumerate(pack_.blocks):
+            if block is None or block.zc == width:
+                continue
+            high = width - block.zc
+            for index, word in enumerate(columns):
+                pad = self.pad_rng.integers(-127, 128, high).astype(np.int16)
+                pad[pad == 0] = -1
+                junk = int.from_bytes((pad & 0xFF).astype(np.uint8).tobytes(), "little")
+                columns[index] = word | (junk << (8 * (g * width + block.zc)))
+        return columns
 
 
 @cocotb.test()
@@ -298,3 +297,87 @@ async def full_size(dut):
     print("\n".join(lines))
     if misses:
         raise AssertionError("iteration time above target: " + ", ".join(misses))
+
+
+def pack_sizes(lanes, slots_log):
+    return [z for z in LIFTING_SIZES if z <= lanes >> slots_log]
+
+
+def mixed_block(rng, bg2, zc, name):
+    """A random or noisy codeword block with its own limit, options and factor table."""
+    limit = int(rng.integers(1, 9))
+    et_en = bool(rng.integers(0, 4) > 0)
+    adapt_en = bool(rng.integers(0, 2))
+    if rng.integers(0, 3) == 0:
+        return random_block(rng, bg2, zc, limit, et_en, adapt_en, scale=float(rng.choice([6, 20, 60])),
+                            name=name)
+    return codeword_block(rng, bg2, zc, max(2, limit), et_en, adapt_en,
+                          snr_db=float(rng.choice([1.0, 2.0, 4.0, 8.0])), name=name)
+
+
+async def run_packs(dut, seed, packs, **bench_options):
+    rng = np.random.default_rng(seed)
+    bench = PaddedBench(dut, seed=seed, **bench_options)
+    await bench.start()
+    lanes = settings()["lanes"]
+    for index, (slots_log, fill, sizes) in enumerate(packs(rng, lanes)):
+        bg2 = bool(rng.integers(0, 2))
+        blocks = []
+        for g in range(1 << slots_log):
+            if g > 0 and rng.random() > fill:
+                blocks.append(None)
+                continue
+            zc = int(rng.choice(sizes))
+            blocks.append(mixed_block(rng, bg2, zc, f"pack {index} slot {g}"))
+        bench.submit_pack(blocks, slots_log)
+    await bench.run_until_done()
+    summary(dut, bench)
+    return bench
+
+
+@cocotb.test()
+async def packs_every_slot_count(dut):
+    """Packs at S = 1, 2, 4 and 8 with mixed lifting sizes, limits, factor tables and options."""
+    def packs(rng, lanes):
+        for repeat in range(2):
+            for slots_log in range(4):
+                sizes = pack_sizes(lanes, slots_log)
+                if sizes:
+                    yield slots_log, 0.85, sizes
+    await run_packs(dut, 31, packs, end_stall=0.2, crc_stall=0.3)
+
+
+@cocotb.test()
+async def packs_small_sizes(dut):
+    """Lifting sizes 2 to 6 packed side by side, with slow CRC answers."""
+    def packs(rng, lanes):
+        for slots_log in range(4):
+            sizes = [z for z in pack_sizes(lanes, slots_log) if z <= 6]
+            if sizes:
+                yield slots_log, 1.0, sizes
+                yield slots_log, 1.0, sizes
+    await run_packs(dut, 32, packs, crc_stall=0.5, crc_delay=(1, 300))
+
+
+@cocotb.test()
+async def packs_aborted_slot(dut):
+    """One slot of a pack aborted in mid-decode while the others finish against the model."""
+    rng = np.random.default_rng(33)
+    bench = PaddedBench(dut, seed=33, end_stall=0.2)
+    await bench.start()
+    lanes = settings()["lanes"]
+    for trial in range(4):
+        slots_log = 1 + trial % 3
+        sizes = pack_sizes(lanes, slots_log)
+        bg2 = bool(trial % 2)
+        blocks = [mixed_block(rng, bg2, int(rng.choice(sizes)), f"aborted pack {trial} slot {g}")
+                  for g in range(1 << slots_log)]
+        victim = int(rng.integers(0, 1 << slots_log))
+        blocks[victim] = codeword_block(rng, bg2, blocks[victim].zc, 8, False, False, snr_db=0.5,
+                                        name=f"aborted pack {trial} victim")
+        blocks[victim].abort_after = int(rng.integers(20, 700))
+        bench.submit_pack(blocks, slots_log)
+    await bench.run_until_done()
+    summary(dut, bench)
+    if sum(1 for _, r in bench.results if r["aborted"]) != 4:
+        raise AssertionError("not every aborted slot was reported")

@@ -15,7 +15,7 @@ REPO = HERE.parents[2]
 BUILD = REPO / "build" / "dec"
 
 # the tests of a lane count wait on its build, so it compiles on several jobs
-BUILD_JOBS = 4
+BUILD_JOBS = int(os.environ.get("BT_BUILD_JOBS", "4"))
 
 
 def sources():
@@ -60,6 +60,9 @@ SMALL_TESTS = [
     "reset_in_block",
     "rom_contention",
     "lanes_above_zc",
+    "packs_every_slot_count",
+    "packs_small_sizes",
+    "packs_aborted_slot",
 ]
 
 
