@@ -362,8 +362,9 @@ class Bench:
         self.bank_writer = {}
         self.bank_columns = {}
         self.layer_reads = []
+        # the inputs of this cycle are driven already, so an abort comes one cycle later at the earliest
         for after, slot in pack.aborts:
-            self.aborts.append((self.cycle + after, pack.slots[slot].job))
+            self.aborts.append((self.cycle + max(after, 1), pack.slots[slot].job))
             pack.aborted_slots.add(slot)
         zc = split(self.dut.o_zc.value.to_unsigned(), SLOTS, ZC_W)
         for g in range(SLOTS):

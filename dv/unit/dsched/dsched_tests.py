@@ -1,5 +1,6 @@
 """Tests of bt_dsched with a stand-in datapath; expected results from dsched_model."""
 
+import os
 import random
 
 import cocotb
@@ -184,9 +185,10 @@ async def rom_contention(dut):
 @cocotb.test()
 async def random_mix(dut):
     """Random packs of every size, options and stalls."""
-    bench = Bench(dut, seed=20, crc_delay=(5, 200), end_stall=0.4, crc_stall=0.4, rom_load=0.3)
+    seed = int(os.environ.get("BT_DSCHED_SEED", "20"))
+    bench = Bench(dut, seed=seed, crc_delay=(5, 200), end_stall=0.4, crc_stall=0.4, rom_load=0.3)
     await bench.start()
-    rng = random.Random(20)
+    rng = random.Random(seed)
     packs = []
     job = 0
     for _ in range(16):

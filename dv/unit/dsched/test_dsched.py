@@ -53,8 +53,7 @@ TESTS = [
 ]
 
 
-@pytest.mark.parametrize("testcase", TESTS)
-def test_dsched(testcase):
+def run(testcase, name, environment=None):
     sim = shared_build(cocotb_runner.get_runner("verilator"), BUILD, 2,
                        sources=[REPO / path for path in SOURCES] + [HERE / "tb_dsched.sv"],
                        hdl_toplevel="tb_dsched",
@@ -64,12 +63,25 @@ def test_dsched(testcase):
         test_module="dsched_tests",
         hdl_toplevel="tb_dsched",
         build_dir=BUILD,
-        test_dir=BUILD / testcase,
+        test_dir=BUILD / name,
         testcase=[testcase],
         seed=1,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), str(REPO / "dv"), os.environ.get("PYTHONPATH", "")])},
+        extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), str(REPO / "dv"), os.environ.get("PYTHONPATH", "")]),
+                   **(environment or {})},
     )
     tests, failed = get_results(Path(results))
-    assert tests == 1, f"{testcase}: {tests} cocotb tests ran"
-    assert failed == 0, f"{testcase}: failed"
+    assert tests == 1, f"{name}: {tests} cocotb tests ran"
+    assert failed == 0, f"{name}: failed"
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_dsched(testcase):
+    run(testcase, testcase)
+
+
+@pytest.mark.perf
+@pytest.mark.parametrize("seed", range(1, 13))
+def test_random_seeds(seed):
+    """random_mix over further seeds."""
+    run("random_mix", f"random_mix_{seed}", {"BT_DSCHED_SEED": str(seed)})
