@@ -166,7 +166,7 @@ Scoreboard
 The scoreboard holds one pending bit per column. An update read sets the bit of its column,
 and a write-back clears it 2 cycles after its issue, so that the first read that sees the
 bit clear meets the bypass. A read waits only while the bit of its own column is set. At the
-start of a block every column of the base graph is pending, and the APP load clears each
+start of a pack every column of the base graph is pending, and the APP load clears each
 column as it is written, so the first layers read while the load is still running.
 
 Pool and contexts
@@ -390,11 +390,12 @@ Ports
    o_work_left             out   work_t             remaining work of the running pack, from ``bt_dsched``
    ======================= ===== ================== ==================================================
 
-The core holds ``o_start_ready`` low while a next block is waiting. ``i_start`` must stay
+The core holds ``o_start_ready`` low while a next pack is waiting. ``i_start`` must stay
 stable while ``i_start_valid`` is high and ``o_start_ready`` low, and the same holds for
-``o_end`` and ``o_crc_req_bank``. The core writes no hard decision of a block before the
-previous end record has been accepted, and writes no hard decision into a bank whose CRC is
-being checked.
+``o_end``, ``o_crc_req_slot`` and ``o_crc_req_bank``. The core writes no hard decision of a
+pack before the last end record of the previous pack has been accepted, and writes no hard
+decision into a slot's bank whose CRC is being checked or whose end record has been
+offered.
 
 .. table:: bt_bg_rom ports (parameter NUM_CORES)
 
