@@ -263,3 +263,23 @@ async def abort_at_end_load(dut):
     record = pack.records[state["aborted"]]
     if not record["aborted"] or record["pass"]:
         raise AssertionError(f"abort in the load cycle missed slot {state['aborted']}: {record}")
+
+
+@cocotb.test()
+async def long_limits(dut):
+    """Limits up to 31 with the adaptive factor, where the factor table's last entry repeats."""
+    bench = Bench(dut, seed=23)
+    await bench.start()
+    rng = random.Random(23)
+    packs = []
+    for number, slots_log in enumerate((0, 1, 3)):
+        pack = random_pack(rng, number == 1, slots_log, next_job=number * 8,
+                           limit=rng.randint(20, 31), converge=rng.randint(12, 33))
+        for g, job in pack.slots.items():
+            job.adapt_en = g % 2 == 0
+        packs.append(pack)
+    label(packs)
+    for pack in packs:
+        bench.submit(pack)
+    await bench.run_until_done()
+    bench.check_work_left()

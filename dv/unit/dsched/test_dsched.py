@@ -50,6 +50,7 @@ TESTS = [
     "random_mix",
     "slow_crc",
     "abort_at_end_load",
+    "long_limits",
 ]
 
 
