@@ -498,6 +498,8 @@ class Bench:
             if record[key] != value:
                 self.error(f"{label}: {key} {record[key]}, model {value}")
         bank = self.banks[slot][record["bank"]]
+        other = self.banks[slot][1 - record["bank"]]
+        record["other_bank_differs"] = any(bank.get(col) != other.get(col) for col in range(block.kb))
         for col in range(block.kb):
             want = int(sum(int(b) << z for z, b in enumerate(expect.hard[col])))
             if bank.get(col) != want:

@@ -6,6 +6,8 @@ import numpy as np
 import cocotb
 from cocotb.triggers import FallingEdge
 
+import btmodel
+
 from dec_bench import LIFTING_SIZES, SLOTS, Bench, codeword_block, random_block, settings
 
 TARGET = {False: 379, True: 236}
@@ -381,3 +383,83 @@ async def packs_aborted_slot(dut):
     summary(dut, bench)
     if sum(1 for _, r in bench.results if r["aborted"]) != 4:
         raise AssertionError("not every aborted slot was reported")
+
+
+def clean_then_flip_block(rng, bg2, zc, clean, name, attempts=40, batch=64):
+    """A noisy codeword that the model finds clean with a matching CRC in iteration `clean`, and
+    whose hard decisions of an information column change in the iteration after it.
+
+    The factor table drops from 16 to 1 after iteration `clean`, which makes such a change
+    likely; the search runs on the model only.
+    """
+    norm = [16] * clean + [1] * (16 - clean)
+    limit = clean + 1 + int(rng.integers(0, 3))
+    for _ in range(attempts):
+        base = codeword_block(rng, bg2, zc, limit, True, False, snr_db=40.0, name=name)
+        sign = np.where(base.app < 0, -1, 1)
+        sigma = 10 ** (-float(rng.choice([0.0, 1.0])) / 20)
+        noisy = sign + rng.normal(0, sigma, (batch,) + base.app.shape)
+        apps = np.clip(np.round(noisy * 12), -127, 127).astype(np.int16)
+        apps[:, :2] = 0
+        filler = base.app == 127
+        apps[:, filler] = 127
+        stopped = btmodel.decode_batch(apps, bg2, zc, base.ils, limit, True, False, norm, base.crc_kind, base.kp)
+        onward = btmodel.decode_batch(apps, bg2, zc, base.ils, clean + 1, False, False, norm)
+        for index in range(batch):
+            first, after = stopped[index], onward[index]
+            if (first.iterations == clean and first.passed
+                    and not np.array_equal(first.hard[:base.kb], after.hard[:base.kb])):
+                return dataclasses.replace(base, app=apps[index].copy(), norm=norm, iter_limit=limit,
+                                           et_en=True, adapt_en=False, expect=None)
+    raise AssertionError(f"no clean-then-flip block found for bg{2 if bg2 else 1} zc {zc}")
+
+
+async def run_clean_then_flip(dut, seed, packs, crc_delay):
+    """Every slot of each pack clean in one iteration, a bit changing in the next, slow CRC answers."""
+    rng = np.random.default_rng(seed)
+    bench = Bench(dut, seed=seed, crc_delay=crc_delay)
+    await bench.start()
+    for index, (slots_log, sizes, clean) in enumerate(packs):
+        bg2 = bool(index % 2 == 0)
+        blocks = [clean_then_flip_block(rng, bg2, int(rng.choice(sizes)), clean, f"flip pack {index} slot {g}")
+                  for g in range(1 << slots_log)]
+        bench.submit_pack(blocks, slots_log)
+    await bench.run_until_done()
+    summary(dut, bench)
+    wrong = [b.name for b, r in bench.results if not r["pass"]]
+    if wrong:
+        raise AssertionError(f"slots that did not pass: {wrong}")
+    # the hazard is only exercised when the next iteration has rewritten the other bank
+    differing = sum(1 for _, r in bench.results if r.get("other_bank_differs"))
+    dut._log.info(f"{differing} of {len(bench.results)} slots ended with the other bank differing")
+    if differing < len(bench.results) // 2:
+        raise AssertionError(f"only {differing} slots ended with a differing other bank")
+
+
+@cocotb.test()
+async def packs_clean_then_flip(dut):
+    """All slots clean together, a hard decision changing in the next iteration (design review P1)."""
+    lanes = settings()["lanes"]
+    packs = []
+    for slots_log in (3, 2, 1, 0):
+        sizes = [z for z in pack_sizes(lanes, slots_log) if z <= 6] or pack_sizes(lanes, slots_log)[:1]
+        packs.append((slots_log, sizes, 3))
+    await run_clean_then_flip(dut, 34, packs, crc_delay=(60, 400))
+
+
+@cocotb.test()
+async def packs_full_width(dut):
+    """Packs on a full-size core: every S with lifting sizes up to W, small and large side by side."""
+    def packs(rng, lanes):
+        for slots_log in (3, 2, 1):
+            sizes = pack_sizes(lanes, slots_log)
+            yield slots_log, 1.0, sizes[:5] + sizes[-4:]
+    bench = await run_packs(dut, 35, packs, end_stall=0.1, crc_stall=0.2)
+    rng = np.random.default_rng(36)
+    bench.crc_delay = (60, 400)
+    bench.crc_stall = 0.0
+    blocks = [clean_then_flip_block(rng, True, int(rng.choice([2, 5, 12, 28])), 3, f"flip slot {g}")
+              for g in range(8)]
+    bench.submit_pack(blocks, 3)
+    await bench.run_until_done()
+    summary(dut, bench)

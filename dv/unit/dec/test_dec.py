@@ -63,6 +63,7 @@ SMALL_TESTS = [
     "packs_every_slot_count",
     "packs_small_sizes",
     "packs_aborted_slot",
+    "packs_clean_then_flip",
 ]
 
 
@@ -77,6 +78,11 @@ def test_small(testcase):
 def test_full_size():
     """Zc = 384 on both base graphs; prints the cycles per layered iteration."""
     run("full_size", 384, testcase=["full_size"], expect_tests=1, settings={"full_size_all": False})
+
+
+def test_packs_full_width():
+    """Packs of every S on a full-size core, with lifting sizes up to each slot's width."""
+    run("packs_full_width", 384, testcase=["packs_full_width"], expect_tests=1)
 
 
 @pytest.mark.perf
