@@ -1,35 +1,37 @@
 module bt_load
   import bt_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // head of the core's command queue, popped when its buffer is complete
-    input  logic                    i_blk_valid,
-    output logic                    o_blk_ready,
-    // only the lifting size, graph, Ncb and buffer are used
+    input  logic                     i_blk_valid,
+    output logic                     o_blk_ready,
+    // only the lifting size, graph, Ncb, buffer and lane slot are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  blk_t                    i_blk,
+    input  blk_t                     i_blk,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_done_ready,
+    input  logic                     i_done_ready,
     // combined stream
-    input  logic                    i_fill_valid,
-    output logic                    o_fill_ready,
-    input  pos_beat_t               i_fill_data,
-    input  logic                    i_fill_last,
+    input  logic                     i_fill_valid,
+    output logic                     o_fill_ready,
+    input  pos_beat_t                i_fill_data,
+    input  logic                     i_fill_last,
     // decoder reads, data two cycles after the request
-    input  logic                    i_rd_valid,
-    input  logic                    i_rd_buffer,
-    input  logic      [  COL_W-1:0] i_rd_col,
-    output col_t                    o_rd_data,
+    input  logic                     i_rd_valid,
+    input  logic                     i_rd_buffer,
+    input  logic       [  COL_W-1:0] i_rd_col,
+    output col_t                     o_rd_data,
     // write-back read-out
-    input  logic                    i_wbrd_start_valid,
-    output logic                    o_wbrd_start_ready,
-    input  logic                    i_wbrd_start_buffer,
-    input  logic      [HBEAT_W-1:0] i_wbrd_start_beats,
-    output logic                    o_wbrd_valid,
-    input  logic                    i_wbrd_ready,
-    output pos_beat_t               o_wbrd_data,
-    output logic                    o_wbrd_last
+    input  logic                     i_wbrd_start_valid,
+    output logic                     o_wbrd_start_ready,
+    input  logic                     i_wbrd_start_buffer,
+    input  lane_slot_t               i_wbrd_start_lane_slot,
+    input  pack_log_t                i_wbrd_start_slots_log,
+    input  logic       [HBEAT_W-1:0] i_wbrd_start_beats,
+    output logic                     o_wbrd_valid,
+    input  logic                     i_wbrd_ready,
+    output pos_beat_t                o_wbrd_data,
+    output logic                     o_wbrd_last
 );
 
   localparam int unsigned BUF_ADDR_W = $clog2(IN_COLS);
@@ -45,6 +47,16 @@ module bt_load
   localparam int unsigned BEAT_BITS = POS_PER_BEAT * LLR_W;
   localparam logic [REL_W-1:0] BEAT_SPAN = REL_W'(POS_PER_BEAT);
 
+  // lane banks: a group is the lanes of one slot at the largest pack, and a bank is one ram
+  localparam int unsigned GROUP_LANES = LANES / PACK_SLOTS;
+  localparam int unsigned GROUP_BITS = GROUP_LANES * LLR_W;
+  localparam int unsigned BANK_LANES = 8;
+  localparam int unsigned BANK_BITS = BANK_LANES * LLR_W;
+  localparam int unsigned BANKS = LANES / BANK_LANES;
+  localparam int unsigned BANKS_PER_GROUP = GROUP_LANES / BANK_LANES;
+
+  typedef logic [PACK_SLOTS-1:0] group_mask_t;
+
   typedef enum logic [2:0] {
     FILL_IDLE,
     FILL_RUN,
@@ -53,9 +65,14 @@ module bt_load
     FILL_DONE
   } fill_state_e;
 
-  // per-buffer lifting size and circular buffer length, kept for the read-out
-  logic        [            ZC_W-1:0] buf_zc_r           [2];
-  logic        [           NCB_W-1:0] buf_ncb_r          [2];
+  // per-slot lifting size and circular buffer length, kept for the read-out
+  logic        [            ZC_W-1:0] slot_zc_r            [2] [PACK_SLOTS];
+  logic        [           NCB_W-1:0] slot_ncb_r           [2] [PACK_SLOTS];
+
+  // groups holding a block of the buffer's pack, the others read as zero
+  group_mask_t                        used_r               [2];
+  lane_slot_t                         blk_first_group;
+  group_mask_t                        blk_groups;
 
   // fill input register
   logic                               beat_valid;
@@ -101,6 +118,8 @@ module bt_load
   logic        [FINE_LANES*LLR_W-1:0] fine_shifted;
   logic        [       BEAT_BITS-1:0] spill_shifted;
   logic        [           LANES-1:0] zc_mask_r;
+  lane_slot_t                         fill_first_group_r;
+  group_mask_t                        fill_groups_r;
 
   // merge stage
   logic                               merge_valid_r;
@@ -118,24 +137,63 @@ module bt_load
   logic        [       BEAT_BITS-1:0] merge_spill_data_r;
   logic        [        COL_BITS-1:0] assembly_r;
   logic        [        COL_BITS-1:0] column_data;
+  logic        [        COL_BITS-1:0] slot_data;
 
   // ram ports
-  logic                               ram_en             [2];
-  logic                               ram_we             [2];
-  logic        [      BUF_ADDR_W-1:0] ram_addr           [2];
-  logic        [        COL_BITS-1:0] ram_rdata          [2];
+  logic        [        COL_BITS-1:0] ram_rdata            [2];
   logic                               fill_we;
   logic                               rd_buffer_r;
   logic                               rd_pending_r;
+  logic        [        COL_BITS-1:0] rd_lane_mask;
 
   // read-out
   logic                               wb_buffer_r;
+  lane_slot_t                         wb_first_group_r;
+  group_mask_t                        wb_groups_r;
+  lane_slot_t                         wb_start_first_group;
+  group_mask_t                        wb_start_groups;
   logic                               wb_start;
   logic                               wb_col_read;
   logic        [      BUF_ADDR_W-1:0] wb_col_index;
   logic        [            ZC_W-1:0] wb_zc;
   logic        [           NCB_W-1:0] wb_length;
   logic        [        COL_BITS-1:0] wb_col_data;
+
+  // first group of a slot and the groups it covers
+  function automatic lane_slot_t first_group(input lane_slot_t lane_slot,
+                                             input pack_log_t slots_log);
+    return lane_slot << (PACK_W - 32'(slots_log));
+  endfunction
+
+  function automatic group_mask_t slot_groups(input lane_slot_t lane_slot,
+                                              input pack_log_t slots_log);
+    group_mask_t groups;
+    for (int group = 0; group < PACK_SLOTS; group++) begin
+      groups[group] = lane_slot_t'(group >> (PACK_W - 32'(slots_log))) == lane_slot;
+    end
+    return groups;
+  endfunction
+
+  // group g of the result is group g - amount of the column, modulo the group count
+  function automatic logic [COL_BITS-1:0] rotate_up(input logic [COL_BITS-1:0] data,
+                                                    input lane_slot_t amount);
+    logic [COL_BITS-1:0] result;
+    for (int group = 0; group < PACK_SLOTS; group++) begin
+      result[group*GROUP_BITS+:GROUP_BITS] =
+          data[32'(lane_slot_t'(group) - amount)*GROUP_BITS+:GROUP_BITS];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [COL_BITS-1:0] rotate_down(input logic [COL_BITS-1:0] data,
+                                                      input lane_slot_t amount);
+    logic [COL_BITS-1:0] result;
+    for (int group = 0; group < PACK_SLOTS; group++) begin
+      result[group*GROUP_BITS+:GROUP_BITS] =
+          data[32'(lane_slot_t'(group) + amount)*GROUP_BITS+:GROUP_BITS];
+    end
+    return result;
+  endfunction
 
   // fill input register
   bt_reg_slice #(
@@ -259,8 +317,12 @@ module bt_load
       fill_last_col_r <= '0;
       fill_place_r <= '0;
       zc_mask_r <= '0;
+      fill_first_group_r <= '0;
+      fill_groups_r <= '0;
     end else if (fill_state_r == FILL_IDLE && i_blk_valid) begin
       fill_buffer_r <= i_blk.buffer;
+      fill_first_group_r <= blk_first_group;
+      fill_groups_r <= blk_groups;
       fill_zc_r <= i_blk.task_info.job.zc;
       fill_last_col_r <= i_blk.task_info.job.bg2 ? BUF_ADDR_W'(BG2_COLS - 3) : BUF_ADDR_W'(BG1_COLS - 3);
       fill_place_r <= REL_W'(i_blk.task_info.job.zc) + REL_W'(POS_PER_BEAT - 1);
@@ -270,16 +332,31 @@ module bt_load
     end
   end
 
-  // block parameters kept per buffer for the read-out
+  assign blk_first_group = first_group(i_blk.pack.lane_slot, i_blk.pack.slots_log);
+  assign blk_groups = slot_groups(i_blk.pack.lane_slot, i_blk.pack.slots_log);
+
+  // block parameters kept per slot for the read-out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int buffer = 0; buffer < 2; buffer++) begin
-        buf_zc_r[buffer]  <= '0;
-        buf_ncb_r[buffer] <= '0;
+        for (int slot = 0; slot < PACK_SLOTS; slot++) begin
+          slot_zc_r[buffer][slot]  <= '0;
+          slot_ncb_r[buffer][slot] <= '0;
+        end
       end
     end else if (fill_state_r == FILL_IDLE && i_blk_valid) begin
-      buf_zc_r[i_blk.buffer]  <= i_blk.task_info.job.zc;
-      buf_ncb_r[i_blk.buffer] <= i_blk.task_info.job.ncb;
+      slot_zc_r[i_blk.buffer][i_blk.pack.lane_slot]  <= i_blk.task_info.job.zc;
+      slot_ncb_r[i_blk.buffer][i_blk.pack.lane_slot] <= i_blk.task_info.job.ncb;
+    end
+  end
+
+  // the first block of a pack clears the groups of the pack before it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r[0] <= '0;
+      used_r[1] <= '0;
+    end else if (fill_state_r == FILL_IDLE && i_blk_valid) begin
+      used_r[i_blk.buffer] <= (i_blk.pack.first ? '0 : used_r[i_blk.buffer]) | blk_groups;
     end
   end
 
@@ -379,6 +456,9 @@ module bt_load
   assign column_data = (merge_first_r ? '0 : assembly_r) | merge_current;
   assign fill_we = merge_valid_r && merge_write_r;
 
+  // the column is assembled in lanes 0 to 383 and placed at its slot on the way to the banks
+  assign slot_data = rotate_up(column_data, fill_first_group_r);
+
   always_ff @(posedge i_clk) begin
     if (merge_valid_r) begin
       if (merge_write_r) begin
@@ -389,17 +469,23 @@ module bt_load
     end
   end
 
-  // read-out
+  // read-out, with the slot's lanes moved down to lane 0
   assign wb_start = i_wbrd_start_valid && o_wbrd_start_ready;
-  assign wb_zc = buf_zc_r[i_wbrd_start_buffer];
-  assign wb_length = buf_ncb_r[i_wbrd_start_buffer];
-  assign wb_col_data = ram_rdata[wb_buffer_r];
+  assign wb_zc = slot_zc_r[i_wbrd_start_buffer][i_wbrd_start_lane_slot];
+  assign wb_length = slot_ncb_r[i_wbrd_start_buffer][i_wbrd_start_lane_slot];
+  assign wb_start_first_group = first_group(i_wbrd_start_lane_slot, i_wbrd_start_slots_log);
+  assign wb_start_groups = slot_groups(i_wbrd_start_lane_slot, i_wbrd_start_slots_log);
+  assign wb_col_data = rotate_down(ram_rdata[wb_buffer_r], wb_first_group_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_buffer_r <= 1'b0;
+      wb_first_group_r <= '0;
+      wb_groups_r <= '0;
     end else if (wb_start) begin
       wb_buffer_r <= i_wbrd_start_buffer;
+      wb_first_group_r <= wb_start_first_group;
+      wb_groups_r <= wb_start_groups;
     end
   end
 
@@ -428,39 +514,47 @@ module bt_load
       .o_last        (o_wbrd_last)
   );
 
-  // buffer rams, one client per buffer at a time
+  // buffer rams in lane banks, one client per buffer at a time
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
-    always_comb begin
-      ram_en[buffer]   = 1'b0;
-      ram_we[buffer]   = 1'b0;
-      ram_addr[buffer] = '0;
-      if (fill_we && fill_buffer_r == 1'(buffer)) begin
-        ram_en[buffer]   = 1'b1;
-        ram_we[buffer]   = 1'b1;
-        ram_addr[buffer] = merge_col_r;
-      end else if (i_rd_valid && i_rd_buffer == 1'(buffer)) begin
-        ram_en[buffer]   = 1'b1;
-        ram_addr[buffer] = i_rd_col;
-      end else if (wb_col_read && wb_buffer_r == 1'(buffer)) begin
-        ram_en[buffer]   = 1'b1;
-        ram_addr[buffer] = wb_col_index;
-      end
-    end
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      localparam int unsigned GROUP = bank / BANKS_PER_GROUP;
 
-    bt_ram_1rw #(
-        .WIDTH(COL_BITS),
-        .DEPTH(IN_COLS)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (ram_en[buffer]),
-        .i_we   (ram_we[buffer]),
-        .i_addr (ram_addr[buffer]),
-        .i_wdata(column_data),
-        .o_rdata(ram_rdata[buffer])
-    );
+      logic                  ram_en;
+      logic                  ram_we;
+      logic [BUF_ADDR_W-1:0] ram_addr;
+
+      always_comb begin
+        ram_en   = 1'b0;
+        ram_we   = 1'b0;
+        ram_addr = '0;
+        if (fill_we && fill_buffer_r == 1'(buffer)) begin
+          ram_en   = fill_groups_r[GROUP];
+          ram_we   = 1'b1;
+          ram_addr = merge_col_r;
+        end else if (i_rd_valid && i_rd_buffer == 1'(buffer)) begin
+          ram_en   = 1'b1;
+          ram_addr = i_rd_col;
+        end else if (wb_col_read && wb_buffer_r == 1'(buffer)) begin
+          ram_en   = wb_groups_r[GROUP];
+          ram_addr = wb_col_index;
+        end
+      end
+
+      bt_ram_1rw #(
+          .WIDTH(BANK_BITS),
+          .DEPTH(IN_COLS)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (ram_en),
+          .i_we   (ram_we),
+          .i_addr (ram_addr),
+          .i_wdata(slot_data[bank*BANK_BITS+:BANK_BITS]),
+          .o_rdata(ram_rdata[buffer][bank*BANK_BITS+:BANK_BITS])
+      );
+    end
   end
 
-  // decoder read data register
+  // decoder read data register, with the groups of no block as zero
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_pending_r <= 1'b0;
@@ -469,10 +563,16 @@ module bt_load
     end
   end
 
+  always_comb begin
+    for (int group = 0; group < PACK_SLOTS; group++) begin
+      rd_lane_mask[group*GROUP_BITS+:GROUP_BITS] = {GROUP_BITS{used_r[rd_buffer_r][group]}};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     rd_buffer_r <= i_rd_buffer;
     if (rd_pending_r) begin
-      o_rd_data <= ram_rdata[rd_buffer_r];
+      o_rd_data <= ram_rdata[rd_buffer_r] & rd_lane_mask;
     end
   end
 
@@ -507,8 +607,35 @@ module bt_load
   block_lifting_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_state_r == FILL_IDLE && i_blk_valid |->
-      i_blk.task_info.job.zc >= ZC_W'(2) && i_blk.task_info.job.zc <= ZC_W'(LANES))
-  else $error("fill of a block with lifting size %0d", i_blk.task_info.job.zc);
+      i_blk.task_info.job.zc >= ZC_W'(2) &&
+      i_blk.task_info.job.zc <= ZC_W'(LANES >> i_blk.pack.slots_log))
+  else
+    $error(
+        "fill of a block with lifting size %0d in a pack of %0d slots",
+        i_blk.task_info.job.zc,
+        1 << i_blk.pack.slots_log
+    );
+
+  block_lane_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_state_r == FILL_IDLE && i_blk_valid |->
+      32'(i_blk.pack.lane_slot) < (32'd1 << i_blk.pack.slots_log))
+  else
+    $error(
+        "fill of lane slot %0d in a pack of %0d slots",
+        i_blk.pack.lane_slot,
+        1 << i_blk.pack.slots_log
+    );
+
+  readout_lane_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_start |-> 32'(i_wbrd_start_lane_slot) < (32'd1 << i_wbrd_start_slots_log))
+  else
+    $error(
+        "read-out of lane slot %0d in a pack of %0d slots",
+        i_wbrd_start_lane_slot,
+        1 << i_wbrd_start_slots_log
+    );
 
   head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) filling |-> i_blk_valid && $stable(

@@ -17,6 +17,7 @@ from btmodel import LIFTING_SIZES, decoder_input  # noqa: E402
 LANES = 384
 BEAT = 64
 IN_COLS = 66
+PACK_SLOTS = 8
 WATCHDOG_CYCLES = 400_000
 
 
@@ -28,7 +29,7 @@ def from_bytes(value, lanes):
     return np.frombuffer(int(value).to_bytes(lanes, "little"), dtype=np.int8).astype(np.int16)
 
 
-def make_block(rng, zc, bg2, buffer, ncb=None, fill=None):
+def make_block(rng, zc, bg2, buffer, ncb=None, fill=None, lane_slot=0, slots_log=0, first=True):
     nc = 52 if bg2 else 68
     info = 10 if bg2 else 22
     n = (nc - 2) * zc
@@ -43,7 +44,8 @@ def make_block(rng, zc, bg2, buffer, ncb=None, fill=None):
     seg = SimpleNamespace(nc=nc, zc=zc, ncb=ncb)
     return SimpleNamespace(zc=zc, bg2=bg2, ncb=ncb, buffer=buffer, h=h, beats=beats, stream=stream,
                            expected=decoder_input(h, seg), ncols=nc - 2, filled=Event(),
-                           fill_cycles=None, readout_cycles=None)
+                           fill_cycles=None, readout_cycles=None, lane_slot=lane_slot, slots_log=slots_log,
+                           first=first)
 
 
 class LoadBench:
@@ -63,9 +65,10 @@ class LoadBench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("blk_valid", "blk_zc", "blk_bg2", "blk_ncb", "blk_buffer", "done_ready", "fill_valid",
-                     "fill_data", "fill_last", "rd_valid", "rd_buffer", "rd_col", "wbrd_start_valid",
-                     "wbrd_start_buffer", "wbrd_start_beats", "wbrd_ready"):
+        for name in ("blk_valid", "blk_zc", "blk_bg2", "blk_ncb", "blk_buffer", "blk_lane_slot", "blk_slots_log",
+                     "blk_first", "done_ready", "fill_valid", "fill_data", "fill_last", "rd_valid", "rd_buffer",
+                     "rd_col", "wbrd_start_valid", "wbrd_start_buffer", "wbrd_start_lane_slot",
+                     "wbrd_start_slots_log", "wbrd_start_beats", "wbrd_ready"):
             getattr(dut, name).value = 0
 
     async def watchdog(self):
@@ -92,6 +95,9 @@ class LoadBench:
             dut.blk_bg2.value = block.bg2
             dut.blk_ncb.value = block.ncb
             dut.blk_buffer.value = block.buffer
+            dut.blk_lane_slot.value = block.lane_slot
+            dut.blk_slots_log.value = block.slots_log
+            dut.blk_first.value = int(block.first)
             block.presented.set()
             while True:
                 dut.done_ready.value = int(self.rng.random() >= self.done_gap)
@@ -149,11 +155,13 @@ class LoadBench:
         dut.rd_valid.value = 0
         return data
 
-    async def readout(self, buffer, beats):
+    async def readout(self, buffer, beats, lane_slot=0, slots_log=0):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.wbrd_start_valid.value = 1
         dut.wbrd_start_buffer.value = buffer
+        dut.wbrd_start_lane_slot.value = lane_slot
+        dut.wbrd_start_slots_log.value = slots_log
         dut.wbrd_start_beats.value = beats
         while True:
             await ReadOnly()
@@ -319,6 +327,140 @@ async def test_reset_mid_fill(dut):
     await bench.run(blocks)
 
 
+class BufferModel:
+    """Contents of the two input buffers as the decoder port shows them, from the placement rule."""
+
+    def __init__(self):
+        self.lanes = [np.zeros((IN_COLS, LANES), dtype=np.int16) for _ in range(2)]
+        self.known = [np.zeros((IN_COLS, LANES), dtype=bool) for _ in range(2)]
+        self.used = [np.zeros(LANES, dtype=bool) for _ in range(2)]
+
+    def fill(self, block):
+        width = LANES >> block.slots_log
+        base = block.lane_slot * width
+        if block.first:
+            self.used[block.buffer][:] = False
+        self.used[block.buffer][base:base + width] = True
+        image = self.lanes[block.buffer]
+        image[:block.ncols, base:base + width] = 0
+        image[:block.ncols, base:base + block.zc] = block.expected[2:]
+        self.known[block.buffer][:block.ncols, base:base + width] = True
+
+    def column(self, buffer, column):
+        return np.where(self.used[buffer], self.lanes[buffer][column], 0), self.known[buffer][column] | ~self.used[buffer]
+
+
+class PackBench(LoadBench):
+    def __init__(self, dut, seed, **gaps):
+        super().__init__(dut, seed, **gaps)
+        self.model = BufferModel()
+
+    async def fill_one(self, block):
+        block.presented = Event()
+        self.buffer_free[block.buffer].set()
+        head = cocotb.start_soon(self.head([block]))
+        fill = cocotb.start_soon(self.fill([block]))
+        await head
+        await fill
+        self.model.fill(block)
+
+    async def check_buffer(self, buffer, label):
+        columns = list(range(IN_COLS))
+        self.rng.shuffle(columns)
+        data = await self.read_columns(buffer, columns)
+        checked = 0
+        for column in range(IN_COLS):
+            expected, known = self.model.column(buffer, column)
+            got = data[column]
+            bad = np.nonzero((got != expected) & known)[0]
+            assert bad.size == 0, (
+                f"{label}: buffer {buffer} column {column} lanes {bad[:8].tolist()} read {got[bad[:8]].tolist()} "
+                f"expected {expected[bad[:8]].tolist()}")
+            checked += int(known.sum())
+        return checked
+
+    async def read_block(self, block):
+        received, lasts, cycles = await self.readout(block.buffer, block.beats, block.lane_slot, block.slots_log)
+        self.check_readout(block, received, lasts)
+        block.readout_cycles = cycles
+
+    async def run_pack(self, buffer, slots_log, sizes, bg2, check_each=True):
+        """Fills a pack slot by slot, checks the whole buffer after each block, then reads the blocks out."""
+        rng = self.rng
+        blocks = []
+        for lane_slot, zc in enumerate(sizes):
+            block = make_block(rng, zc, bg2, buffer, lane_slot=lane_slot, slots_log=slots_log,
+                               first=lane_slot == 0)
+            await self.fill_one(block)
+            blocks.append(block)
+            if check_each or lane_slot == len(sizes) - 1:
+                await self.check_buffer(buffer, f"S {1 << slots_log} after slot {lane_slot} zc {zc}")
+        order = list(blocks)
+        rng.shuffle(order)
+        for block in order:
+            await self.read_block(block)
+        self.dut._log.info("pack of S %d on buffer %d, bg2 %d, zc %s: fill, decoder reads and read-out match",
+                           1 << slots_log, buffer, bg2, [block.zc for block in blocks])
+        return blocks
+
+    async def prime(self):
+        """Writes every lane of both buffers with a known full-width block, so that stale lanes are modelled."""
+        for buffer in range(2):
+            block = make_block(self.rng, LANES, False, buffer, ncb=66 * LANES)
+            await self.fill_one(block)
+
+
+def pack_sizes(rng, slots_log, count):
+    width = LANES >> slots_log
+    sizes = [zc for zc in LIFTING_SIZES if zc <= width]
+    return [rng.choice(sizes) for _ in range(count)]
+
+
+@cocotb.test()
+async def test_pack_slots(dut):
+    """Full packs of every S with mixed lifting sizes: each slot writes only its lanes and reads out alone."""
+    bench = PackBench(dut, seed=21, fill_gap=0.2, ready_gap=0.2, done_gap=0.2)
+    await bench.reset()
+    await bench.prime()
+    rng = bench.rng
+    for index, slots_log in enumerate((0, 1, 2, 3, 3, 2, 1)):
+        slots = 1 << slots_log
+        sizes = pack_sizes(rng, slots_log, slots)
+        # the widest lifting size of the slot on one block of every pack
+        sizes[rng.randrange(slots)] = max(zc for zc in LIFTING_SIZES if zc <= LANES >> slots_log)
+        await bench.run_pack(index % 2, slots_log, sizes, bg2=rng.random() < 0.5)
+
+
+@cocotb.test()
+async def test_pack_partial(dut):
+    """Packs with fewer blocks than slots: the lanes of empty slots read as zero, whatever they held before."""
+    bench = PackBench(dut, seed=22)
+    await bench.reset()
+    await bench.prime()
+    rng = bench.rng
+    cases = [(3, 1), (3, 5), (2, 3), (1, 1), (3, 7), (2, 1), (3, 2)]
+    for index, (slots_log, count) in enumerate(cases):
+        sizes = pack_sizes(rng, slots_log, count)
+        await bench.run_pack(index % 2, slots_log, sizes, bg2=index % 3 == 0)
+    # a single block after the packs sees every lane again
+    for buffer in range(2):
+        await bench.run_pack(buffer, 0, [rng.choice(LIFTING_SIZES)], bg2=False)
+
+
+@cocotb.test()
+async def test_pack_random(dut):
+    """Random packs of every S with random lifting sizes, Ncb, graphs and block counts, with stalls."""
+    bench = PackBench(dut, seed=23, fill_gap=0.3, ready_gap=0.3, done_gap=0.3)
+    await bench.reset()
+    await bench.prime()
+    rng = bench.rng
+    for index in range(14):
+        slots_log = rng.randrange(4)
+        count = rng.randint(1, 1 << slots_log)
+        await bench.run_pack(index % 2, slots_log, pack_sizes(rng, slots_log, count), bg2=rng.random() < 0.5,
+                             check_each=rng.random() < 0.5)
+
+
 def test_load():
     from cocotb_tools.runner import get_results, get_runner
 
@@ -338,4 +480,4 @@ def test_load():
     results = runner.test(hdl_toplevel="tb_load", test_module="test_load", test_dir=Path(__file__).parent,
                           build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1,
                           testcase=cocotb_selection())
-    check_counts(*get_results(results), 5)
+    check_counts(*get_results(results), 8)
