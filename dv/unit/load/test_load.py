@@ -462,6 +462,7 @@ async def test_pack_random(dut):
 
 
 def test_load():
+    import cocotb_tools.runner
     from cocotb_tools.runner import get_results, get_runner
 
     from env.unit_bench import check_counts, cocotb_selection
@@ -474,6 +475,7 @@ def test_load():
         sources.append(ROOT / "rtl/core" / f"{name}.sv")
     sources.append(ROOT / "dv/unit/load/tb_load.sv")
     build_dir = ROOT / "build" / "core" / "load"
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="tb_load", build_dir=build_dir, always=True,
                  build_args=["--assert", "-Wno-fatal", "-j", "2", "-O1"], timescale=("1ns", "1ps"))
