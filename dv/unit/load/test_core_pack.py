@@ -69,7 +69,8 @@ class PackModel:
 
 
 class PackBench:
-    def __init__(self, dut, seed, load_gap=0.3, start_gap=0.3, abort_rate=0.0, mask_rate=0.0, free_delay=20):
+    def __init__(self, dut, seed, load_gap=0.3, start_gap=0.3, abort_rate=0.0, mask_rate=0.0, free_delay=20,
+                 clock=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.load_gap = load_gap
@@ -90,7 +91,8 @@ class PackBench:
         self.widths = {"job": self.job_w, "rob": self.rob_w, "zc": 9, "ils": 3, "kb": 5, "kp": 14, "crc_kind": 2,
                        "iter_limit": 5, "et_en": 1, "adapt_en": 1, "aborted": 1,
                        "norm": len(dut.blk_norm)}
-        cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
         for name in ("blk_valid", "blk_job", "blk_rob", "blk_zc", "blk_ils", "blk_kb", "blk_kp", "blk_c",
                      "blk_crc16", "blk_iter_limit", "blk_et_en", "blk_adapt_en", "blk_norm", "blk_bg2", "blk_ncb",
                      "blk_buffer", "blk_lane_slot", "blk_slots_log", "blk_first", "close_valid", "close_rob",
@@ -269,8 +271,17 @@ class PackBench:
                 self.abort_mask ^= 1 << rng.randrange(self.jobs)
                 dut.abort_mask.value = self.abort_mask
 
+    def start(self, packs):
+        self.tasks = [cocotb.start_soon(self.monitor())]
+        self.tasks += [cocotb.start_soon(self.consumers()), cocotb.start_soon(self.dispatch(packs)),
+                       cocotb.start_soon(self.close(packs))]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
     async def run(self, packs):
-        cocotb.start_soon(self.monitor())
+        self.tasks = [cocotb.start_soon(self.monitor())]
         await RisingEdge(self.dut.clk)
         cocotb.start_soon(self.consumers())
         dispatch = cocotb.start_soon(self.dispatch(packs))
@@ -340,6 +351,26 @@ async def test_aborts(dut):
     assert 0 < aborted < sum(len(pack.blocks) for pack in packs), f"{aborted} aborted blocks"
 
 
+@cocotb.test()
+async def test_reset(dut):
+    """A reset with packs queued, loading and offered empties every pack, and the next packs form as usual."""
+    bench = PackBench(dut, seed=35, load_gap=0.5, start_gap=0.8)
+    await bench.reset()
+    rng = bench.rng
+    plan = free_buffers(rng, 30, (0, 1, 2, 3))
+    bench.start([bench.make_pack(buffer, slots_log, count) for buffer, slots_log, count in plan])
+    for _ in range(90):
+        await RisingEdge(dut.clk)
+    bench.stop()
+    dut._log.info("reset after %d packs taken, %d blocks dispatched", bench.offered,
+                  sum(len(pack.dispatched) for pack in bench.model.packs))
+    assert bench.model.packs, "no pack was open at the reset"
+    after = PackBench(dut, seed=36, clock=False)
+    await after.reset()
+    plan = free_buffers(after.rng, 30, (0, 1, 2, 3))
+    await after.run([after.make_pack(buffer, slots_log, count) for buffer, slots_log, count in plan])
+
+
 def test_core_pack():
     import cocotb_tools.runner
     from cocotb_tools.runner import get_results, get_runner
@@ -357,4 +388,4 @@ def test_core_pack():
     results = runner.test(hdl_toplevel="tb_core_pack", test_module="test_core_pack", test_dir=Path(__file__).parent,
                           build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1,
                           testcase=cocotb_selection())
-    check_counts(*get_results(results), 4)
+    check_counts(*get_results(results), 5)

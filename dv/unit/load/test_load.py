@@ -461,6 +461,39 @@ async def test_pack_random(dut):
                              check_each=rng.random() < 0.5)
 
 
+@cocotb.test()
+async def test_pack_overlap(dut):
+    """Each pack fills while the blocks of the pack before it are read out of the other buffer."""
+    bench = PackBench(dut, seed=24, fill_gap=0.2, ready_gap=0.2, done_gap=0.2)
+    await bench.reset()
+    await bench.prime()
+    rng = bench.rng
+    previous = []
+    for index in range(10):
+        buffer = index % 2
+        slots_log = rng.randrange(4)
+        sizes = pack_sizes(rng, slots_log, rng.randint(1, 1 << slots_log))
+        bg2 = rng.random() < 0.5
+        order = list(previous)
+        rng.shuffle(order)
+
+        async def read_all(blocks=order):
+            for block in blocks:
+                await bench.read_block(block)
+
+        readout = cocotb.start_soon(read_all())
+        blocks = []
+        for lane_slot, zc in enumerate(sizes):
+            block = make_block(rng, zc, bg2, buffer, lane_slot=lane_slot, slots_log=slots_log, first=lane_slot == 0)
+            await bench.fill_one(block)
+            blocks.append(block)
+        await readout
+        await bench.check_buffer(buffer, f"S {1 << slots_log} pack {index}")
+        previous = blocks
+    for block in previous:
+        await bench.read_block(block)
+
+
 def test_load():
     import cocotb_tools.runner
     from cocotb_tools.runner import get_results, get_runner
@@ -482,4 +515,4 @@ def test_load():
     results = runner.test(hdl_toplevel="tb_load", test_module="test_load", test_dir=Path(__file__).parent,
                           build_dir=build_dir, results_xml=str(build_dir / "results.xml"), seed=1,
                           testcase=cocotb_selection())
-    check_counts(*get_results(results), 8)
+    check_counts(*get_results(results), 9)
