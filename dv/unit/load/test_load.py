@@ -347,7 +347,8 @@ class BufferModel:
         self.known[block.buffer][:block.ncols, base:base + width] = True
 
     def column(self, buffer, column):
-        return np.where(self.used[buffer], self.lanes[buffer][column], 0), self.known[buffer][column] | ~self.used[buffer]
+        used = self.used[buffer]
+        return np.where(used, self.lanes[buffer][column], 0), self.known[buffer][column] | ~used
 
 
 class PackBench(LoadBench):
