@@ -84,7 +84,7 @@ o_fill_ready           out 1            beat accepted
 i_fill_data            in  pos_beat_t   positions ``64b .. 64b + 63``
 i_fill_last            in  1            last beat of the block
 i_wbrd_start_valid     in  1            read-out request
-o_wbrd_start_ready     out 1            read-out engine idle
+o_wbrd_start_ready     out 1            no request waiting and the engine idle
 i_wbrd_start_buffer    in  1            buffer to read out
 i_wbrd_start_lane_slot in  lane_slot_t  lane slot of the block
 i_wbrd_start_slots_log in  pack_log_t   log2 S of the block's pack

@@ -100,6 +100,10 @@ beat. The read column is rotated down by whole groups, so that the block's lanes
 lane slot when the block was filled. Positions at or above ``Ncb`` are masked to zero. The
 beats of a block are those it gets alone, in any slot.
 
+The start request is registered, and the engine starts in the next cycle. The lifting size
+and ``Ncb`` of the slot are chosen among 16 recorded pairs by the request's buffer and lane
+slot, and the register keeps that choice apart from the engine's offset adders.
+
 ``bt_col_unpack`` plans one operation per cycle, a pair of one column and one beat. A new
 column is read from the RAM once and then kept in a column register. Two pipelined shifters
 pick the column's lanes for the beat: the first moves the column by whole multiples of 64
@@ -109,9 +113,9 @@ read-out runs at full rate without a path from ``i_wbrd_ready`` to the RAM. A be
 takes positions from two columns costs two operations. The read-out therefore moves one
 beat per cycle when ``Zc`` is a multiple of 64, needs up to one more cycle per column for
 other ``Zc`` of 64 or more, and reads about one column per cycle below 64.
-``test_full_rate`` (``make test``) measured 396 beats in 401 cycles at ``Zc`` = 384, 275 beats in 305
-cycles at 352 and 297 beats in 335 cycles at 288, while the fill took one cycle per beat at
-each of these sizes.
+``test_full_rate`` (``make test``) measured 396 beats in 402 cycles at ``Zc`` = 384, 275 beats in 306
+cycles at 352 and 297 beats in 336 cycles at 288, counted from the start handshake, while
+the fill took one cycle per beat at each of these sizes.
 
 Ports
 -----
@@ -134,7 +138,7 @@ i_rd_buffer            in  1           buffer to read
 i_rd_col               in  COL_W       buffer column, 0 to 65
 o_rd_data              out col_t       column, two cycles after the request
 i_wbrd_start_valid     in  1           read-out request
-o_wbrd_start_ready     out 1           read-out engine idle
+o_wbrd_start_ready     out 1           no request waiting and the engine idle
 i_wbrd_start_buffer    in  1           buffer to read out
 i_wbrd_start_lane_slot in  lane_slot_t lane slot of the block
 i_wbrd_start_slots_log in  pack_log_t  log2 S of the block's pack

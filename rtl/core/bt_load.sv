@@ -155,8 +155,11 @@ module bt_load
   logic                               wb_start;
   logic                               wb_col_read;
   logic        [      BUF_ADDR_W-1:0] wb_col_index;
-  logic        [            ZC_W-1:0] wb_zc;
-  logic        [           NCB_W-1:0] wb_length;
+  logic                               wb_pending_r;
+  logic        [            ZC_W-1:0] wb_zc_r;
+  logic        [           NCB_W-1:0] wb_length_r;
+  logic        [         HBEAT_W-1:0] wb_beats_r;
+  logic                               wb_unpack_ready;
   logic        [        COL_BITS-1:0] wb_col_data;
 
   // first group of a slot and the groups it covers
@@ -470,9 +473,10 @@ module bt_load
   end
 
   // read-out, with the slot's lanes moved down to lane 0
+  // The request is registered before the engine starts, so that the slot's parameters are
+  // selected in a cycle of their own and not in front of the engine's offset adders.
+  assign o_wbrd_start_ready = !wb_pending_r && wb_unpack_ready;
   assign wb_start = i_wbrd_start_valid && o_wbrd_start_ready;
-  assign wb_zc = slot_zc_r[i_wbrd_start_buffer][i_wbrd_start_lane_slot];
-  assign wb_length = slot_ncb_r[i_wbrd_start_buffer][i_wbrd_start_lane_slot];
   assign wb_start_first_group = first_group(i_wbrd_start_lane_slot, i_wbrd_start_slots_log);
   assign wb_start_groups = slot_groups(i_wbrd_start_lane_slot, i_wbrd_start_slots_log);
   assign wb_col_data = rotate_down(ram_rdata[wb_buffer_r], wb_first_group_r);
@@ -489,6 +493,24 @@ module bt_load
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_pending_r <= 1'b0;
+    end else if (wb_start) begin
+      wb_pending_r <= 1'b1;
+    end else if (wb_unpack_ready) begin
+      wb_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_start) begin
+      wb_zc_r <= slot_zc_r[i_wbrd_start_buffer][i_wbrd_start_lane_slot];
+      wb_length_r <= slot_ncb_r[i_wbrd_start_buffer][i_wbrd_start_lane_slot];
+      wb_beats_r <= i_wbrd_start_beats;
+    end
+  end
+
   bt_col_unpack #(
       .LANE_W    (LLR_W),
       .COL_LANES (LANES),
@@ -500,11 +522,11 @@ module bt_load
   ) u_readout (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_start_valid (i_wbrd_start_valid),
-      .o_start_ready (o_wbrd_start_ready),
-      .i_start_zc    (wb_zc),
-      .i_start_length(wb_length),
-      .i_start_words (i_wbrd_start_beats),
+      .i_start_valid (wb_pending_r),
+      .o_start_ready (wb_unpack_ready),
+      .i_start_zc    (wb_zc_r),
+      .i_start_length(wb_length_r),
+      .i_start_words (wb_beats_r),
       .o_col_read    (wb_col_read),
       .o_col_index   (wb_col_index),
       .i_col_data    (wb_col_data),
