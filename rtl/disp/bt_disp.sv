@@ -9,6 +9,10 @@ module bt_disp
     output logic  o_task_ready,
     input  task_t i_task,
 
+    // packing control, sampled when a pack opens
+    input logic      i_pack_enable,
+    input pack_log_t i_pack_max_log,
+
     // abort broadcast, and the identifier of a job that has completed
     input logic    i_abort_valid,
     input job_id_t i_abort_job,
@@ -30,7 +34,20 @@ module bt_disp
     input  logic                 i_out_blk_ready,
     output logic                 o_out_blk_skip,
 
-    // reorder slots return in order, buffers return after write-back
+    // pack close, to the pack's core and bt_out together
+    output logic        [NUM_CORES-1:0] o_core_close_valid,
+    input  logic        [NUM_CORES-1:0] i_core_close_ready,
+    output logic                        o_out_close_valid,
+    input  logic                        i_out_close_ready,
+    output pack_close_t                 o_close,
+
+    // state of the cores
+    input logic  [NUM_CORES-1:0] i_core_busy,
+    input work_t [NUM_CORES-1:0] i_core_work_left,
+    input logic  [NUM_CORES-1:0] i_core_pack_start,
+    input logic  [NUM_CORES-1:0] i_core_pack_start_buffer,
+
+    // reorder slots return in order, one per pack, blocks return after write-back
     input logic  i_rob_free_valid,
     input logic  i_release_valid,
     input core_t i_release_core,
@@ -42,11 +59,11 @@ module bt_disp
     input  core_done_t [NUM_CORES-1:0] i_done,
     output logic                       o_status_valid,
     input  logic                       i_status_ready,
-    output rob_t                       o_status_rob,
+    output blkid_t                     o_status_blk,
     output cb_status_t                 o_status,
     output logic                       o_wb_valid,
     input  logic                       i_wb_ready,
-    output rob_t                       o_wb_rob,
+    output blkid_t                     o_wb_blk,
     output core_t                      o_wb_core,
     output logic                       o_wb_buffer,
     output logic                       o_wb_cancel,
@@ -55,29 +72,81 @@ module bt_disp
 
   localparam int unsigned COUNT_W = $clog2(ROB_SLOTS + 1);
 
+  // widest lifting size for each slot count, by log2 of the count
+  localparam logic [ZC_W-1:0] ZC_LIMIT_1 = ZC_W'(LANES);
+  localparam logic [ZC_W-1:0] ZC_LIMIT_2 = ZC_W'(LANES / 2);
+  localparam logic [ZC_W-1:0] ZC_LIMIT_4 = ZC_W'(LANES / 4);
+  localparam logic [ZC_W-1:0] ZC_LIMIT_8 = ZC_W'(LANES / 8);
+
+  // reorder slots and aborts
   rob_t alloc_r;
   logic [COUNT_W-1:0] used_r;
-  logic [NUM_CORES-1:0][1:0] busy_r;
   logic [JOB_SLOTS-1:0] abort_r;
 
-  logic slot_free;
+  // open pack
+  logic open_r;
+  rob_t pack_rob_r;
+  core_t pack_core_r;
+  logic pack_buffer_r;
+  logic pack_bg2_r;
+  pack_log_t pack_log_r;
+  pack_count_t pack_count_r;
+  logic [ZC_W-1:0] pack_zc_limit_r;
+
+  // pending close
+  logic close_valid_r;
+  logic close_core_r;
+  pack_close_t close_r;
+
+  logic [NUM_CORES-1:0][1:0] held;
+  logic [NUM_CORES-1:0] waiting;
+  logic region_writes;
+  logic region_known;
+  logic region_overlap;
+
   logic aborted;
   logic short_path;
+  logic slot_free;
   logic front_ready;
+  pack_log_t task_log;
+  pack_log_t new_log;
+  logic [ZC_W-1:0] new_zc_limit;
+  logic same_kind;
+  logic region_check;
+  logic region_wait;
+  logic region_hit;
+  logic [NUM_CORES-1:0] core_free;
+  logic [NUM_CORES-1:0] own_core;
+  logic close_core_rule;
+  logic close_task_rule;
+  logic close_reason;
+  logic close_fire;
+  logic close_free;
+  logic close_open;
+  logic join_full;
+  logic join_go;
+  logic open_go;
+  logic skip_go;
+  logic dispatch;
+  logic dispatch_normal;
+  logic close_set;
+  logic close_set_core;
+  pack_close_t close_nxt;
+
+  logic [NUM_CORES-1:0] candidate;
   logic [NUM_CORES-1:0] idle_req;
-  logic [NUM_CORES-1:0] free_req;
   logic [NUM_CORES-1:0] idle_grant;
-  logic [NUM_CORES-1:0] free_grant;
-  logic [NUM_CORES-1:0] core_grant;
-  logic [NUM_CORES-1:0] low_busy;
+  logic [NUM_CORES-1:0] least_grant;
+  logic [NUM_CORES-1:0] new_grant;
+  logic [NUM_CORES-1:0] low_held;
   core_t idle_core;
-  core_t free_core;
+  core_t least_core;
+  core_t new_core;
+  logic new_buffer;
   logic use_idle;
   core_t core;
   logic buffer;
-  logic normal_ok;
-  logic dispatch;
-  logic dispatch_normal;
+  lane_slot_t lane_slot;
 
   logic free_valid;
   core_t free_done_core;
@@ -85,61 +154,123 @@ module bt_disp
 
   // an abort in this cycle already counts
   assign aborted = abort_r[i_task.job.job] || (i_abort_valid && i_abort_job == i_task.job.job);
-
-  // resources
-  assign slot_free = used_r != COUNT_W'(ROB_SLOTS);
   assign short_path = i_task.job.desc_err || aborted;
+
+  assign slot_free = used_r != COUNT_W'(ROB_SLOTS);
   assign front_ready = i_ingest_blk_ready && i_rrec_blk_ready && i_harq_blk_ready;
 
+  // slots for a pack the task would open
+  always_comb begin
+    if (i_task.job.zc <= ZC_LIMIT_8) task_log = pack_log_t'(3);
+    else if (i_task.job.zc <= ZC_LIMIT_4) task_log = pack_log_t'(2);
+    else if (i_task.job.zc <= ZC_LIMIT_2) task_log = pack_log_t'(1);
+    else task_log = pack_log_t'(0);
+
+    if (!i_pack_enable) new_log = '0;
+    else if (i_pack_max_log < task_log) new_log = i_pack_max_log;
+    else new_log = task_log;
+
+    case (new_log)
+      pack_log_t'(3): new_zc_limit = ZC_LIMIT_8;
+      pack_log_t'(2): new_zc_limit = ZC_LIMIT_4;
+      pack_log_t'(1): new_zc_limit = ZC_LIMIT_2;
+      default: new_zc_limit = ZC_LIMIT_1;
+    endcase
+  end
+
+  // join test against the open pack
+  assign same_kind = !short_path && i_task.job.bg2 == pack_bg2_r
+      && i_task.job.zc <= pack_zc_limit_r;
+  assign region_check = i_task.job.harq_en && !i_task.job.new_data && region_writes;
+  assign region_wait = region_check && !region_known;
+  assign region_hit = region_check && region_known && region_overlap;
+
+  // A free core elsewhere, or an idle own core, ends the pack so that no core waits on it.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      idle_req[c] = busy_r[c] == 2'b00 && i_core_blk_ready[c];
-      free_req[c] = busy_r[c] != 2'b11 && i_core_blk_ready[c];
-      low_busy[c] = busy_r[c][0];
+      core_free[c] = !(&held[c]) && !i_core_busy[c] && !waiting[c];
+      own_core[c]  = pack_core_r == core_t'(c);
     end
   end
 
-  // an idle core first, then any core with a free buffer, each in turn
+  assign close_core_rule = |(core_free & ~own_core) || !i_core_busy[pack_core_r];
+  assign close_task_rule = i_task_valid && (!same_kind || region_hit);
+  assign close_reason = close_core_rule || close_task_rule;
+
+  // close register
+  assign close_fire = close_valid_r && i_out_close_ready
+      && (!close_core_r || i_core_close_ready[close_r.core]);
+  assign close_free = !close_valid_r || close_fire;
+
+  // placement of a new pack, an idle core first, else the least work left
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      candidate[c] = i_core_blk_ready[c] && !(&held[c]);
+      idle_req[c]  = i_core_blk_ready[c] && held[c] == 2'b00;
+      low_held[c]  = held[c][0];
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      least_grant[c] = candidate[c];
+      for (int d = 0; d < NUM_CORES; d++) begin
+        if (d < c && candidate[d] && !(i_core_work_left[c] < i_core_work_left[d])) begin
+          least_grant[c] = 1'b0;
+        end
+        if (d > c && candidate[d] && i_core_work_left[d] < i_core_work_left[c]) begin
+          least_grant[c] = 1'b0;
+        end
+      end
+    end
+    least_core = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (least_grant[c]) least_core = core_t'(c);
+    end
+  end
+
   bt_rr_arb #(
       .N(NUM_CORES)
   ) idle_arb (
       .i_clk,
       .i_rst_n,
       .i_req(idle_req),
-      .i_accept(dispatch_normal && use_idle),
+      .i_accept(open_go && use_idle),
       .o_grant(idle_grant),
       .o_grant_index(idle_core)
-  );
-
-  bt_rr_arb #(
-      .N(NUM_CORES)
-  ) free_arb (
-      .i_clk,
-      .i_rst_n,
-      .i_req(free_req),
-      .i_accept(dispatch_normal && !use_idle),
-      .o_grant(free_grant),
-      .o_grant_index(free_core)
   );
 
   // An idle core has buffer 0 free. Otherwise the one-hot grant picks the owner bit of buffer
   // 0, which keeps the core index off this path.
   assign use_idle = |idle_req;
-  assign core = use_idle ? idle_core : free_core;
-  assign core_grant = use_idle ? idle_grant : free_grant;
-  assign buffer = !use_idle && |(free_grant & low_busy);
-  assign normal_ok = front_ready && |free_req;
+  assign new_core = use_idle ? idle_core : least_core;
+  assign new_grant = use_idle ? idle_grant : least_grant;
+  assign new_buffer = !use_idle && |(least_grant & low_held);
 
-  assign o_task_ready = slot_free && i_out_blk_ready && (short_path || normal_ok);
-  assign dispatch = i_task_valid && o_task_ready;
-  assign dispatch_normal = i_task_valid && slot_free && i_out_blk_ready && normal_ok && !short_path;
+  // dispatch, by the state of the open pack
+  assign close_open = open_r && close_reason && close_free;
+  assign join_full = pack_count_r + 1'b1 == pack_count_t'(1) << pack_log_r;
+  assign join_go = open_r && i_task_valid && !close_reason && !region_wait && front_ready
+      && i_out_blk_ready && i_core_blk_ready[pack_core_r] && (!join_full || close_free);
+  assign open_go = !open_r && i_task_valid && !short_path && slot_free && front_ready
+      && i_out_blk_ready && |candidate && (new_log != '0 || close_free);
+  assign skip_go = !open_r && i_task_valid && short_path && slot_free && i_out_blk_ready
+      && close_free;
+
+  assign o_task_ready = join_go || open_go || skip_go;
+  assign dispatch = o_task_ready;
+  assign dispatch_normal = join_go || open_go;
+
+  assign core = open_r ? pack_core_r : new_core;
+  assign buffer = open_r ? pack_buffer_r : new_buffer;
+  assign lane_slot = open_r ? lane_slot_t'(pack_count_r) : '0;
 
   // A skipped block reaches bt_out alone, which ignores the core, buffer and harq_read
   // fields, so they are left unmasked to keep the abort check off them.
   always_comb begin
     o_blk = '0;
     o_blk.task_info = i_task;
-    o_blk.rob = alloc_r;
+    o_blk.rob = open_r ? pack_rob_r : alloc_r;
+    o_blk.pack.first = !open_r;
+    o_blk.pack.slots_log = open_r ? pack_log_r : (short_path ? '0 : new_log);
+    o_blk.pack.lane_slot = lane_slot;
     o_blk.core = core;
     o_blk.buffer = buffer;
     o_blk.harq_read = i_task.job.harq_en && !i_task.job.new_data;
@@ -150,29 +281,127 @@ module bt_disp
   assign o_ingest_blk_valid = dispatch_normal;
   assign o_rrec_blk_valid = dispatch_normal;
   assign o_harq_blk_valid = dispatch_normal;
-  assign o_core_blk_valid = dispatch_normal ? core_grant : '0;
+
+  always_comb begin
+    o_core_blk_valid = '0;
+    if (join_go) o_core_blk_valid = own_core;
+    if (open_go) o_core_blk_valid = new_grant;
+  end
+
+  // A short-path task forms a pack of its own, whose close goes to bt_out alone.
+  assign close_set_core = close_open || (join_go && join_full) || (open_go && new_log == '0);
+  assign close_set = close_set_core || skip_go;
+
+  always_comb begin
+    close_nxt = '0;
+    if (open_r) begin
+      close_nxt.rob = pack_rob_r;
+      close_nxt.core = pack_core_r;
+      close_nxt.buffer = pack_buffer_r;
+      close_nxt.count = close_open ? pack_count_r : pack_count_r + 1'b1;
+    end else begin
+      close_nxt.rob = alloc_r;
+      close_nxt.core = skip_go ? '0 : new_core;
+      close_nxt.buffer = skip_go ? 1'b0 : new_buffer;
+      close_nxt.count = pack_count_t'(1);
+    end
+  end
+
+  assign o_out_close_valid = close_fire;
+  assign o_core_close_valid = close_fire && close_core_r ? NUM_CORES'(1) << close_r.core : '0;
+  assign o_close = close_r;
 
   assign o_abort_mask = abort_r;
 
-  // slot count and buffer ownership
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_r <= '0;
-      used_r  <= '0;
-      busy_r  <= '0;
+      used_r <= '0;
       abort_r <= '0;
+      open_r <= 1'b0;
+      pack_rob_r <= '0;
+      pack_core_r <= '0;
+      pack_buffer_r <= 1'b0;
+      pack_bg2_r <= 1'b0;
+      pack_log_r <= '0;
+      pack_count_r <= '0;
+      pack_zc_limit_r <= '0;
+      close_valid_r <= 1'b0;
+      close_core_r <= 1'b0;
+      close_r <= '0;
     end else begin
-      if (dispatch) alloc_r <= alloc_r + 1'b1;
-      used_r <= used_r + COUNT_W'(dispatch) - COUNT_W'(i_rob_free_valid);
+      if (open_go || skip_go) alloc_r <= alloc_r + 1'b1;
+      used_r <= used_r + COUNT_W'(open_go || skip_go) - COUNT_W'(i_rob_free_valid);
 
-      if (i_release_valid) busy_r[i_release_core][i_release_buffer] <= 1'b0;
-      if (free_valid) busy_r[free_done_core][free_done_buffer] <= 1'b0;
-      if (dispatch_normal) busy_r[core][buffer] <= 1'b1;
+      // open pack
+      if (open_go && new_log != '0) begin
+        open_r <= 1'b1;
+        pack_rob_r <= alloc_r;
+        pack_core_r <= new_core;
+        pack_buffer_r <= new_buffer;
+        pack_bg2_r <= i_task.job.bg2;
+        pack_log_r <= new_log;
+        pack_count_r <= pack_count_t'(1);
+        pack_zc_limit_r <= new_zc_limit;
+      end else if (close_open || (join_go && join_full)) begin
+        open_r <= 1'b0;
+      end else if (join_go) begin
+        pack_count_r <= pack_count_r + 1'b1;
+      end
+
+      if (close_set) begin
+        close_valid_r <= 1'b1;
+        close_core_r <= close_set_core;
+        close_r <= close_nxt;
+      end else if (close_fire) begin
+        close_valid_r <= 1'b0;
+      end
 
       if (i_abort_valid) abort_r[i_abort_job] <= 1'b1;
       if (i_job_free_valid) abort_r[i_job_free_id] <= 1'b0;
     end
   end
+
+  bt_disp_buf buffers (
+      .i_clk,
+      .i_rst_n,
+      .i_dispatch(dispatch_normal),
+      .i_dispatch_first(open_go),
+      .i_dispatch_core(core),
+      .i_dispatch_buffer(buffer),
+      .i_close(close_set_core),
+      .i_close_core(close_nxt.core),
+      .i_close_buffer(close_nxt.buffer),
+      .i_sent(close_fire && close_core_r),
+      .i_sent_core(close_r.core),
+      .i_sent_buffer(close_r.buffer),
+      .i_pack_start(i_core_pack_start),
+      .i_pack_start_buffer(i_core_pack_start_buffer),
+      .i_release_valid,
+      .i_release_core,
+      .i_release_buffer,
+      .i_free_valid(free_valid),
+      .i_free_core(free_done_core),
+      .i_free_buffer(free_done_buffer),
+      .o_held(held),
+      .o_waiting(waiting)
+  );
+
+  bt_disp_region regions (
+      .i_clk,
+      .i_rst_n,
+      .i_task_valid,
+      .i_task_ready(o_task_ready),
+      .i_task_harq_addr(i_task.harq_addr),
+      .i_task_ncb(i_task.job.ncb),
+      .i_task_harq_en(i_task.job.harq_en),
+      .i_dispatch(dispatch_normal),
+      .i_dispatch_first(open_go),
+      .i_dispatch_slot(lane_slot),
+      .o_writes(region_writes),
+      .o_known(region_known),
+      .o_overlap(region_overlap)
+  );
 
   bt_disp_done done_route (
       .i_clk,
@@ -180,6 +409,7 @@ module bt_disp
       .i_buffer_write(dispatch_normal),
       .i_buffer_core(core),
       .i_buffer(buffer),
+      .i_buffer_slot(lane_slot),
       .i_buffer_harq_en(i_task.job.harq_en),
       .i_buffer_single(i_task.job.c == cb_t'(1)),
       .i_abort_mask(abort_r),
@@ -190,11 +420,11 @@ module bt_disp
       .i_done,
       .o_status_valid,
       .i_status_ready,
-      .o_status_rob,
+      .o_status_blk,
       .o_status,
       .o_wb_valid,
       .i_wb_ready,
-      .o_wb_rob,
+      .o_wb_blk,
       .o_wb_core,
       .o_wb_buffer,
       .o_wb_cancel,
@@ -205,40 +435,100 @@ module bt_disp
   );
 
 `ifndef SYNTHESIS
-  a_task_stable :
+  lane_slot_t last_slot_r;
+  rob_t last_rob_r;
+
+  always_ff @(posedge i_clk) begin
+    if (dispatch_normal) begin
+      last_slot_r <= o_blk.pack.lane_slot;
+      last_rob_r  <= o_blk.rob;
+    end
+  end
+
+  bt_task_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_task_valid && !o_task_ready |=> i_task_valid && $stable(
       i_task
   ));
-  a_slot_count :
+  bt_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) <= ROB_SLOTS);
-  a_slot_return :
+  bt_slot_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rob_free_valid |-> used_r != '0);
-  a_release_owned :
+  bt_open_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> used_r != '0);
+  bt_pack_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid |-> busy_r[i_release_core][i_release_buffer]);
-  a_done_owned :
+    open_r |-> pack_count_r != '0 && pack_count_r < pack_count_t'(1) << pack_log_r);
+  bt_close_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_valid |-> busy_r[free_done_core][free_done_buffer]);
-  a_dispatch_free_buffer :
+    close_valid_r |-> close_r.count != '0 && 32'(close_r.count) <= PACK_SLOTS);
+  bt_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dispatch_normal |-> !busy_r[core][buffer]);
-  a_release_twice :
+    dispatch_normal && !o_blk.pack.first
+      |-> o_blk.rob == last_rob_r && o_blk.pack.lane_slot == last_slot_r + 1'b1);
+  bt_lane_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid && free_valid
-      |-> i_release_core != free_done_core || i_release_buffer != free_done_buffer);
-  a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_normal |-> $onehot(
-      core_grant
-  ) && core_grant[core]);
-  a_buffer_choice :
+    dispatch && o_blk.pack.first |-> o_blk.pack.lane_slot == '0);
+  bt_join_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dispatch_normal |-> buffer == busy_r[core][0]);
-  a_same_cycle_valids :
+    join_go |-> i_task.job.bg2 == pack_bg2_r
+        && i_task.job.zc <= (ZC_W'(LANES) >> pack_log_r));
+  bt_one_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_set |-> close_free);
+  bt_close_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ingest_blk_valid |-> o_rrec_blk_valid && o_harq_blk_valid && o_out_blk_valid && $onehot(
-      o_core_blk_valid
+    close_valid_r && !close_fire |=> close_valid_r && $stable(
+      close_r
+  ) && $stable(
+      close_core_r
   ));
+  bt_close_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_out_close_valid |-> i_out_close_ready && (o_core_close_valid & ~i_core_close_ready) == '0);
+  bt_close_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_core_close_valid));
+  bt_close_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_core_close_valid != '0 |-> o_out_close_valid);
+  bt_dispatch_free_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_go |-> !held[core][buffer]);
+  bt_buffer_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_go |-> buffer == held[core][0]);
+  bt_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_normal |-> $onehot(
+      o_core_blk_valid
+  ) && o_core_blk_valid[core]);
+  bt_least_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) candidate != '0 |-> $onehot(
+      least_grant
+  ));
+  bt_same_cycle_valids :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ingest_blk_valid |-> o_rrec_blk_valid && o_harq_blk_valid && o_out_blk_valid);
+  bt_blk_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ingest_blk_valid |-> front_ready && i_out_blk_ready && (o_core_blk_valid & ~i_core_blk_ready) == '0);
+
+  // close reasons and pack sizes
+  bt_cover_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) join_go && join_full);
+  bt_cover_single :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) open_go && new_log == '0);
+  bt_cover_no_join :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_open && i_task_valid && !same_kind && !short_path);
+  bt_cover_short :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_open && i_task_valid && short_path);
+  bt_cover_region :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_open && region_hit);
+  bt_cover_other_core :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_open && |(core_free & ~own_core));
+  bt_cover_own_core :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_open && !i_core_busy[pack_core_r]);
+  for (genvar log = 0; log <= PACK_W; log++) begin : g_cover_slots
+    bt_cover_slots :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) open_go && new_log == pack_log_t'(log));
+  end
 `endif
 
 endmodule

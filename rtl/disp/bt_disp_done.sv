@@ -5,11 +5,12 @@ module bt_disp_done
     input logic i_rst_n,
 
     // facts of the block dispatched into a core's buffer
-    input logic  i_buffer_write,
+    input logic i_buffer_write,
     input core_t i_buffer_core,
-    input logic  i_buffer,
-    input logic  i_buffer_harq_en,
-    input logic  i_buffer_single,
+    input logic i_buffer,
+    input lane_slot_t i_buffer_slot,
+    input logic i_buffer_harq_en,
+    input logic i_buffer_single,
 
     // aborted jobs, registered, and the abort broadcast of this cycle
     input logic    [JOB_SLOTS-1:0] i_abort_mask,
@@ -24,26 +25,26 @@ module bt_disp_done
     // status to the output unit
     output logic       o_status_valid,
     input  logic       i_status_ready,
-    output rob_t       o_status_rob,
+    output blkid_t     o_status_blk,
     output cb_status_t o_status,
 
     // write-back request to the HARQ unit, accepted in the cycle of the done
-    output logic  o_wb_valid,
-    input  logic  i_wb_ready,
-    output rob_t  o_wb_rob,
-    output core_t o_wb_core,
-    output logic  o_wb_buffer,
-    output logic  o_wb_cancel,
-    output logic  o_wb_aborted,
+    output logic   o_wb_valid,
+    input  logic   i_wb_ready,
+    output blkid_t o_wb_blk,
+    output core_t  o_wb_core,
+    output logic   o_wb_buffer,
+    output logic   o_wb_cancel,
+    output logic   o_wb_aborted,
 
-    // input buffer freed at the done of a block without write-back
+    // block without write-back, released at its done
     output logic  o_free_valid,
     output core_t o_free_core,
     output logic  o_free_buffer
 );
 
-  logic [NUM_CORES-1:0][1:0] harq_en_r;
-  logic [NUM_CORES-1:0][1:0] single_r;
+  logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] harq_en_r;
+  logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] single_r;
 
   logic [NUM_CORES-1:0] core_harq;
   logic [NUM_CORES-1:0] core_aborted;
@@ -59,15 +60,15 @@ module bt_disp_done
   /* verilator lint_on UNUSEDSIGNAL */
   logic accept;
 
-  // A buffer stays owned from dispatch until its block's done has been taken, so the done's
-  // buffer finds the facts of its own block.
+  // A buffer stays owned from dispatch until the done of every block of its pack has been
+  // taken, so the done's buffer and lane slot find the facts of its own block.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       harq_en_r <= '0;
       single_r  <= '0;
     end else if (i_buffer_write) begin
-      harq_en_r[i_buffer_core][i_buffer] <= i_buffer_harq_en;
-      single_r[i_buffer_core][i_buffer]  <= i_buffer_single;
+      harq_en_r[i_buffer_core][i_buffer][i_buffer_slot] <= i_buffer_harq_en;
+      single_r[i_buffer_core][i_buffer][i_buffer_slot]  <= i_buffer_single;
     end
   end
 
@@ -76,10 +77,11 @@ module bt_disp_done
   // cores' valids to bt_out and bt_harq, which must stay combinational.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      core_harq[core] = harq_en_r[core][i_done[core].buffer];
+      core_harq[core] = harq_en_r[core][i_done[core].buffer][i_done[core].lane_slot];
       core_aborted[core] = i_done[core].aborted || i_abort_mask[i_done[core].job]
           || (i_abort_valid && i_abort_job == i_done[core].job);
-      core_cancel[core] = single_r[core][i_done[core].buffer] && i_done[core].pass
+      core_cancel[core] = single_r[core][i_done[core].buffer][i_done[core].lane_slot]
+          && i_done[core].pass
           && !core_aborted[core];
       core_accept[core] = i_status_ready && (!core_harq[core] || i_wb_ready);
     end
@@ -122,10 +124,12 @@ module bt_disp_done
   end
 
   assign o_status_valid = accept;
-  assign o_status_rob = done.rob;
+  assign o_status_blk.rob = done.rob;
+  assign o_status_blk.lane_slot = done.lane_slot;
 
   assign o_wb_valid = (take & core_harq) != '0;
-  assign o_wb_rob = done.rob;
+  assign o_wb_blk.rob = done.rob;
+  assign o_wb_blk.lane_slot = done.lane_slot;
   assign o_wb_core = done.core;
   assign o_wb_buffer = done.buffer;
   assign o_wb_cancel = (pick & core_cancel) != '0;

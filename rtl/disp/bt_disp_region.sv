@@ -1,0 +1,96 @@
+module bt_disp_region
+  import bt_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // task at the head of the task stream
+    input logic              i_task_valid,
+    input logic              i_task_ready,
+    input addr_t             i_task_harq_addr,
+    input logic  [NCB_W-1:0] i_task_ncb,
+    input logic              i_task_harq_en,
+
+    // block dispatched into the open pack, first set when it opens the pack
+    input logic       i_dispatch,
+    input logic       i_dispatch_first,
+    input lane_slot_t i_dispatch_slot,
+
+    // the open pack holds a write region, the head's read region is known and overlaps one
+    output logic o_writes,
+    output logic o_known,
+    output logic o_overlap
+);
+
+  // Regions are compared in 64-byte units, the start rounded down and the end up. This can
+  // only find more overlaps than the byte ranges have, which at worst closes a pack early.
+  localparam int unsigned UNIT_LOG = 6;
+  localparam int unsigned UNIT_W = ADDR_W - UNIT_LOG;
+  localparam int unsigned SPAN_W = NCB_W - UNIT_LOG + 1;
+
+  typedef logic [UNIT_W-1:0] unit_t;
+
+  logic  [PACK_SLOTS-1:0] valid_r;
+  unit_t [PACK_SLOTS-1:0] start_r;
+  unit_t [PACK_SLOTS-1:0] end_r;
+  unit_t                  head_end_r;
+  logic                   head_known_r;
+
+  logic  [    SPAN_W-1:0] span;
+  unit_t                  head_start;
+  unit_t                  head_end;
+  logic  [PACK_SLOTS-1:0] hit;
+
+  // region in units, [start, end)
+  assign span = SPAN_W'((i_task_ncb + NCB_W'(2 ** UNIT_LOG - 1)) >> UNIT_LOG);
+  assign head_start = i_task_harq_addr[ADDR_W-1:UNIT_LOG];
+  assign head_end = head_start + UNIT_W'(span) + UNIT_W'(i_task_harq_addr[UNIT_LOG-1:0] != '0);
+
+  // The end goes through a register, so it is known from the head's second cycle on. The
+  // task stream holds a task that was not taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_known_r <= 1'b0;
+    end else begin
+      head_known_r <= i_task_valid && !i_task_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_end_r <= head_end;
+  end
+
+  // write regions of the open pack by lane slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (i_dispatch) begin
+      if (i_dispatch_first) valid_r <= '0;
+      valid_r[i_dispatch_slot] <= i_task_harq_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dispatch) begin
+      start_r[i_dispatch_slot] <= head_start;
+      end_r[i_dispatch_slot]   <= head_end;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < PACK_SLOTS; slot++) begin
+      hit[slot] = valid_r[slot] && start_r[slot] < head_end_r && head_start < end_r[slot];
+    end
+  end
+
+  assign o_writes  = |valid_r;
+  assign o_known   = head_known_r;
+  assign o_overlap = |hit;
+
+`ifndef SYNTHESIS
+  bt_first_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dispatch && i_dispatch_first |-> i_dispatch_slot == '0);
+`endif
+
+endmodule
