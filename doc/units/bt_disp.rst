@@ -2,66 +2,144 @@ bt_disp
 =======
 
 ``bt_disp`` hands the code-block tasks of ``bt_jobq`` to the front end and the cores in
-task order, and routes every block completion to ``bt_out`` and ``bt_harq``. It holds no
-block data. Its state is the reorder-slot count, the owner bit of each input buffer, a
-table of two bits per input buffer and the mask of aborted jobs.
+task order, groups consecutive blocks into packs, and routes every block completion to
+``bt_out`` and ``bt_harq``. It holds no block data. Its state is the reorder-slot count,
+the record of the open pack, one pending close, the pack state of each input buffer, a
+table of two bits per lane slot of each buffer, the write regions of the open pack and the
+mask of aborted jobs.
 
 Submodules
 ----------
 
-================= ==========================================================================
-Module            Function
-================= ==========================================================================
-``bt_disp``       resource checks, core and buffer choice, block push, buffer ownership
-``bt_disp_done``  completion arbitration, status and write-back requests, buffer table
-================= ==========================================================================
+================== =========================================================================
+Module             Function
+================== =========================================================================
+``bt_disp``        resource checks, pack forming, core and buffer choice, block push, close
+``bt_disp_buf``    pack state of each input buffer, block release count
+``bt_disp_region`` HARQ write regions of the open pack, overlap with the head task's read
+``bt_disp_done``   completion arbitration, status and write-back requests, block table
+================== =========================================================================
 
 Dispatch
 --------
 
-The task at the head of the task stream is taken only when all of these hold in the same
-cycle: a reorder slot is free, a core with a free input buffer is ready, and ``bt_ingest``,
-``bt_rrec``, ``bt_harq`` and ``bt_out`` are ready. The block is then pushed to each of them
-and to the chosen core, with one valid per receiver, all raised in that cycle and only
-then. A receiver's ready must therefore not depend on its valid. The ready of ``bt_harq``
-covers room in its hazard table.
+The task at the head of the task stream is taken only when every receiver is ready in the
+same cycle: ``bt_ingest``, ``bt_rrec``, ``bt_harq``, ``bt_out`` and the core that receives
+the block. The block is then pushed to each of them, with one valid per receiver, all
+raised in that cycle and only then. A receiver's ready must therefore not depend on its
+valid. The ready of ``bt_harq`` covers room in its hazard table, so every block reserves
+its hazard entries in dispatch order.
 
-Reorder slots are allocated circularly from slot 0 after reset. ``bt_out`` drains them in
-the same order and returns one per ``i_rob_free_valid`` pulse, so the slots in use are a
-count. A core is idle when neither of its two buffers is owned. An idle, ready core is
-chosen first, in turn among the idle cores, and otherwise a ready core with one free
-buffer, in turn among those. The chosen buffer is buffer 0 when it is free and buffer 1
-otherwise.
+``o_blk`` carries the task with the reorder slot, the core, the buffer and the block's
+place in its pack (``pack.first``, ``pack.slots_log`` and ``pack.lane_slot``). ``harq_read``
+is set for a HARQ job that is not new data. The hazard-table entries are left 0 because
+``bt_harq`` allocates them itself.
 
-A buffer is owned from dispatch until ``bt_harq`` releases it after the block's
-write-back or cancel (``i_release_*``). A block of a job without HARQ frees its buffer at
-the done of its core.
+Packs
+-----
 
-``o_blk`` carries the task with the slot, the core and the buffer. ``harq_read`` is set for
-a HARQ job that is not new data. The hazard-table entries are left 0 because ``bt_harq``
-allocates them itself.
+At most one pack is open. A task that finds no open pack opens one: it takes the next
+reorder slot, a free input buffer and lane slot 0, and it sets the pack's slot count S from
+its lifting size and from ``PACK_CTRL``, which is sampled at this moment.
+
+=============== ================
+Zc              S of the block
+=============== ================
+up to 48        8
+49 to 96        4
+97 to 192       2
+above 192       1
+=============== ================
+
+S is the smaller of this value and ``2 ** i_pack_max_log``, and 1 when ``i_pack_enable`` is
+clear. A later task joins the open pack in the next lane slot when it has the pack's base
+graph and a lifting size of at most 384 / S. It takes the pack's reorder slot, core and
+buffer. The open pack closes:
+
+- at the dispatch of its S-th block,
+- when the head task cannot join it (another base graph, a larger lifting size, a
+  descriptor error or an aborted job),
+- when the head task reads HARQ data (HARQ enabled and not new data) and its read region
+  overlaps the write region of a HARQ block already in the pack,
+- when another core has a free input buffer, no pack decoding (``i_core_busy`` low) and no
+  closed pack that has not started, or when the pack's own core has no pack decoding.
+
+A block's HARQ region is ``job.harq_beats`` beats of 64 bytes from ``harq_addr``, as the
+hazard table of ``bt_harq`` sees it. A read that overlaps a write of its own pack would
+wait for that pack's decode, which waits for the read, so the pack is closed before the
+task joins. The end of the head task's region passes a register, so such a task waits one
+cycle at the head before it can join a pack that holds a HARQ block. The last rule closes
+a pack as soon as its own core frees, so a closed pack waits only for blocks that were
+dispatched before its close and never for a task that has not arrived.
+
+With S = 1 the pack closes at the dispatch of its only block, so with
+``i_pack_enable`` clear every block is followed by its close and dispatch behaves as
+before packing.
+
+Placement
+---------
+
+A new pack is placed on an idle, ready core first, in turn among the idle cores. A core is
+idle when neither of its two buffers is held. Otherwise the pack is placed on the ready
+core with a free buffer whose ``i_core_work_left`` is smallest, the lower core index on a
+tie. The chosen buffer is buffer 0 when it is free and buffer 1 otherwise.
+
+Close
+-----
+
+The close carries ``pack_close_t`` (reorder slot, core, buffer and block count). It is held
+in one register and sent once per pack, after the dispatch of the pack's last block, to
+the pack's core and to ``bt_out`` together. ``o_core_close_valid`` of the core and
+``o_out_close_valid`` are raised in the same cycle, and only when both readies are high. A
+dispatch that closes its pack, and a close without a dispatch, need the register to be
+empty or sent in that cycle. A task that cannot join the open pack is taken no earlier
+than the cycle after the close.
+
+Buffers and reorder slots
+-------------------------
+
+An input buffer is held from the dispatch that opens its pack until every block of the
+pack has been released and the close has been sent. ``bt_harq`` releases a block after its
+write-back or cancel (``i_release_*``), and a block of a job without HARQ is released at the
+done of its core. The releases are counted against the pack's block count, and the buffer
+is free one cycle after the last one. ``bt_disp_buf`` also marks the buffer's pack closed
+when its close is decided and started when the core reports ``i_core_pack_start`` with the
+buffer. The last close rule reads these marks.
+
+A reorder slot is taken by each pack when it opens, so the slots in use are a count of
+packs. Slots are allocated circularly from slot 0 after reset. ``bt_out`` drains the
+blocks of every pack, learns their number from the close, and returns the slot with one
+``i_rob_free_valid`` pulse.
 
 Completion
 ----------
 
-The cores' done requests are served in turn. A done is accepted only when ``bt_out`` is
-ready for the status and, for a block of a HARQ job, ``bt_harq`` is ready for the
-write-back request in the same cycle. ``o_status_valid`` and ``o_wb_valid`` are raised
-only in the cycle of acceptance. The status carries the core's iteration count, pass,
-CRC, syndrome, check-pass and aborted bits. The write-back request is cancelled when the
-job has one block and the block passed without being aborted. It is marked aborted when
-the core reports the block aborted or the job is in the abort mask, an abort arriving in
-that cycle included. The buffer table holds the job's HARQ enable and whether ``C = 1`` for
-the block in each input buffer. It is written at dispatch and read with the core and buffer
-of the done, which the block owns until then.
+The cores' done requests are served in turn, one block at a time. A done is accepted only
+when ``bt_out`` is ready for the status and, for a block of a HARQ job, ``bt_harq`` is ready
+for the write-back request in the same cycle. ``o_status_valid`` and ``o_wb_valid`` are
+raised only in the cycle of acceptance, and both name the block by its reorder slot and
+lane slot (``blkid_t``). The status carries the core's iteration count, pass, CRC,
+syndrome, check-pass and aborted bits. The write-back request is cancelled when the job
+has one block and the block passed without being aborted. It is marked aborted when the
+core reports the block aborted or the job is in the abort mask, an abort arriving in that
+cycle included. The block table holds the job's HARQ enable and whether ``C = 1`` for each
+lane slot of each buffer. It is written at dispatch and read with the core, buffer and
+lane slot of the done, which the block's pack holds until then.
 
 Descriptor errors and aborts
 ----------------------------
 
-A task of a descriptor-error job, or of a job whose bit is set in the abort mask, takes a
-reorder slot only. It is pushed to ``bt_out`` alone with ``o_out_blk_skip`` set, when a
-slot is free and ``bt_out`` is ready, and it reaches no core and no front-end unit. Its
-``core``, ``buffer`` and ``harq_read`` fields in ``o_blk`` carry no meaning.
+A task of a descriptor-error job, or of a job whose bit is set in the abort mask, forms a
+pack of its own. It closes the open pack first, then takes a reorder slot and is pushed to
+``bt_out`` alone with ``o_out_blk_skip`` set, when a slot is free, ``bt_out`` is ready and
+the close register is free. It reaches no core and no front-end unit. Its close, with a
+count of 1, goes to ``bt_out`` only, so ``bt_out`` drains and frees every reorder slot by
+the same rule and the block's status keeps its place in dispatch order. Its ``core``,
+``buffer`` and ``harq_read`` fields in ``o_blk`` and in the close carry no meaning.
+
+A job that is aborted after some of its blocks joined a pack leaves them in the pack. The
+core stops those slots, and their done and write-back are routed as for any other aborted
+block.
 
 The abort mask has one bit per job identifier. A bit is set by the abort broadcast, which
 also applies to a task presented in the same cycle, and it is cleared when ``bt_out``
@@ -73,56 +151,89 @@ an abort to a block that was dispatched before the abort but reaches them after 
 Ports
 -----
 
-======================== ====== =============== ===============================================
-Port                     Dir    Width           Description
-======================== ====== =============== ===============================================
-i_clk, i_rst_n           in     1               clock, synchronous reset (active low)
-i_task_valid             in     1               task from ``bt_jobq``
-o_task_ready             out    1               may depend on the task and on valid
-i_task                   in     task_t
-i_abort_valid            in     1               abort broadcast
-i_abort_job              in     4
-i_job_free_valid         in     1               identifier returned by ``bt_out``
-i_job_free_id            in     4
-o_abort_mask             out    16              abort mask, one bit per job identifier
-o_blk                    out    blk_t           dispatched block, shared by every receiver
-o_ingest_blk_valid       out    1               to ``bt_ingest``
-i_ingest_blk_ready       in     1
-o_rrec_blk_valid         out    1               to ``bt_rrec``
-i_rrec_blk_ready         in     1
-o_harq_blk_valid         out    1               to ``bt_harq``
-i_harq_blk_ready         in     1
-o_core_blk_valid         out    4               to the chosen core
-i_core_blk_ready         in     4
-o_out_blk_valid          out    1               to ``bt_out``, also for a skipped block
-i_out_blk_ready          in     1
-o_out_blk_skip           out    1               block complete on arrival
-i_rob_free_valid         in     1               oldest reorder slot returned
-i_release_valid          in     1               buffer free after write-back
-i_release_core           in     2
-i_release_buffer         in     1
-i_done_valid             in     4               block done, per core
-o_done_ready             out    4
-i_done                   in     4 x core_done_t
-o_status_valid           out    1               status to ``bt_out``
-i_status_ready           in     1
-o_status_rob             out    4
-o_status                 out    cb_status_t     core fields, the rest 0
-o_wb_valid               out    1               write-back request to ``bt_harq``
-i_wb_ready               in     1
-o_wb_rob                 out    4
-o_wb_core                out    2
-o_wb_buffer              out    1
-o_wb_cancel              out    1               ``C = 1`` and passed, not aborted
-o_wb_aborted             out    1
-======================== ====== =============== ===============================================
+========================== ====== ================= ==========================================
+Port                       Dir    Width             Description
+========================== ====== ================= ==========================================
+i_clk, i_rst_n             in     1                 clock, synchronous reset (active low)
+i_task_valid               in     1                 task from ``bt_jobq``
+o_task_ready               out    1                 may depend on the task and on valid
+i_task                     in     task_t
+i_pack_enable              in     1                 ``PACK_CTRL`` enable
+i_pack_max_log             in     pack_log_t        ``PACK_CTRL`` most slots, as log2
+i_abort_valid              in     1                 abort broadcast
+i_abort_job                in     job_id_t
+i_job_free_valid           in     1                 identifier returned by ``bt_out``
+i_job_free_id              in     job_id_t
+o_abort_mask               out    JOB_SLOTS         abort mask, one bit per job identifier
+o_blk                      out    blk_t             dispatched block, shared by every receiver
+o_ingest_blk_valid         out    1                 to ``bt_ingest``
+i_ingest_blk_ready         in     1
+o_rrec_blk_valid           out    1                 to ``bt_rrec``
+i_rrec_blk_ready           in     1
+o_harq_blk_valid           out    1                 to ``bt_harq``
+i_harq_blk_ready           in     1
+o_core_blk_valid           out    4                 to the pack's core
+i_core_blk_ready           in     4
+o_out_blk_valid            out    1                 to ``bt_out``, also for a skipped block
+i_out_blk_ready            in     1
+o_out_blk_skip             out    1                 block complete on arrival
+o_core_close_valid         out    4                 close to the pack's core
+i_core_close_ready         in     4
+o_out_close_valid          out    1                 close to ``bt_out``, for every pack
+i_out_close_ready          in     1
+o_close                    out    pack_close_t      shared by both receivers
+i_core_busy                in     4                 a pack decoding, per core
+i_core_work_left           in     4 x work_t        work left of the running pack, per core
+i_core_pack_start          in     4                 the core's decoder took a pack
+i_core_pack_start_buffer   in     4                 the buffer of that pack
+i_rob_free_valid           in     1                 oldest reorder slot returned
+i_release_valid            in     1                 block released after write-back
+i_release_core             in     core_t
+i_release_buffer           in     1
+i_done_valid               in     4                 block done, per core
+o_done_ready               out    4
+i_done                     in     4 x core_done_t
+o_status_valid             out    1                 status to ``bt_out``
+i_status_ready             in     1
+o_status_blk               out    blkid_t
+o_status                   out    cb_status_t       core fields, the rest 0
+o_wb_valid                 out    1                 write-back request to ``bt_harq``
+i_wb_ready                 in     1
+o_wb_blk                   out    blkid_t
+o_wb_core                  out    core_t
+o_wb_buffer                out    1
+o_wb_cancel                out    1                 ``C = 1`` and passed, not aborted
+o_wb_aborted               out    1
+========================== ====== ================= ==========================================
 
 Verification
 ------------
 
 The unit bench ``dv/unit/disp`` (``python3 -m pytest dv/unit/disp``) drives random tasks,
-receiver readiness, core completions, buffer releases, slot returns and aborts against a
-model of the rules above. It checks that every task is taken exactly when the rules allow,
-the valids, the core and buffer choice with the idle-core preference, the status and
-write-back fields, and that all 16 slots fill and drain. ``make test`` runs its four tests,
-and the unit also runs in every top-level test.
+receiver and close readiness, ``PACK_CTRL``, a model of each core that starts a closed and
+loaded pack when it is free and reports its blocks done in any order, buffer releases,
+slot returns in drain order and aborts. A Python model of the rules above checks every
+dispatch (reorder slot, lane slot, S, join test, HARQ overlap, core and buffer choice),
+every close (its fields and receivers, and that a close reason held since the pack's last
+block), and every status and write-back. It also fails a run when a close reason, or a
+dispatch the rules allow, stays unserved for longer than a few cycles.
+
+================================ ==========================================================
+Test                             Content
+================================ ==========================================================
+test_dispatch_random             packing disabled, multi-block jobs, random readiness
+test_dispatch_full_readiness     packing disabled, every receiver ready
+test_dispatch_aborts             packing disabled, frequent aborts
+test_dispatch_slots_full         packing disabled, slow drain, all 16 reorder slots in use
+test_pack_random                 packing, small jobs, random ``PACK_CTRL`` changes
+test_pack_each_size              runs of one lifting-size range, a full pack of each S
+test_pack_close_reasons          every close reason seen at least once
+test_pack_least_work             at least 10 placements decided by the least work left
+test_pack_ctrl_changes           ``PACK_CTRL`` changes while a pack is open, every S opened
+test_pack_aborts                 frequent aborts, an aborted block in a pack of several
+================================ ==========================================================
+
+The model checks the acceptance in the four tests without packing against the rules with a short
+tolerance, where the bench before packing required acceptance in the exact cycle. Cover
+properties in ``bt_disp`` mark each close reason and each S for a formal or coverage run.
+``make test`` runs the unit's ten tests, and the unit also runs in every top-level test.

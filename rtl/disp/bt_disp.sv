@@ -71,6 +71,7 @@ module bt_disp
 );
 
   localparam int unsigned COUNT_W = $clog2(ROB_SLOTS + 1);
+  localparam int unsigned HARQ_BEAT_LOG = 6;
 
   // widest lifting size for each slot count, by log2 of the count
   localparam logic [ZC_W-1:0] ZC_LIMIT_1 = ZC_W'(LANES);
@@ -392,8 +393,8 @@ module bt_disp
       .i_rst_n,
       .i_task_valid,
       .i_task_ready(o_task_ready),
-      .i_task_harq_addr(i_task.harq_addr),
-      .i_task_ncb(i_task.job.ncb),
+      .i_task_harq_start(i_task.harq_addr[ADDR_W-1:HARQ_BEAT_LOG]),
+      .i_task_harq_beats(i_task.job.harq_beats),
       .i_task_harq_en(i_task.job.harq_en),
       .i_dispatch(dispatch_normal),
       .i_dispatch_first(open_go),

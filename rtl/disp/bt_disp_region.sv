@@ -1,15 +1,18 @@
 module bt_disp_region
   import bt_pkg::*;
-(
+#(
+    localparam int unsigned BEAT_LOG = 6,
+    localparam int unsigned UNIT_W   = ADDR_W - BEAT_LOG
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // task at the head of the task stream
-    input logic              i_task_valid,
-    input logic              i_task_ready,
-    input addr_t             i_task_harq_addr,
-    input logic  [NCB_W-1:0] i_task_ncb,
-    input logic              i_task_harq_en,
+    input logic               i_task_valid,
+    input logic               i_task_ready,
+    input logic [ UNIT_W-1:0] i_task_harq_start,
+    input logic [HBEAT_W-1:0] i_task_harq_beats,
+    input logic               i_task_harq_en,
 
     // block dispatched into the open pack, first set when it opens the pack
     input logic       i_dispatch,
@@ -22,29 +25,24 @@ module bt_disp_region
     output logic o_overlap
 );
 
-  // Regions are compared in 64-byte units, the start rounded down and the end up. This can
-  // only find more overlaps than the byte ranges have, which at worst closes a pack early.
-  localparam int unsigned UNIT_LOG = 6;
-  localparam int unsigned UNIT_W = ADDR_W - UNIT_LOG;
-  localparam int unsigned SPAN_W = NCB_W - UNIT_LOG + 1;
-
+  // Regions are compared in 64-byte beats, as the hazard table of bt_harq compares them, and
+  // the end keeps a carry bit so that a region at the top of the address space cannot wrap.
   typedef logic [UNIT_W-1:0] unit_t;
+  typedef logic [UNIT_W:0] unit_end_t;
 
-  logic  [PACK_SLOTS-1:0] valid_r;
-  unit_t [PACK_SLOTS-1:0] start_r;
-  unit_t [PACK_SLOTS-1:0] end_r;
-  unit_t                  head_end_r;
-  logic                   head_known_r;
+  logic      [PACK_SLOTS-1:0] valid_r;
+  unit_t     [PACK_SLOTS-1:0] start_r;
+  unit_end_t [PACK_SLOTS-1:0] end_r;
+  unit_end_t                  head_end_r;
+  logic                       head_known_r;
 
-  logic  [    SPAN_W-1:0] span;
-  unit_t                  head_start;
-  unit_t                  head_end;
-  logic  [PACK_SLOTS-1:0] hit;
+  unit_t                      head_start;
+  unit_end_t                  head_end;
+  logic      [PACK_SLOTS-1:0] hit;
 
-  // region in units, [start, end)
-  assign span = SPAN_W'((i_task_ncb + NCB_W'(2 ** UNIT_LOG - 1)) >> UNIT_LOG);
-  assign head_start = i_task_harq_addr[ADDR_W-1:UNIT_LOG];
-  assign head_end = head_start + UNIT_W'(span) + UNIT_W'(i_task_harq_addr[UNIT_LOG-1:0] != '0);
+  // region [start, end) in beats
+  assign head_start = i_task_harq_start;
+  assign head_end   = {1'b0, head_start} + unit_end_t'(i_task_harq_beats);
 
   // The end goes through a register, so it is known from the head's second cycle on. The
   // task stream holds a task that was not taken.
@@ -79,7 +77,8 @@ module bt_disp_region
 
   always_comb begin
     for (int slot = 0; slot < PACK_SLOTS; slot++) begin
-      hit[slot] = valid_r[slot] && start_r[slot] < head_end_r && head_start < end_r[slot];
+      hit[slot] = valid_r[slot] && {1'b0, start_r[slot]} < head_end_r
+          && {1'b0, head_start} < end_r[slot];
     end
   end
 
@@ -91,6 +90,8 @@ module bt_disp_region
   bt_first_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dispatch && i_dispatch_first |-> i_dispatch_slot == '0);
+  bt_known_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_known_r |-> head_end_r == head_end);
 `endif
 
 endmodule

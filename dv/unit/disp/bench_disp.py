@@ -115,7 +115,7 @@ class Pack:
 class Env:
     def __init__(self, dut, seed, jobs=60, ready=0.8, abort_rate=0.02, free_rate=0.7, pack=False,
                  ctrl_rate=0.0, close_ready=0.9, harq_slots=64, multi=True, decode=(30, 200),
-                 zc_mix=(4, 2, 1, 1), bg2_rate=0.8):
+                 zc_mix=(4, 2, 1, 1), bg2_rate=0.8, run=1, gap=0):
         self.dut = dut
         self.free_rate = free_rate
         self.rng = random.Random(seed)
@@ -124,12 +124,17 @@ class Env:
         self.ctrl_rate = ctrl_rate
         self.close_ready = close_ready
         self.decode = decode
+        self.gap = gap
+        self.task_at = 0
         self.pack_enable = int(pack)
         self.pack_max_log = 3
         self.cycle = 0
         self.jobs = []
         rng = self.rng
+        group = SMALL_ZC
         for index in range(jobs):
+            if index % run == 0:
+                group = rng.choices([SMALL_ZC, MEDIUM_ZC, LARGE_ZC, FULL_ZC], weights=zc_mix)[0]
             desc_err = rng.random() < 0.08
             if desc_err:
                 c = 1
@@ -140,10 +145,9 @@ class Env:
             if c > 1:
                 zc = rng.choice(FULL_ZC)
             else:
-                group = rng.choices([SMALL_ZC, MEDIUM_ZC, LARGE_ZC, FULL_ZC], weights=zc_mix)[0]
                 zc = rng.choice(group)
             ncb = rng.randrange(zc * 10, zc * 66 + 1)
-            harq_base = 0x100000 + rng.randrange(harq_slots) * 0x20000
+            harq_base = rng.choice([0x100000, 2**40 - 0x20000 * harq_slots]) + rng.randrange(harq_slots) * 0x20000
             self.jobs.append(Job(index, index % JOB_SLOTS, c, desc_err, rng.random() < 0.5,
                                  rng.random() < 0.4, int(rng.random() < bg2_rate), zc, ncb, harq_base))
         self.tasks = [b for j in self.jobs for b in j.blocks]
@@ -203,7 +207,7 @@ class Env:
 
         self.task = None
         dut.task_valid.value = 0
-        if self.next_task < len(self.tasks):
+        if self.next_task < len(self.tasks) and now >= self.task_at:
             block = self.tasks[self.next_task]
             if block.r > 0 or self.job_ready(block.job):
                 job = block.job
@@ -515,6 +519,7 @@ class Env:
         self.out_order.append(block)
         self.next_task += 1
         self.dispatched += 1
+        self.task_at = now + 1 + self.rng.randrange(self.gap + 1)
 
     def open_slot(self):
         self.alloc = (self.alloc + 1) % ROB_SLOTS
@@ -722,7 +727,7 @@ async def test_pack_random(dut):
 @cocotb.test()
 async def test_pack_each_size(dut):
     env = await run(dut, 13, jobs=240, pack=True, multi=False, ready=0.95, abort_rate=0.0, decode=(150, 400),
-                    zc_mix=(3, 3, 3, 1), bg2_rate=1.0, harq_slots=4096)
+                    zc_mix=(3, 3, 3, 1), bg2_rate=1.0, harq_slots=4096, run=12)
     assert_each(env.sizes, range(4), "packs opened with log2 size")
     assert_each(env.full_sizes, range(4), "full packs with log2 size")
 
@@ -736,7 +741,7 @@ async def test_pack_close_reasons(dut):
 @cocotb.test()
 async def test_pack_least_work(dut):
     env = await run(dut, 19, jobs=200, pack=True, multi=False, ready=1.0, abort_rate=0.0, close_ready=1.0,
-                    decode=(100, 1500), zc_mix=(1, 1, 1, 3), bg2_rate=0.5)
+                    decode=(200, 900), zc_mix=(1, 1, 1, 3), bg2_rate=0.5, gap=150)
     assert env.least_checks >= 10, f"only {env.least_checks} choices by least work"
 
 

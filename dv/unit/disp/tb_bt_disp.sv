@@ -113,6 +113,7 @@ module tb_bt_disp
     task_in.job.bg2 = task_bg2;
     task_in.job.zc = task_zc;
     task_in.job.ncb = task_ncb;
+    task_in.job.harq_beats = HBEAT_W'((32'(task_ncb) + 63) / 64);
     task_in.harq_addr = task_harq_addr;
     task_in.r = task_r;
     task_in.first = task_first;
