@@ -233,6 +233,12 @@ test_pack_ctrl_changes           ``PACK_CTRL`` changes while a pack is open, eve
 test_pack_aborts                 frequent aborts, an aborted block in a pack of several
 ================================ ==========================================================
 
+A proof on the whole unit (``formal/disp_close.sby``, tasks ``prove`` and ``cover``) shows
+by k-induction that an open pack whose own core has no pack decoding is closed within one
+cycle, and that a pending close is sent at once when both of its receivers are ready. The
+receivers' readies are held high in that proof and every other input is free. The checker
+``bt_disp_close_fv`` also has a concurrent form for simulation.
+
 The model checks the acceptance in the four tests without packing against the rules with a short
 tolerance, where the bench before packing required acceptance in the exact cycle. Cover
 properties in ``bt_disp`` mark each close reason and each S for a formal or coverage run.
