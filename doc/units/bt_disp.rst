@@ -231,6 +231,9 @@ test_pack_close_reasons          every close reason seen at least once
 test_pack_least_work             at least 10 placements decided by the least work left
 test_pack_ctrl_changes           ``PACK_CTRL`` changes while a pack is open, every S opened
 test_pack_aborts                 frequent aborts, an aborted block in a pack of several
+test_pack_close_on_free          tasks with gaps, packs closed by a free core alone
+test_pack_harq_overlap           retransmissions over two HARQ regions, 10 overlap closes
+test_pack_seeds                  six runs with random parameters
 ================================ ==========================================================
 
 A proof on the whole unit (``formal/disp_close.sby``, tasks ``prove`` and ``cover``) shows
@@ -242,4 +245,4 @@ receivers' readies are held high in that proof and every other input is free. Th
 The model checks the acceptance in the four tests without packing against the rules with a short
 tolerance, where the bench before packing required acceptance in the exact cycle. Cover
 properties in ``bt_disp`` mark each close reason and each S for a formal or coverage run.
-``make test`` runs the unit's ten tests, and the unit also runs in every top-level test.
+``make test`` runs the unit's thirteen tests, and the unit also runs in every top-level test.

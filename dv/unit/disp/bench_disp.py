@@ -115,7 +115,7 @@ class Pack:
 class Env:
     def __init__(self, dut, seed, jobs=60, ready=0.8, abort_rate=0.02, free_rate=0.7, pack=False,
                  ctrl_rate=0.0, close_ready=0.9, harq_slots=64, multi=True, decode=(30, 200),
-                 zc_mix=(4, 2, 1, 1), bg2_rate=0.8, run=1, gap=0):
+                 zc_mix=(4, 2, 1, 1), bg2_rate=0.8, run=1, gap=0, harq_rate=0.5, new_rate=0.4):
         self.dut = dut
         self.free_rate = free_rate
         self.rng = random.Random(seed)
@@ -148,8 +148,8 @@ class Env:
                 zc = rng.choice(group)
             ncb = rng.randrange(zc * 10, zc * 66 + 1)
             harq_base = rng.choice([0x100000, 2**40 - 0x20000 * harq_slots]) + rng.randrange(harq_slots) * 0x20000
-            self.jobs.append(Job(index, index % JOB_SLOTS, c, desc_err, rng.random() < 0.5,
-                                 rng.random() < 0.4, int(rng.random() < bg2_rate), zc, ncb, harq_base))
+            self.jobs.append(Job(index, index % JOB_SLOTS, c, desc_err, rng.random() < harq_rate,
+                                 rng.random() < new_rate, int(rng.random() < bg2_rate), zc, ncb, harq_base))
         self.tasks = [b for j in self.jobs for b in j.blocks]
         self.next_task = 0
         self.alloc = 0
@@ -175,6 +175,7 @@ class Env:
         self.full_sizes = {}
         self.least_checks = 0
         self.ctrl_mid_pack = 0
+        self.idle_closes = 0
 
     def error(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -371,6 +372,8 @@ class Env:
             self.error(f"pack in slot {pack.rob} closed by {what} without a reason")
         for reason in pack.reasons:
             self.close_reasons[reason] = self.close_reasons.get(reason, 0) + 1
+        if len(pack.blocks) > 1 and pack.reasons <= {"own_core", "other_core"}:
+            self.idle_closes += 1
         pack.closed = True
         self.unfired.append(pack)
         self.open = None
@@ -669,8 +672,9 @@ class Env:
         self.cycle += 1
 
 
-async def run(dut, seed, **kwargs):
-    cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
+async def run(dut, seed, clock=True, **kwargs):
+    if clock:
+        cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
     env = Env(dut, seed, **kwargs)
     for name in ("task_valid", "abort_valid", "job_free_valid", "rob_free_valid", "release_valid", "done_valid",
                  "core_busy", "core_pack_start"):
@@ -757,3 +761,30 @@ async def test_pack_aborts(dut):
     env = await run(dut, 29, jobs=200, pack=True, multi=False, abort_rate=0.06, decode=(100, 400))
     aborted = [b for p in env.packs if len(p.blocks) > 1 for b in p.blocks if b.aborted]
     assert aborted, "no aborted block in a pack of several"
+
+
+@cocotb.test()
+async def test_pack_close_on_free(dut):
+    env = await run(dut, 31, jobs=120, pack=True, multi=False, abort_rate=0.0, decode=(300, 900), gap=60,
+                    zc_mix=(1, 0, 0, 0), bg2_rate=1.0, harq_slots=4096)
+    assert env.idle_closes >= 5, f"only {env.idle_closes} packs of several closed by a free core alone"
+
+
+@cocotb.test()
+async def test_pack_harq_overlap(dut):
+    env = await run(dut, 41, jobs=200, pack=True, multi=False, abort_rate=0.0, decode=(200, 600),
+                    zc_mix=(1, 0, 0, 0), bg2_rate=1.0, harq_slots=2, harq_rate=0.9, new_rate=0.2)
+    assert env.close_reasons.get("region", 0) >= 10, f"closes {sorted(env.close_reasons.items())}"
+
+
+@cocotb.test()
+async def test_pack_seeds(dut):
+    rng = random.Random(37)
+    for index in range(6):
+        options = dict(jobs=80, pack=True, multi=rng.random() < 0.3, ctrl_rate=rng.choice([0.0, 0.02]),
+                       ready=rng.choice([0.6, 0.9, 1.0]), abort_rate=rng.choice([0.0, 0.02, 0.05]),
+                       close_ready=rng.choice([0.5, 0.9, 1.0]), harq_slots=rng.choice([2, 8, 64]),
+                       decode=rng.choice([(20, 100), (100, 600)]), gap=rng.choice([0, 20, 100]),
+                       zc_mix=rng.choice([(4, 2, 1, 1), (1, 1, 1, 1), (1, 0, 0, 0)]), run=rng.choice([1, 8]))
+        dut._log.info(f"run {index}: {options}")
+        await run(dut, 100 + index, clock=index == 0, **options)
