@@ -438,6 +438,34 @@ module bt_disp
 `ifndef SYNTHESIS
   lane_slot_t last_slot_r;
   rob_t last_rob_r;
+  rob_t oldest_r;
+  logic [ROB_SLOTS-1:0] closed_r;
+  rob_t close_age;
+
+  assign close_age = close_nxt.rob - oldest_r;
+
+  // one close per reorder slot, sent before bt_out returns the slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_r <= '0;
+      closed_r <= '0;
+    end else begin
+      if (i_rob_free_valid) begin
+        oldest_r <= oldest_r + 1'b1;
+        closed_r[oldest_r] <= 1'b0;
+      end
+      if (close_set) closed_r[close_nxt.rob] <= 1'b1;
+    end
+  end
+
+  bt_rob_close_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_set |-> !closed_r[close_nxt.rob]);
+  bt_rob_free_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rob_free_valid |-> closed_r[oldest_r] && !(close_valid_r && close_r.rob == oldest_r));
+  bt_rob_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_set |-> 32'(close_age) < 32'(used_r) + 32'(open_go || skip_go));
 
   always_ff @(posedge i_clk) begin
     if (dispatch_normal) begin

@@ -145,6 +145,11 @@ module bt_disp_done
     |i_done_valid |-> done.core == grant_core);
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(pick) && pick[grant_core]);
+  a_status_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_status_valid |-> i_status_ready);
+  a_wb_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_valid |-> i_wb_ready && o_status_valid);
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
     a_done_own_core :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
