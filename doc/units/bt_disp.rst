@@ -20,6 +20,32 @@ Module             Function
 ``bt_disp_done``   completion arbitration, status and write-back requests, block table
 ================== =========================================================================
 
+State
+-----
+
+==================================== ===================== =====================================
+Register                             Width                 Content
+==================================== ===================== =====================================
+``alloc_r``                          4                     next reorder slot
+``used_r``                           5                     reorder slots in use, one per pack
+``abort_r``                          JOB_SLOTS             abort mask
+``open_r``                           1                     a pack is open
+``pack_rob_r``, ``pack_core_r``,     rob_t, core_t, 1      place of the open pack
+``pack_buffer_r``
+``pack_bg2_r``, ``pack_zc_limit_r``  1, 9                  join test of the open pack
+``pack_log_r``, ``pack_count_r``     pack_log_t,           S as log2, blocks so far
+                                     pack_count_t
+``close_valid_r``, ``close_r``,      1, pack_close_t, 1    pending close, and whether it goes
+``close_core_r``                                           to a core
+``held_r`` and flags (per buffer)    4 x 2 x 4             held, closed, close sent, started
+``blocks_r``, ``released_r``         4 x 2 x pack_count_t  blocks of the buffer's pack, releases
+(per buffer)
+``valid_r``, ``start_r``, ``end_r``  8 x (1 + 34 + 35)     HARQ write regions of the open pack,
+(per lane slot)                                            in 64-byte beats
+``harq_en_r``, ``single_r``          4 x 2 x 8 each        block table, by core, buffer and
+                                                           lane slot
+==================================== ===================== =====================================
+
 Dispatch
 --------
 
