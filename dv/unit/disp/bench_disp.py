@@ -731,7 +731,7 @@ async def test_pack_random(dut):
 @cocotb.test()
 async def test_pack_each_size(dut):
     env = await run(dut, 13, jobs=240, pack=True, multi=False, ready=0.95, abort_rate=0.0, decode=(150, 400),
-                    zc_mix=(3, 3, 3, 1), bg2_rate=1.0, harq_slots=4096, run=12)
+                    zc_mix=(3, 3, 3, 1), bg2_rate=1.0, harq_slots=4096, run=24)
     assert_each(env.sizes, range(4), "packs opened with log2 size")
     assert_each(env.full_sizes, range(4), "full packs with log2 size")
 
