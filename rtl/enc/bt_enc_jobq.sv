@@ -52,34 +52,37 @@ module bt_enc_jobq
     output logic  [JOB_SLOTS-1:0] o_aborted
 );
 
-  logic                     id_avail;
-  job_id_t                  id_next;
-  logic                     id_take;
-  ring_t                    take_ring;
-  logic     [   RIDX_W-1:0] take_index;
-  logic                     drop_valid;
-  job_id_t                  drop_job;
-  logic     [JOB_SLOTS-1:0] live;
-  logic                     abort_valid;
-  job_id_t                  abort_job;
+  logic                 id_avail;
+  job_id_t              id_next;
+  logic                 id_take;
+  ring_t                take_ring;
+  logic    [RIDX_W-1:0] take_index;
+  logic                 drop_valid;
+  job_id_t              drop_job;
+  localparam int unsigned ENC_JOB_W = $clog2(ENC_JOB_SLOTS);
 
-  logic                     fetched_valid;
-  logic                     fetched_ready;
-  fetched_t                 fetched;
+  logic     [ENC_JOB_SLOTS-1:0] live;
+  logic     [ENC_JOB_SLOTS-1:0] aborted;
+  logic                         abort_valid;
+  job_id_t                      abort_job;
 
-  logic                     parsed_valid;
-  logic                     parsed_ready;
-  job_t                     parsed_job;
-  seg_in_t                  parsed_seg;
-  logic                     parsed_err;
+  logic                         fetched_valid;
+  logic                         fetched_ready;
+  fetched_t                     fetched;
 
-  logic                     segmented_valid;
-  logic                     segmented_ready;
-  queued_t                  segmented;
+  logic                         parsed_valid;
+  logic                         parsed_ready;
+  job_t                         parsed_job;
+  seg_in_t                      parsed_seg;
+  logic                         parsed_err;
 
-  logic                     pick_valid;
-  logic                     pick_ready;
-  queued_t                  pick;
+  logic                         segmented_valid;
+  logic                         segmented_ready;
+  queued_t                      segmented;
+
+  logic                         pick_valid;
+  logic                         pick_ready;
+  queued_t                      pick;
 
   bt_jobq_fetch u_fetch (
       .i_clk              (i_clk),
@@ -113,7 +116,9 @@ module bt_enc_jobq
   );
 
   // the header issue completes the job and returns its identifier in the same cycle
-  bt_jobq_ids u_ids (
+  bt_jobq_ids #(
+      .JOB_COUNT(ENC_JOB_SLOTS)
+  ) u_ids (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_take           (id_take),
@@ -168,7 +173,9 @@ module bt_enc_jobq
       .o_queued   (segmented)
   );
 
-  bt_jobq_sched u_sched (
+  bt_jobq_sched #(
+      .JOB_COUNT(ENC_JOB_SLOTS)
+  ) u_sched (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_age_limit (i_age_limit),
@@ -190,7 +197,7 @@ module bt_enc_jobq
       .i_abort_job      (abort_job),
       .i_hdr_issue_valid(i_hdr_issue_valid),
       .i_hdr_issue_job  (i_hdr_issue_job),
-      .o_aborted        (o_aborted),
+      .o_aborted        (aborted),
       .o_tb_req_valid   (o_tb_req_valid),
       .i_tb_req_ready   (i_tb_req_ready),
       .o_tb_req_addr    (o_tb_req_addr),
@@ -200,14 +207,18 @@ module bt_enc_jobq
       .o_job            (o_job)
   );
 
+  // identifiers above the encoder's own count are never issued
+  assign o_aborted = JOB_SLOTS'(aborted);
+
 `ifndef SYNTHESIS
   job_of_live_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_job_valid |-> live[o_job.queued.job.job])
+      o_job_valid |-> 32'(o_job.queued.job.job) < ENC_JOB_SLOTS
+          && live[o_job.queued.job.job[ENC_JOB_W-1:0]])
   else $error("job %0d leaves the queue while not in flight", o_job.queued.job.job);
 
   flags_of_live_ids :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_aborted & ~live) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (aborted & ~live) == '0)
   else $error("aborted flag on a job identifier that is not in flight");
 
   abort_found_is_broadcast :

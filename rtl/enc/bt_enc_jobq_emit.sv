@@ -12,11 +12,11 @@ module bt_enc_jobq_emit
     output logic    o_pick_ready,
 
     // aborted flags per job identifier
-    input  logic                    i_abort_valid,
-    input  job_id_t                 i_abort_job,
-    input  logic                    i_hdr_issue_valid,
-    input  job_id_t                 i_hdr_issue_job,
-    output logic    [JOB_SLOTS-1:0] o_aborted,
+    input  logic                        i_abort_valid,
+    input  job_id_t                     i_abort_job,
+    input  logic                        i_hdr_issue_valid,
+    input  job_id_t                     i_hdr_issue_job,
+    output logic    [ENC_JOB_SLOTS-1:0] o_aborted,
 
     // transport-block reads
     output logic                   o_tb_req_valid,
@@ -32,23 +32,24 @@ module bt_enc_jobq_emit
 
   localparam int unsigned JOB_BITS = $bits(enc_job_t);
   localparam int unsigned COUNT_W = $clog2(ENC_JOB_DEPTH + 1);
+  localparam int unsigned ENC_JOB_W = $clog2(ENC_JOB_SLOTS);
 
-  logic     [ JOB_SLOTS-1:0] aborted_r;
-  logic     [ JOB_SLOTS-1:0] aborted_nxt;
-  logic                      tb_valid_r;
-  addr_t                     tb_addr_r;
-  logic     [TB_BYTES_W-1:0] tb_bytes_r;
+  logic     [ENC_JOB_SLOTS-1:0] aborted_r;
+  logic     [ENC_JOB_SLOTS-1:0] aborted_nxt;
+  logic                         tb_valid_r;
+  addr_t                        tb_addr_r;
+  logic     [   TB_BYTES_W-1:0] tb_bytes_r;
 
-  logic                      read;
-  enc_job_t                  pushed;
-  logic                      queue_ready;
-  logic     [   COUNT_W-1:0] queue_count;
+  logic                         read;
+  enc_job_t                     pushed;
+  logic                         queue_ready;
+  logic     [      COUNT_W-1:0] queue_count;
 
   // aborted flags
   always_comb begin
     aborted_nxt = aborted_r;
-    if (i_abort_valid) aborted_nxt[i_abort_job] = 1'b1;
-    if (i_hdr_issue_valid) aborted_nxt[i_hdr_issue_job] = 1'b0;
+    if (i_abort_valid) aborted_nxt[ENC_JOB_W'(i_abort_job)] = 1'b1;
+    if (i_hdr_issue_valid) aborted_nxt[ENC_JOB_W'(i_hdr_issue_job)] = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -59,7 +60,7 @@ module bt_enc_jobq_emit
   assign o_aborted = aborted_r;
 
   // a job has its read unless it failed its checks or an abort found it while queued
-  assign read = !i_pick.job.desc_err && !aborted_r[i_pick.job.job];
+  assign read = !i_pick.job.desc_err && !aborted_r[ENC_JOB_W'(i_pick.job.job)];
 
   always_comb begin
     pushed.queued = i_pick;

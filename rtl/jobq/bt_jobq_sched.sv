@@ -1,7 +1,10 @@
 module bt_jobq_sched
   import bt_pkg::*;
   import bt_jobq_pkg::*;
-(
+#(
+    parameter  int unsigned JOB_COUNT = JOB_SLOTS,
+    localparam int unsigned ID_W      = $clog2(JOB_COUNT)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -19,7 +22,7 @@ module bt_jobq_sched
 );
 
   localparam int unsigned QUEUES = NUM_RINGS;
-  localparam int unsigned COUNT_W = $clog2(JOB_SLOTS + 1);
+  localparam int unsigned COUNT_W = $clog2(JOB_COUNT + 1);
 
   typedef enum logic [2:0] {
     IDLE,
@@ -29,39 +32,41 @@ module bt_jobq_sched
     DELIVER
   } state_e;
 
-  state_e                             state_r;
-  state_e                             state_nxt;
-  logic    [STAMP_W-1:0]              now_r;
-  logic    [STAMP_W-1:0]              stamp_r        [JOB_SLOTS];
+  typedef logic [ID_W-1:0] id_t;
 
-  logic    [ QUEUES-1:0]              queue_in_ready;
-  logic    [ QUEUES-1:0]              queue_push;
-  logic    [ QUEUES-1:0]              queue_valid;
-  logic    [ QUEUES-1:0]              queue_pop;
-  job_id_t [ QUEUES-1:0]              queue_head;
-  logic    [ QUEUES-1:0][COUNT_W-1:0] queue_count;
+  state_e                            state_r;
+  state_e                            state_nxt;
+  logic   [STAMP_W-1:0]              now_r;
+  logic   [STAMP_W-1:0]              stamp_r        [JOB_COUNT];
 
-  ring_t                              enq_ring;
-  job_id_t                            enq_job;
+  logic   [ QUEUES-1:0]              queue_in_ready;
+  logic   [ QUEUES-1:0]              queue_push;
+  logic   [ QUEUES-1:0]              queue_valid;
+  logic   [ QUEUES-1:0]              queue_pop;
+  id_t    [ QUEUES-1:0]              queue_head;
+  logic   [ QUEUES-1:0][COUNT_W-1:0] queue_count;
+
+  ring_t                             enq_ring;
+  id_t                               enq_job;
 
   // snapshot of the heads and their waits
-  logic    [ QUEUES-1:0]              present_r;
-  job_id_t [ QUEUES-1:0]              head_r;
-  logic    [ QUEUES-1:0][STAMP_W-1:0] head_stamp_r;
-  logic    [ QUEUES-1:0][STAMP_W-1:0] wait_r;
-  logic    [ QUEUES-1:0]              aged_r;
-  logic    [ QUEUES-1:0][ QUEUES-1:0] older_r;
-  logic    [ QUEUES-1:0]              below_top;
-  logic    [ QUEUES-1:0]              candidate;
-  logic    [ QUEUES-1:0]              oldest;
-  ring_t                              choice;
-  ring_t                              choice_r;
-  logic                               any_aged;
+  logic   [ QUEUES-1:0]              present_r;
+  id_t    [ QUEUES-1:0]              head_r;
+  logic   [ QUEUES-1:0][STAMP_W-1:0] head_stamp_r;
+  logic   [ QUEUES-1:0][STAMP_W-1:0] wait_r;
+  logic   [ QUEUES-1:0]              aged_r;
+  logic   [ QUEUES-1:0][ QUEUES-1:0] older_r;
+  logic   [ QUEUES-1:0]              below_top;
+  logic   [ QUEUES-1:0]              candidate;
+  logic   [ QUEUES-1:0]              oldest;
+  ring_t                             choice;
+  ring_t                             choice_r;
+  logic                              any_aged;
 
-  logic                               any_queued;
+  logic                              any_queued;
 
   assign enq_ring = i_enq.job.ring;
-  assign enq_job = i_enq.job.job;
+  assign enq_job = id_t'(i_enq.job.job);
   assign o_enq_ready = queue_in_ready[enq_ring];
   assign any_queued = (queue_valid != '0);
 
@@ -71,8 +76,8 @@ module bt_jobq_sched
     assign queue_pop[queue]  = (state_r == PICK) && (choice == ring_t'(queue));
 
     bt_fifo #(
-        .WIDTH(JOB_W),
-        .DEPTH(JOB_SLOTS)
+        .WIDTH(ID_W),
+        .DEPTH(JOB_COUNT)
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -89,7 +94,7 @@ module bt_jobq_sched
   // parsed jobs by identifier
   bt_ram_1r1w #(
       .WIDTH($bits(queued_t)),
-      .DEPTH(JOB_SLOTS)
+      .DEPTH(JOB_COUNT)
   ) u_jobs (
       .i_clk  (i_clk),
       .i_we   (i_enq_valid && o_enq_ready),
@@ -206,7 +211,7 @@ module bt_jobq_sched
   assign o_pick_valid = (state_r == DELIVER);
 
 `ifndef SYNTHESIS
-  logic [JOB_SLOTS-1:0] queued_r;
+  logic [JOB_COUNT-1:0] queued_r;
   logic [  COUNT_W+1:0] queued_total;
   always_comb begin
     queued_total = '0;
@@ -228,6 +233,11 @@ module bt_jobq_sched
     end
   end
 
+  enqueue_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enq_valid |-> 32'(i_enq.job.job) < JOB_COUNT)
+  else $error("job %0d beyond the queue's count", i_enq.job.job);
+
   enqueue_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enq_valid |-> o_enq_ready)
   else $error("job queue %0d full", enq_ring);
@@ -247,7 +257,7 @@ module bt_jobq_sched
 
   delivered_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pick_valid |-> o_pick.job.job == head_r[choice_r] && o_pick.job.ring == choice_r)
+      o_pick_valid |-> o_pick.job.job == job_id_t'(head_r[choice_r]) && o_pick.job.ring == choice_r)
   else $error("job store returned the wrong job");
 
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_head_check
@@ -258,7 +268,7 @@ module bt_jobq_sched
   end
 
   total_in_queues :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_total <= (COUNT_W + 2)'(JOB_SLOTS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_total <= (COUNT_W + 2)'(JOB_COUNT))
   else $error("more jobs queued than job identifiers");
 `endif
 

@@ -6,7 +6,8 @@ package bt_pkg;
   localparam int unsigned LANES = 384;
   localparam int unsigned HARQ_SLOTS = 256;
   localparam int unsigned ROB_SLOTS = 16;
-  localparam int unsigned JOB_SLOTS = 16;
+  localparam int unsigned JOB_SLOTS = 64;
+  localparam int unsigned ENC_JOB_SLOTS = 16;
   localparam int unsigned MAX_CB = 152;
   localparam int unsigned ADDR_W = 40;
 
@@ -89,7 +90,7 @@ package bt_pkg;
   localparam int unsigned JOB_W = $clog2(JOB_SLOTS);
   localparam int unsigned SLOT_W = $clog2(HARQ_SLOTS);
   localparam int unsigned GEN_W = JOB_W + 1;
-  localparam int unsigned HAZ_ENTRIES = 2 * ROB_SLOTS;
+  localparam int unsigned HAZ_ENTRIES = 64;
   localparam int unsigned HAZ_W = $clog2(HAZ_ENTRIES);
   localparam int unsigned HBEAT_W = $clog2(HARQ_BEATS_MAX + 1);
   localparam int unsigned ROBW_W = $clog2(ROB_WORDS);
