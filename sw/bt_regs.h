@@ -22,6 +22,7 @@
 #define BT_SLOT_RECORD           0x030u
 #define BT_SLOT_CMD              0x034u
 #define BT_CNT_CTRL              0x038u
+#define BT_PACK_CTRL             0x03Cu
 
 #define BT_ID_VALUE              0x42544C44u
 #define BT_VERSION_VALUE         0x00010000u
@@ -75,7 +76,7 @@
 #define BT_SLOT_INFO_STATE_SHIFT 0u
 #define BT_SLOT_INFO_STATE_MASK  0x00000003u
 #define BT_SLOT_INFO_GEN_SHIFT   8u
-#define BT_SLOT_INFO_GEN_MASK    0x00001F00u
+#define BT_SLOT_INFO_GEN_MASK    0x00007F00u
 #define BT_SLOT_INFO_VALID_SHIFT 16u
 #define BT_SLOT_INFO_VALID_MASK  0x00010000u
 
@@ -95,11 +96,18 @@
 #define BT_CNT_CTRL_CLEAR_SHIFT  0u
 #define BT_CNT_CTRL_CLEAR_MASK   0x00000001u
 
+#define BT_PACK_CTRL_ENABLE_SHIFT  0u
+#define BT_PACK_CTRL_ENABLE_MASK   0x00000001u
+#define BT_PACK_CTRL_MAX_LOG_SHIFT 4u
+#define BT_PACK_CTRL_MAX_LOG_MASK  0x00000030u
+#define BT_PACK_CTRL_RESET         0x00000031u
+
 /* per-core counters */
 #define BT_CORE_BASE(core)       (0x080u + 0x10u * (core))
 #define BT_BUSY_CYCLES(core)     (BT_CORE_BASE(core) + 0x0u)
 #define BT_ITERATIONS(core)      (BT_CORE_BASE(core) + 0x4u)
 #define BT_BLOCKS(core)          (BT_CORE_BASE(core) + 0x8u)
+#define BT_PACKS(core)           (BT_CORE_BASE(core) + 0xCu)
 
 /* per-ring registers */
 #define BT_RING_BASE(ring)       (0x100u + 0x40u * (ring))

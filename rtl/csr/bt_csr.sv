@@ -71,6 +71,11 @@ module bt_csr
     input logic [NUM_CORES-1:0] i_core_busy,
     input logic [NUM_CORES-1:0] i_core_iter_pulse,
     input logic [NUM_CORES-1:0] i_core_block_pulse,
+    input logic [NUM_CORES-1:0] i_pack_start,
+
+    // packing, to the dispatcher
+    output logic      o_pack_enable,
+    output pack_log_t o_pack_max_log,
 
     output logic o_irq
 );
@@ -107,6 +112,8 @@ module bt_csr
   slot_t slot_sel_r;
   logic slot_clear_r;
   logic harq_err_clear;
+  logic pack_enable_r;
+  pack_log_t pack_max_log_r;
 
   logic [NUM_RINGS-1:0] ring_done;
   logic [NUM_RINGS-1:0] ring_wr_err;
@@ -166,7 +173,23 @@ module bt_csr
     global_image = '0;
     global_image[REG_HARQ_ERR[5:2]] = {16'd0, harq_err_slot_r, 7'd0, harq_err_seen_r};
     global_image[REG_SLOT_SEL[5:2]] = 32'(slot_sel_r);
+    global_image[REG_PACK_CTRL[5:2]] = (32'(pack_max_log_r) << PACK_MAX_LSB)
+        | (32'(pack_enable_r) << PACK_ENABLE_BIT);
   end
+
+  // packing control, read by the dispatcher when a pack opens
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pack_enable_r  <= PACK_ENABLE_RESET;
+      pack_max_log_r <= PACK_MAX_RESET;
+    end else if (global_write && offset_r == REG_PACK_CTRL) begin
+      pack_enable_r  <= merged[PACK_ENABLE_BIT];
+      pack_max_log_r <= merged[PACK_MAX_LSB+:PACK_LOG_W];
+    end
+  end
+
+  assign o_pack_enable  = pack_enable_r;
+  assign o_pack_max_log = pack_max_log_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,7 +205,10 @@ module bt_csr
   // otherwise see the old slot.
   always_comb begin
     slot_rdata = '0;
-    if (info_read_r) slot_rdata = {15'd0, i_slot_rec_valid, 3'd0, i_slot_gen, 6'd0, i_slot_state};
+    if (info_read_r) begin
+      slot_rdata = (32'(i_slot_rec_valid) << SLOT_INFO_VALID_BIT)
+          | (32'(i_slot_gen) << SLOT_INFO_GEN_LSB) | 32'(i_slot_state);
+    end
     if (record_read_r) slot_rdata = {1'b0, i_slot_rec_ncb, 8'd0, i_slot_rec_c};
   end
 
@@ -241,6 +267,7 @@ module bt_csr
       .i_busy(i_core_busy),
       .i_iter_pulse(i_core_iter_pulse),
       .i_block_pulse(i_core_block_pulse),
+      .i_pack_pulse(i_pack_start),
       .i_core(offset[CNT_STRIDE_W+CORE_W-1:CNT_STRIDE_W]),
       .i_reg(offset[3:2]),
       .o_rdata(count_rdata)

@@ -1,7 +1,9 @@
 module bt_csr_count
   import bt_pkg::*;
 #(
-    parameter int unsigned CORES = NUM_CORES
+    parameter int unsigned CORES = NUM_CORES,
+    // the decoder counts packs in a fourth word, the encoder has none
+    parameter bit          PACKS = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -10,6 +12,10 @@ module bt_csr_count
     input logic [CORES-1:0] i_busy,
     input logic [CORES-1:0] i_iter_pulse,
     input logic [CORES-1:0] i_block_pulse,
+    // left open by a unit without packs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [CORES-1:0] i_pack_pulse,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  core_t        i_core,
     input  logic  [ 1:0] i_reg,
@@ -21,6 +27,7 @@ module bt_csr_count
   logic [31:0] busy_r[CORES];
   logic [31:0] iter_r[CORES];
   logic [31:0] block_r[CORES];
+  logic [31:0] pack_count[CORES];
   logic clear_r;
 
   // The clear is registered to keep the APB decode off the counters. A counter then restarts
@@ -53,6 +60,30 @@ module bt_csr_count
     end
   end
 
+  // packs started
+  if (PACKS) begin : g_packs
+    logic [31:0] pack_r[CORES];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int core = 0; core < CORES; core++) pack_r[core] <= '0;
+      end else begin
+        for (int core = 0; core < CORES; core++) begin
+          if (clear_r) pack_r[core] <= 32'(i_pack_pulse[core]);
+          else if (i_pack_pulse[core]) pack_r[core] <= pack_r[core] + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int core = 0; core < CORES; core++) pack_count[core] = pack_r[core];
+    end
+  end else begin : g_no_packs
+    always_comb begin
+      for (int core = 0; core < CORES; core++) pack_count[core] = '0;
+    end
+  end
+
   // Read data are taken in the setup phase, which can fall in the cycle of clear_r. The
   // counters read 0 then, as they would after an immediate clear.
   always_comb begin
@@ -63,7 +94,7 @@ module bt_csr_count
           2'd0: o_rdata = busy_r[core];
           2'd1: o_rdata = iter_r[core];
           2'd2: o_rdata = block_r[core];
-          default: o_rdata = '0;
+          default: o_rdata = pack_count[core];
         endcase
       end
     end

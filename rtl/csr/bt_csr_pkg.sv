@@ -18,11 +18,12 @@ package bt_csr_pkg;
   localparam logic [11:0] REG_SLOT_RECORD = 12'h030;
   localparam logic [11:0] REG_SLOT_CMD = 12'h034;
   localparam logic [11:0] REG_CNT_CTRL = 12'h038;
+  localparam logic [11:0] REG_PACK_CTRL = 12'h03C;
 
   // per-core counters at 0x080 + 0x10 * core
   localparam logic [11:0] CNT_BASE = 12'h080;
   localparam int unsigned CNT_STRIDE_W = 4;
-  localparam int unsigned CNT_REGS = 3;
+  localparam int unsigned CNT_REGS = 4;
 
   // per-ring registers at 0x100 + 0x40 * ring, word index within the ring
   localparam logic [11:0] RING_BASE = 12'h100;
@@ -48,6 +49,16 @@ package bt_csr_pkg;
   localparam logic [31:0] ID_VALUE = 32'h4254_4C44;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [31:0] AGE_LIMIT_RESET = 32'd4096;
+
+  // PACK_CTRL fields
+  localparam int unsigned PACK_ENABLE_BIT = 0;
+  localparam int unsigned PACK_MAX_LSB = 4;
+  localparam logic PACK_ENABLE_RESET = 1'b1;
+  localparam pack_log_t PACK_MAX_RESET = pack_log_t'(PACK_W);
+
+  // SLOT_INFO fields
+  localparam int unsigned SLOT_INFO_GEN_LSB = 8;
+  localparam int unsigned SLOT_INFO_VALID_BIT = 16;
 
   // interrupt status bits
   localparam int unsigned IRQ_DONE_LSB = 0;

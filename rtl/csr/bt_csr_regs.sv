@@ -5,10 +5,11 @@ module bt_csr_regs
     parameter logic [31:0] ID = ID_VALUE,
     parameter logic [31:0] VERSION = VERSION_VALUE,
     // one bit per mapped word of 0x000 to 0x03C
-    parameter logic [15:0] GLOBAL_MAP = 16'h7FFF,
+    parameter logic [15:0] GLOBAL_MAP = 16'hFFFF,
     parameter int unsigned IRQ_BITS = IRQ_W,
-    // counter groups of three words at 0x080 + 0x10 * group
+    // counter groups at 0x080 + 0x10 * group, of CNT_WORDS words each
     parameter int unsigned CNT_GROUPS = NUM_CORES,
+    parameter int unsigned CNT_WORDS = CNT_REGS,
     localparam int unsigned GLOBAL_REGS = 1 << (RING_STRIDE_W - 2)
 ) (
     input logic i_clk,
@@ -110,7 +111,7 @@ module bt_csr_regs
   assign global_hit = i_apb_paddr[APB_ADDR_W-1:6] == '0 && GLOBAL_MAP[offset[5:2]];
   assign count_hit = i_apb_paddr[APB_ADDR_W-1:CNT_WINDOW_W] == 10'(CNT_BASE >> CNT_WINDOW_W)
       && 32'(i_apb_paddr[CNT_STRIDE_W+CNT_GROUP_W-1:CNT_STRIDE_W]) < CNT_GROUPS
-      && i_apb_paddr[3:2] != 2'(CNT_REGS);
+      && 32'(i_apb_paddr[3:2]) < CNT_WORDS;
   assign ring_hit = i_apb_paddr[APB_ADDR_W-1:8] == 8'(RING_BASE >> 8)
       && i_apb_paddr[RING_STRIDE_W-1:2] < RING_REG_W'(RING_REGS);
   assign mapped = offset[1:0] == '0 && (global_hit || count_hit || ring_hit);

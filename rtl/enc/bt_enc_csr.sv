@@ -109,7 +109,8 @@ module bt_enc_csr
       .VERSION   (ENC_VERSION_VALUE),
       .GLOBAL_MAP(ENC_GLOBAL_MAP),
       .IRQ_BITS  (ENC_IRQ_W),
-      .CNT_GROUPS(1)
+      .CNT_GROUPS(1),
+      .CNT_WORDS (ENC_CNT_REGS)
   ) regs (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -155,7 +156,8 @@ module bt_enc_csr
 
   // busy cycles, jobs and blocks in the first counter group
   bt_csr_count #(
-      .CORES(1)
+      .CORES(1),
+      .PACKS(1'b0)
   ) count (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -163,6 +165,7 @@ module bt_enc_csr
       .i_busy       (i_busy),
       .i_iter_pulse (i_job_pulse),
       .i_block_pulse(i_block_pulse),
+      .i_pack_pulse (1'b0),
       .i_core       ('0),
       .i_reg        (offset[3:2]),
       .o_rdata      (count_rdata)

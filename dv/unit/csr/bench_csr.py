@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 
 from env import csr_bench
@@ -25,9 +27,10 @@ GLOBAL = {
     "SLOT_RECORD": (0x030, "RO", 0, 0),
     "SLOT_CMD": (0x034, "WO", 0, 0),
     "CNT_CTRL": (0x038, "WO", 0, 0),
+    "PACK_CTRL": (0x03C, "RW", 0x31, 0x31),
 }
-COUNTERS = ("BUSY_CYCLES", "ITERATIONS", "BLOCKS")
-UNMAPPED = (0x03C, 0x040, 0x07C, 0x08C, 0x0BC, 0x0C0, 0x0FC, 0x12C, 0x13C, 0x1EC, 0x200, 0x400, 0x8000, 0xFFFC,
+COUNTERS = ("BUSY_CYCLES", "ITERATIONS", "BLOCKS", "PACKS")
+UNMAPPED = (0x040, 0x07C, 0x0C0, 0x0FC, 0x12C, 0x13C, 0x1EC, 0x200, 0x400, 0x8000, 0xFFFC,
             0x001, 0x00A, 0x103)
 SLOT_INPUTS = ("slot_state", "slot_gen", "slot_rec_valid", "slot_rec_c", "slot_rec_ncb", "harq_err_slot")
 
@@ -53,14 +56,16 @@ class DecoderPeer(csr_bench.Peer):
         self.busy = 0
         self.iter_pulse = 0
         self.block_pulse = 0
+        self.pack_start = 0
 
     def zero_counts(self):
-        return [[0] * 3 for _ in range(NUM_CORES)]
+        return [[0] * len(COUNTERS) for _ in range(NUM_CORES)]
 
     def drive_counters(self):
         self.dut.core_busy.value = self.busy
         self.dut.core_iter_pulse.value = self.iter_pulse
         self.dut.core_block_pulse.value = self.block_pulse
+        self.dut.core_pack_start.value = self.pack_start
 
     def sample_unit(self):
         dut = self.dut
@@ -70,9 +75,10 @@ class DecoderPeer(csr_bench.Peer):
 
     def count(self):
         dut = self.dut
-        pulses = (int(dut.core_busy.value), int(dut.core_iter_pulse.value), int(dut.core_block_pulse.value))
+        pulses = (int(dut.core_busy.value), int(dut.core_iter_pulse.value), int(dut.core_block_pulse.value),
+                  int(dut.core_pack_start.value))
         for core in range(NUM_CORES):
-            for index in range(3):
+            for index in range(len(COUNTERS)):
                 self.counts[core][index] += (pulses[index] >> core) & 1
 
     def after_edge(self):
@@ -151,6 +157,14 @@ async def test_access_types(dut):
     await wait_cycles(dut, 2)
     if [slot for _, slot in peer.slot_clears] != [0x33]:
         errors.append(f"slot clears {peer.slot_clears}")
+
+    # the generation fills bits 14:8
+    peer.slots[0x34] = (1, 0x7F, 0, 0, 0)
+    await apb.write(reg("SLOT_SEL"), 0x34)
+    await wait_cycles(dut, 2)
+    got = await read(apb, reg("SLOT_INFO"))
+    if got != (0x7F << 8) | 1:
+        errors.append(f"SLOT_INFO {got:#x} for generation 0x7f")
     finish(peer, errors)
 
 
@@ -237,7 +251,8 @@ async def test_counters(dut):
     peer.busy = 0
     peer.iter_pulse = 0
     await wait_cycles(dut, 3)
-    values = [[await read(apb, counter_addr(core, index)) for index in range(3)] for core in range(NUM_CORES)]
+    values = [[await read(apb, counter_addr(core, index)) for index in range(len(COUNTERS))]
+              for core in range(NUM_CORES)]
     if values != peer.counts or values[0][0] < 9:
         errors.append(f"counters {values}, expected {peer.counts}")
 
@@ -251,6 +266,86 @@ async def test_counters(dut):
         errors.append(f"BLOCKS {after} after a clear under counting, expected {peer.counts[3][2]}")
     if await read(apb, counter_addr(0, 0)):
         errors.append("clear missed BUSY_CYCLES")
+    finish(peer, errors)
+
+
+def pack_fields(value):
+    """PACK_CTRL as the interface chapter gives it: enable in bit 0, log2 of the most slots in 5:4."""
+    return value & 1, (value >> 4) & 3
+
+
+@cocotb.test()
+async def test_pack_ctrl(dut):
+    apb, peer = await start(dut)
+    errors = []
+    if (int(dut.pack_enable.value), int(dut.pack_max_log.value)) != (1, 3):
+        errors.append("packing outputs not at enable 1, 8 slots after reset")
+    if await read(apb, reg("PACK_CTRL")) != 0x31:
+        errors.append("PACK_CTRL not 0x31 after reset")
+
+    # every field value, with the reserved bits set in the write
+    for value in (0x00, 0x01, 0x10, 0x21, 0x30, 0x31, 0xFFFF_FFCE, 0xFFFF_FFFF):
+        await apb.write(reg("PACK_CTRL"), value)
+        await wait_cycles(dut, 1)
+        enable, max_log = pack_fields(value)
+        got = await read(apb, reg("PACK_CTRL"))
+        if got != (max_log << 4) | enable:
+            errors.append(f"PACK_CTRL wrote {value:#x}, read {got:#x}")
+        outputs = (int(dut.pack_enable.value), int(dut.pack_max_log.value))
+        if outputs != (enable, max_log):
+            errors.append(f"PACK_CTRL {value:#x}: outputs {outputs}, expected {(enable, max_log)}")
+
+    # a write with byte 0 off leaves both fields
+    await apb.write(reg("PACK_CTRL"), 0x20)
+    await apb.write(reg("PACK_CTRL"), 0x31, strb=0b1110)
+    if await read(apb, reg("PACK_CTRL")) != 0x20:
+        errors.append("PACK_CTRL took a write without its byte strobe")
+
+    # a counter clear leaves it
+    await apb.write(reg("CNT_CTRL"), 1)
+    if await read(apb, reg("PACK_CTRL")) != 0x20:
+        errors.append("PACK_CTRL changed by a counter clear")
+    finish(peer, errors)
+
+
+@cocotb.test()
+async def test_pack_counters(dut):
+    apb, peer = await start(dut)
+    errors = []
+    rng = random.Random(11)
+
+    # random pulses on every counter input, counted by the peer
+    for _ in range(40):
+        peer.busy = rng.randrange(16)
+        peer.iter_pulse = rng.randrange(16)
+        peer.block_pulse = rng.randrange(16)
+        peer.pack_start = rng.randrange(16)
+        await wait_cycles(dut, rng.randrange(1, 4))
+    peer.busy = peer.iter_pulse = peer.block_pulse = peer.pack_start = 0
+    await wait_cycles(dut, 3)
+    values = [[await read(apb, counter_addr(core, index)) for index in range(len(COUNTERS))]
+              for core in range(NUM_CORES)]
+    if values != peer.counts:
+        errors.append(f"counters {values}, expected {peer.counts}")
+    if min(row[3] for row in values) == 0:
+        errors.append("a PACKS counter never counted")
+
+    # a clear in the cycle of a pack start wins, and the next start counts from 0
+    peer.pack_start = 0b0110
+    await apb.write(reg("CNT_CTRL"), 1)
+    peer.pack_start = 0
+    await wait_cycles(dut, 2)
+    for core in range(NUM_CORES):
+        got = await read(apb, counter_addr(core, 3))
+        if got != peer.counts[core][3]:
+            errors.append(f"core {core} PACKS {got} after a clear, expected {peer.counts[core][3]}")
+    peer.pack_start = 0b1001
+    await wait_cycles(dut, 1)
+    peer.pack_start = 0
+    await wait_cycles(dut, 2)
+    got = [await read(apb, counter_addr(core, 3)) for core in range(NUM_CORES)]
+    if got != [row[3] for row in peer.counts] or got[0] != 1 or got[3] != 1:
+        errors.append(f"PACKS {got} after one start on cores 0 and 3, expected {[row[3] for row in peer.counts]}")
     finish(peer, errors)
 
 

@@ -59,6 +59,10 @@ module tb_bt_csr
     input logic [NUM_CORES-1:0] core_busy,
     input logic [NUM_CORES-1:0] core_iter_pulse,
     input logic [NUM_CORES-1:0] core_block_pulse,
+    input logic [NUM_CORES-1:0] core_pack_start,
+
+    output logic      pack_enable,
+    output pack_log_t pack_max_log,
 
     output logic irq
 );
@@ -123,6 +127,9 @@ module tb_bt_csr
       .i_core_busy(core_busy),
       .i_core_iter_pulse(core_iter_pulse),
       .i_core_block_pulse(core_block_pulse),
+      .i_pack_start(core_pack_start),
+      .o_pack_enable(pack_enable),
+      .o_pack_max_log(pack_max_log),
       .o_irq(irq)
   );
 

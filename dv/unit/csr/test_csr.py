@@ -9,7 +9,7 @@ if str(HERE) not in sys.path:
 
 
 def test_csr():
-    run_unit_bench("csr", HERE, 11)
+    run_unit_bench("csr", HERE, 13)
 
 
 # register fields of the interface chapter, as (macro prefix, mask)
@@ -30,12 +30,14 @@ FIELDS = {
     "BT_ABORT_STATUS_DONE": 0x4,
     "BT_SLOT_SEL": 0xFF,
     "BT_SLOT_INFO_STATE": 0x3,
-    "BT_SLOT_INFO_GEN": 0x1F00,
+    "BT_SLOT_INFO_GEN": 0x7F00,
     "BT_SLOT_INFO_VALID": 0x10000,
     "BT_SLOT_RECORD_C": 0xFF,
     "BT_SLOT_RECORD_NCB": 0x7FFF0000,
     "BT_SLOT_CMD_CLEAR": 0x1,
     "BT_CNT_CTRL_CLEAR": 0x1,
+    "BT_PACK_CTRL_ENABLE": 0x1,
+    "BT_PACK_CTRL_MAX_LOG": 0x30,
     "BT_RING_BASE_LO": 0xFFFFFFC0,
     "BT_RING_BASE_HI": 0xFF,
     "BT_RING_SIZE": 0xFFFF,
@@ -74,7 +76,7 @@ def test_register_header(tmp_path):
             lines.append(f'printf("{macro}({ring}) %u\\n", (unsigned){macro}({ring}));')
             expect[f"{macro}({ring})"] = 0x100 + 0x40 * ring + offset
     for core in range(4):
-        for index, name in enumerate(("BUSY_CYCLES", "ITERATIONS", "BLOCKS")):
+        for index, name in enumerate(("BUSY_CYCLES", "ITERATIONS", "BLOCKS", "PACKS")):
             lines.append(f'printf("BT_{name}({core}) %u\\n", (unsigned)BT_{name}({core}));')
             expect[f"BT_{name}({core})"] = 0x080 + 0x10 * core + 4 * index
     for prefix, mask in FIELDS.items():

@@ -42,12 +42,14 @@ FIELDS = {
     ("ABORT_STATUS", "2"): "BT_ABORT_STATUS_DONE",
     ("SLOT_SEL", "7:0"): "BT_SLOT_SEL",
     ("SLOT_INFO", "1:0"): "BT_SLOT_INFO_STATE",
-    ("SLOT_INFO", "12:8"): "BT_SLOT_INFO_GEN",
+    ("SLOT_INFO", "14:8"): "BT_SLOT_INFO_GEN",
     ("SLOT_INFO", "16"): "BT_SLOT_INFO_VALID",
     ("SLOT_RECORD", "7:0"): "BT_SLOT_RECORD_C",
     ("SLOT_RECORD", "30:16"): "BT_SLOT_RECORD_NCB",
     ("SLOT_CMD", "0"): "BT_SLOT_CMD_CLEAR",
     ("CNT_CTRL", "0"): "BT_CNT_CTRL_CLEAR",
+    ("PACK_CTRL", "0"): "BT_PACK_CTRL_ENABLE",
+    ("PACK_CTRL", "5:4"): "BT_PACK_CTRL_MAX_LOG",
     ("RING_BASE_LO", "31:6"): "BT_RING_BASE_LO",
     ("RING_BASE_HI", "7:0"): "BT_RING_BASE_HI",
     ("RING_SIZE", "15:0"): "BT_RING_SIZE",
@@ -146,6 +148,7 @@ def test_header_matches_register_tables():
 
 @pytest.mark.parametrize("core", range(4))
 def test_core_counter_stride(core):
-    values = header_values([f"BT_BUSY_CYCLES({core})", f"BT_BLOCKS({core})"])
+    values = header_values([f"BT_BUSY_CYCLES({core})", f"BT_BLOCKS({core})", f"BT_PACKS({core})"])
     assert values[f"BT_BUSY_CYCLES({core})"] == 0x080 + 0x10 * core
     assert values[f"BT_BLOCKS({core})"] == 0x088 + 0x10 * core
+    assert values[f"BT_PACKS({core})"] == 0x08C + 0x10 * core
