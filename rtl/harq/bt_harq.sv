@@ -25,29 +25,31 @@ module bt_harq
     output logic      o_fill_last,
 
     output logic       o_flags_valid,
-    output rob_t       o_flags_rob,
+    output blkid_t     o_flags_blk,
     output blk_flags_t o_flags,
 
     output logic    o_gen_valid,
     output job_id_t o_gen_job,
     output gen_t    o_gen,
 
-    input  logic  i_wb_valid,
-    output logic  o_wb_ready,
-    input  rob_t  i_wb_rob,
-    input  core_t i_wb_core,
-    input  logic  i_wb_buffer,
-    input  logic  i_wb_cancel,
-    input  logic  i_wb_aborted,
+    input  logic   i_wb_valid,
+    output logic   o_wb_ready,
+    input  blkid_t i_wb_blk,
+    input  core_t  i_wb_core,
+    input  logic   i_wb_buffer,
+    input  logic   i_wb_cancel,
+    input  logic   i_wb_aborted,
 
-    output logic      [NUM_CORES-1:0] o_wbrd_start_valid,
-    input  logic      [NUM_CORES-1:0] i_wbrd_start_ready,
-    output logic                      o_wbrd_start_buffer,
-    output logic      [  HBEAT_W-1:0] o_wbrd_start_beats,
-    input  logic      [NUM_CORES-1:0] i_wbrd_valid,
-    output logic      [NUM_CORES-1:0] o_wbrd_ready,
-    input  pos_beat_t [NUM_CORES-1:0] i_wbrd_data,
-    input  logic      [NUM_CORES-1:0] i_wbrd_last,
+    output logic       [NUM_CORES-1:0] o_wbrd_start_valid,
+    input  logic       [NUM_CORES-1:0] i_wbrd_start_ready,
+    output logic                       o_wbrd_start_buffer,
+    output logic       [  HBEAT_W-1:0] o_wbrd_start_beats,
+    output lane_slot_t                 o_wbrd_start_slot,
+    output pack_log_t                  o_wbrd_start_slots_log,
+    input  logic       [NUM_CORES-1:0] i_wbrd_valid,
+    output logic       [NUM_CORES-1:0] o_wbrd_ready,
+    input  pos_beat_t  [NUM_CORES-1:0] i_wbrd_data,
+    input  logic       [NUM_CORES-1:0] i_wbrd_last,
 
     output logic  o_release_valid,
     output core_t o_release_core,
@@ -57,9 +59,9 @@ module bt_harq
     input job_id_t i_jobend_job,
     input logic    i_jobend_pass,
 
-    input logic                 i_abort_valid,
-    input job_id_t              i_abort_job,
-    input logic [JOB_SLOTS-1:0] i_abort_mask,
+    input logic                    i_abort_valid,
+    input job_id_t                 i_abort_job,
+    input logic    [JOB_SLOTS-1:0] i_abort_mask,
 
     input  slot_t                   i_slot_sel,
     output slot_state_e             o_slot_state,
@@ -106,7 +108,9 @@ module bt_harq
 
   localparam int unsigned STAGE_DEPTH = ROB_SLOTS + 2;
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
-  localparam int unsigned BLOCKS_W = $clog2(ROB_SLOTS + 1);
+  localparam int unsigned BLOCKS_W = $clog2(STAGE_DEPTH + 2);
+  localparam int unsigned ROOM_W = $clog2(HAZ_ENTRIES + 1);
+  localparam int unsigned BLOCK_IDS = ROB_SLOTS * PACK_SLOTS;
   localparam int unsigned JOBEND_DEPTH = 4;
   localparam int unsigned CLEAR_DEPTH = 4;
 
@@ -126,16 +130,27 @@ module bt_harq
   logic alloc_valid_r;
   stage_cmd_t alloc_cmd_r;
   unit_end_t alloc_end_r;
+  pack_log_t alloc_slots_log_r;
   stage_cmd_t blk_cmd;
 
-  logic [ROB_SLOTS-1:0] read_active;
-  logic [ROB_SLOTS-1:0] write_active;
-  logic [ROB_SLOTS-1:0] read_blocked;
-  logic [ROB_SLOTS-1:0] write_blocked;
-  logic [ROB_SLOTS-1:0] read_retire_stage;
-  logic [ROB_SLOTS-1:0] read_retire_data;
-  logic [ROB_SLOTS-1:0] write_retire;
+  logic [HAZ_ENTRIES-1:0] read_active;
+  logic [HAZ_ENTRIES-1:0] write_active;
+  logic [HAZ_ENTRIES-1:0] blocked;
+  logic [HAZ_ENTRIES-1:0] read_retire_stage;
+  logic [HAZ_ENTRIES-1:0] read_retire_data;
+  logic [HAZ_ENTRIES-1:0] read_retire;
+  logic [HAZ_ENTRIES-1:0] write_retire;
   logic sweeping;
+
+  // entries of the table, reserved at acceptance and counted back at retire
+  logic [ROOM_W-1:0] room_r;
+  logic [1:0] blk_entries;
+  logic [1:0] retired;
+  haz_t alloc_read_entry;
+  haz_t alloc_write_entry;
+  stage_cmd_t alloc_stage;
+  haz_t [BLOCK_IDS-1:0] blk_write_entry_r;
+  haz_t wb_entry;
 
   // read stage
   logic [STAGE_COUNT_W-1:0] stage_count;
@@ -206,7 +221,7 @@ module bt_harq
   // block fields, fillers from K' - 2Zc to K - 2Zc
   always_comb begin
     blk_cmd = '0;
-    blk_cmd.rob = i_blk.rob;
+    blk_cmd.blk = '{rob: i_blk.rob, lane_slot: i_blk.pack.lane_slot};
     blk_cmd.core = i_blk.core;
     blk_cmd.job = i_blk.task_info.job.job;
     blk_cmd.slot = i_blk.task_info.job.slot;
@@ -224,10 +239,22 @@ module bt_harq
         : pos_t'({i_blk.task_info.job.zc, 4'b0}) + pos_t'({i_blk.task_info.job.zc, 2'b0});
   end
 
-  // a HARQ block needs its write entry free, which a slow write-back can still hold
+  // a HARQ block takes a write entry, and a read entry as well unless it is new data
+  assign blk_entries = {1'b0, blk_cmd.harq_en} + {1'b0, blk_cmd.harq_read};
   assign o_blk_ready = !sweeping && stage_count < STAGE_COUNT_W'(STAGE_DEPTH - 1)
-      && !(i_blk.task_info.job.harq_en && (write_active[i_blk.rob] || read_active[i_blk.rob]));
+      && room_r >= ROOM_W'(blk_entries);
   assign accept = i_blk_valid && o_blk_ready;
+
+  // at most one read retire of each kind and one write retire per cycle
+  assign retired = 2'(|read_retire_stage) + 2'(|read_retire_data) + 2'(|write_retire);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_r <= ROOM_W'(HAZ_ENTRIES);
+    end else begin
+      room_r <= room_r - (accept ? ROOM_W'(blk_entries) : '0) + ROOM_W'(retired);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,25 +269,42 @@ module bt_harq
     if (accept) begin
       alloc_cmd_r <= blk_cmd;
       alloc_end_r <= {1'b0, blk_cmd.start} + unit_end_t'(blk_cmd.beats);
+      alloc_slots_log_r <= i_blk.pack.slots_log;
     end
   end
+
+  assign read_retire = read_retire_stage | read_retire_data;
 
   bt_harq_haz hazards (
       .i_clk,
       .i_rst_n,
-      .i_alloc_valid  (alloc_valid_r && alloc_cmd_r.harq_en),
-      .i_alloc_rob    (alloc_cmd_r.rob),
-      .i_alloc_read   (alloc_cmd_r.harq_read),
-      .i_alloc_write  (alloc_cmd_r.harq_en),
-      .i_alloc_start  (alloc_cmd_r.start),
-      .i_alloc_end    (alloc_end_r),
-      .i_read_retire  (read_retire_stage | read_retire_data),
-      .i_write_retire (write_retire),
-      .o_read_active  (read_active),
-      .o_write_active (write_active),
-      .o_read_blocked (read_blocked),
-      .o_write_blocked(write_blocked)
+      .i_alloc_valid      (alloc_valid_r && alloc_cmd_r.harq_en),
+      .i_alloc_read       (alloc_cmd_r.harq_read),
+      .i_alloc_write      (alloc_cmd_r.harq_en),
+      .i_alloc_start      (alloc_cmd_r.start),
+      .i_alloc_end        (alloc_end_r),
+      .o_alloc_read_entry (alloc_read_entry),
+      .o_alloc_write_entry(alloc_write_entry),
+      .i_read_retire      (read_retire),
+      .i_write_retire     (write_retire),
+      .o_read_active      (read_active),
+      .o_write_active     (write_active),
+      .o_blocked          (blocked)
   );
+
+  always_comb begin
+    alloc_stage = alloc_cmd_r;
+    alloc_stage.read_entry = alloc_read_entry;
+    alloc_stage.write_entry = alloc_write_entry;
+  end
+
+  // write entry of each block in flight, for its write-back request
+  always_ff @(posedge i_clk) begin
+    if (alloc_valid_r && alloc_cmd_r.harq_en)
+      blk_write_entry_r[alloc_cmd_r.blk] <= alloc_write_entry;
+  end
+
+  assign wb_entry = blk_write_entry_r[i_wb_blk];
 
   bt_fifo #(
       .WIDTH($bits(stage_cmd_t)),
@@ -273,7 +317,7 @@ module bt_harq
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .i_data (alloc_cmd_r),
+      .i_data (alloc_stage),
       .o_valid(stage_valid),
       .i_ready(stage_pop),
       .o_data (stage_cmd),
@@ -286,7 +330,7 @@ module bt_harq
       && (stage_cmd.first || (!stage_cmd.new_data && !stage_restarted));
   assign needs_order = stage_cmd.harq_read && (stage_cmd.first || !stage_restarted);
   assign stage_op_valid = stage_valid && stage_state_r == STAGE_IDLE && needs_op
-      && !(needs_order && read_blocked[stage_cmd.rob]) && comb_push_ready && read_push_ready;
+      && !(needs_order && blocked[stage_cmd.read_entry]) && comb_push_ready && read_push_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -313,7 +357,7 @@ module bt_harq
 
   always_comb begin
     stage_comb = '0;
-    stage_comb.rob = stage_cmd.rob;
+    stage_comb.blk = stage_cmd.blk;
     stage_comb.core = stage_cmd.core;
     stage_comb.job = stage_cmd.job;
     stage_comb.harq_en = stage_cmd.harq_en;
@@ -324,7 +368,7 @@ module bt_harq
     stage_comb.ncb = stage_cmd.ncb;
     stage_comb.filler_start = stage_cmd.filler_start;
     stage_comb.filler_end = stage_cmd.filler_end;
-    stage_read = '{rob: stage_cmd.rob, start: stage_cmd.start, beats: stage_cmd.beats};
+    stage_read = '{entry: stage_cmd.read_entry, start: stage_cmd.start, beats: stage_cmd.beats};
   end
 
   assign stage_read_valid = stage_pop && stage_comb.combine;
@@ -372,7 +416,7 @@ module bt_harq
     end else begin
       read_retire_stage <= '0;
       if (stage_pop && stage_cmd.harq_read && !stage_comb.combine) begin
-        read_retire_stage[stage_cmd.rob] <= 1'b1;
+        read_retire_stage[stage_cmd.read_entry] <= 1'b1;
       end
       o_gen_valid <= stage_pop && stage_cmd.harq_en && stage_cmd.first;
     end
@@ -612,7 +656,7 @@ module bt_harq
       .o_fill_data,
       .o_fill_last,
       .o_flags_valid,
-      .o_flags_rob,
+      .o_flags_blk,
       .o_flags,
       .o_invalid_valid(comb_invalid_valid),
       .o_invalid_job  (comb_invalid_job)
@@ -622,20 +666,22 @@ module bt_harq
   bt_harq_wb writes (
       .i_clk,
       .i_rst_n,
-      .i_alloc_valid (alloc_valid_r && alloc_cmd_r.harq_en),
-      .i_alloc_rob   (alloc_cmd_r.rob),
-      .i_alloc_job   (alloc_cmd_r.job),
-      .i_alloc_slot  (alloc_cmd_r.slot),
-      .i_alloc_r     (alloc_cmd_r.r),
-      .i_alloc_ncb   (alloc_cmd_r.ncb),
-      .i_alloc_beats (alloc_cmd_r.beats),
-      .i_alloc_start (alloc_cmd_r.start),
-      .i_gen_valid   (stage_pop && stage_cmd.harq_en),
-      .i_gen_rob     (stage_cmd.rob),
-      .i_gen         (stage_cmd.first ? stage_gen_r : job_gen_r[stage_cmd.job]),
+      .i_alloc_valid    (alloc_valid_r && alloc_cmd_r.harq_en),
+      .i_alloc_entry    (alloc_write_entry),
+      .i_alloc_lane_slot(alloc_cmd_r.blk.lane_slot),
+      .i_alloc_slots_log(alloc_slots_log_r),
+      .i_alloc_job      (alloc_cmd_r.job),
+      .i_alloc_slot     (alloc_cmd_r.slot),
+      .i_alloc_r        (alloc_cmd_r.r),
+      .i_alloc_ncb      (alloc_cmd_r.ncb),
+      .i_alloc_beats    (alloc_cmd_r.beats),
+      .i_alloc_start    (alloc_cmd_r.start),
+      .i_gen_valid      (stage_pop && stage_cmd.harq_en),
+      .i_gen_entry      (stage_cmd.write_entry),
+      .i_gen            (stage_cmd.first ? stage_gen_r : job_gen_r[stage_cmd.job]),
       .i_wb_valid,
       .o_wb_ready,
-      .i_wb_rob,
+      .i_wb_entry       (wb_entry),
       .i_wb_core,
       .i_wb_buffer,
       .i_wb_cancel,
@@ -644,12 +690,12 @@ module bt_harq
       .i_abort_job,
       .i_jobend_valid,
       .i_jobend_job,
-      .i_blocked     (write_blocked),
-      .o_write_retire(write_retire),
-      .o_job_writing (job_writing),
-      .o_op_valid    (retire_valid),
-      .i_op_ready    (retire_take),
-      .o_op          (retire_op),
+      .i_blocked        (blocked),
+      .o_write_retire   (write_retire),
+      .o_job_writing    (job_writing),
+      .o_op_valid       (retire_valid),
+      .i_op_ready       (retire_take),
+      .o_op             (retire_op),
       .o_release_valid,
       .o_release_core,
       .o_release_buffer,
@@ -657,6 +703,8 @@ module bt_harq
       .i_wbrd_start_ready,
       .o_wbrd_start_buffer,
       .o_wbrd_start_beats,
+      .o_wbrd_start_slot,
+      .o_wbrd_start_slots_log,
       .i_wbrd_valid,
       .o_wbrd_ready,
       .i_wbrd_data,
@@ -683,9 +731,12 @@ module bt_harq
   a_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc_valid_r |-> 32'(stage_count) < STAGE_DEPTH);
-  a_queues_never_full :
+  a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_valid |-> comb_push_ready && read_push_ready);
+    32'(room_r) + (alloc_valid_r ? 32'(alloc_cmd_r.harq_en) + 32'(alloc_cmd_r.harq_read) : 0)
+        == HAZ_ENTRIES - $countones(
+      read_active | write_active
+  ));
   a_clear_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_clear |-> clear_room);
   a_jobend_room :
@@ -694,7 +745,7 @@ module bt_harq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     result_valid |-> stage_state_r == STAGE_WAIT);
   a_wb_entry_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid |-> write_active[i_wb_rob]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid |-> write_active[wb_entry]);
   a_blk_ready_no_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_valid && !o_blk_ready |-> !accept);
 `endif

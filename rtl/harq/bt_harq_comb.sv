@@ -28,7 +28,7 @@ module bt_harq_comb
     output logic      o_fill_last,
 
     output logic       o_flags_valid,
-    output rob_t       o_flags_rob,
+    output blkid_t     o_flags_blk,
     output blk_flags_t o_flags,
 
     // a soft-bit or HARQ read error of a HARQ block
@@ -178,7 +178,7 @@ module bt_harq_comb
 
   always_ff @(posedge i_clk) begin
     if (s1_move && s1_last_r) begin
-      o_flags_rob <= s1_cmd_r.rob;
+      o_flags_blk <= s1_cmd_r.blk;
       o_flags.bus_err <= s1_sum_err_r;
       o_flags.harq_rd_err <= rd_err_r || beat_rd_err;
       o_flags.combined <= s1_combine_r;

@@ -61,7 +61,9 @@ package bt_harq_pkg;
 
   // one block as the read stage sees it
   typedef struct packed {
-    rob_t rob;
+    blkid_t blk;
+    haz_t read_entry;
+    haz_t write_entry;
     core_t core;
     job_id_t job;
     slot_t slot;
@@ -79,7 +81,7 @@ package bt_harq_pkg;
   } stage_cmd_t;
 
   typedef struct packed {
-    rob_t rob;
+    blkid_t blk;
     core_t core;
     job_id_t job;
     logic harq_en;
@@ -92,7 +94,7 @@ package bt_harq_pkg;
   } comb_cmd_t;
 
   typedef struct packed {
-    rob_t   rob;
+    haz_t   entry;
     unit_t  start;
     beats_t beats;
   } read_cmd_t;
@@ -105,7 +107,7 @@ package bt_harq_pkg;
   } retire_e;
 
   typedef struct packed {
-    rob_t entry;
+    haz_t entry;
     retire_e kind;
   } retire_t;
 

@@ -5,12 +5,12 @@ module bt_harq_read
     input logic i_clk,
     input logic i_rst_n,
 
-    // blocks that combine, in dispatch order
+    // blocks that combine, in dispatch order, by read entry
     input  logic      i_cmd_valid,
     output logic      o_cmd_ready,
     input  read_cmd_t i_cmd,
 
-    output logic [ROB_SLOTS-1:0] o_read_retire,
+    output logic [HAZ_ENTRIES-1:0] o_read_retire,
 
     // landed beats, data one cycle after the take
     output logic                   o_land_valid,
@@ -39,12 +39,12 @@ module bt_harq_read
   localparam int unsigned FREE_W = $clog2(LAND_BEATS + 1);
 
   typedef struct packed {
-    rob_t rob;
+    haz_t entry;
     logic last;
   } burst_t;
 
   logic cur_valid_r;
-  rob_t cur_rob_r;
+  haz_t cur_entry_r;
   unit_t cur_unit_r;
   beats_t cur_left_r;
 
@@ -85,9 +85,9 @@ module bt_harq_read
 
   always_ff @(posedge i_clk) begin
     if (i_cmd_valid && o_cmd_ready) begin
-      cur_rob_r  <= i_cmd.rob;
-      cur_unit_r <= i_cmd.start;
-      cur_left_r <= i_cmd.beats;
+      cur_entry_r <= i_cmd.entry;
+      cur_unit_r  <= i_cmd.start;
+      cur_left_r  <= i_cmd.beats;
     end else if (load) begin
       cur_unit_r <= cur_unit_r + unit_t'(length);
       cur_left_r <= cur_left_r - beats_t'(length);
@@ -128,7 +128,7 @@ module bt_harq_read
       .i_rst_n,
       .i_valid(load),
       .o_ready(burst_ready),
-      .i_data (burst_t'{rob: cur_rob_r, last: cur_left_r == beats_t'(length)}),
+      .i_data (burst_t'{entry: cur_entry_r, last: cur_left_r == beats_t'(length)}),
       .o_valid(burst_valid),
       .i_ready(burst_done),
       .o_data (burst_head),
@@ -156,7 +156,7 @@ module bt_harq_read
       o_read_retire <= '0;
     end else begin
       o_read_retire <= '0;
-      if (burst_done && burst_head.last) o_read_retire[burst_head.rob] <= 1'b1;
+      if (burst_done && burst_head.last) o_read_retire[burst_head.entry] <= 1'b1;
     end
   end
 

@@ -5,24 +5,27 @@ module bt_harq_wb
     input logic i_clk,
     input logic i_rst_n,
 
-    // write entry of a HARQ block, indexed by its reorder slot
-    input logic    i_alloc_valid,
-    input rob_t    i_alloc_rob,
-    input job_id_t i_alloc_job,
-    input slot_t   i_alloc_slot,
-    input cb_t     i_alloc_r,
-    input pos_t    i_alloc_ncb,
-    input beats_t  i_alloc_beats,
-    input unit_t   i_alloc_start,
+    // write entry of a HARQ block
+    input logic       i_alloc_valid,
+    input haz_t       i_alloc_entry,
+    input lane_slot_t i_alloc_lane_slot,
+    input pack_log_t  i_alloc_slots_log,
+    input job_id_t    i_alloc_job,
+    input slot_t      i_alloc_slot,
+    input cb_t        i_alloc_r,
+    input pos_t       i_alloc_ncb,
+    input beats_t     i_alloc_beats,
+    input unit_t      i_alloc_start,
 
     // generation, once the block has passed the read stage
     input logic i_gen_valid,
-    input rob_t i_gen_rob,
+    input haz_t i_gen_entry,
     input gen_t i_gen,
 
+    // write-back request, named by the block's write entry
     input  logic  i_wb_valid,
     output logic  o_wb_ready,
-    input  rob_t  i_wb_rob,
+    input  haz_t  i_wb_entry,
     input  core_t i_wb_core,
     input  logic  i_wb_buffer,
     input  logic  i_wb_cancel,
@@ -33,9 +36,9 @@ module bt_harq_wb
     input logic    i_jobend_valid,
     input job_id_t i_jobend_job,
 
-    input  logic [ROB_SLOTS-1:0] i_blocked,
-    output logic [ROB_SLOTS-1:0] o_write_retire,
-    output logic [JOB_SLOTS-1:0] o_job_writing,
+    input  logic [HAZ_ENTRIES-1:0] i_blocked,
+    output logic [HAZ_ENTRIES-1:0] o_write_retire,
+    output logic [  JOB_SLOTS-1:0] o_job_writing,
 
     // slot update at retire
     output logic     o_op_valid,
@@ -46,14 +49,16 @@ module bt_harq_wb
     output core_t o_release_core,
     output logic  o_release_buffer,
 
-    output logic      [NUM_CORES-1:0] o_wbrd_start_valid,
-    input  logic      [NUM_CORES-1:0] i_wbrd_start_ready,
-    output logic                      o_wbrd_start_buffer,
-    output logic      [  HBEAT_W-1:0] o_wbrd_start_beats,
-    input  logic      [NUM_CORES-1:0] i_wbrd_valid,
-    output logic      [NUM_CORES-1:0] o_wbrd_ready,
-    input  pos_beat_t [NUM_CORES-1:0] i_wbrd_data,
-    input  logic      [NUM_CORES-1:0] i_wbrd_last,
+    output logic       [NUM_CORES-1:0] o_wbrd_start_valid,
+    input  logic       [NUM_CORES-1:0] i_wbrd_start_ready,
+    output logic                       o_wbrd_start_buffer,
+    output logic       [  HBEAT_W-1:0] o_wbrd_start_beats,
+    output lane_slot_t                 o_wbrd_start_slot,
+    output pack_log_t                  o_wbrd_start_slots_log,
+    input  logic       [NUM_CORES-1:0] i_wbrd_valid,
+    output logic       [NUM_CORES-1:0] o_wbrd_ready,
+    input  pos_beat_t  [NUM_CORES-1:0] i_wbrd_data,
+    input  logic       [NUM_CORES-1:0] i_wbrd_last,
 
     output logic [  HARQ_ID_W-1:0] o_harq_awid,
     output logic [     ADDR_W-1:0] o_harq_awaddr,
@@ -77,7 +82,7 @@ module bt_harq_wb
 );
 
   typedef struct packed {
-    rob_t entry;
+    haz_t entry;
     logic last;
   } burst_t;
 
@@ -87,32 +92,34 @@ module bt_harq_wb
   } wbeat_t;
 
   // entry table
-  logic [ROB_SLOTS-1:0] requested_r;
-  logic [ROB_SLOTS-1:0] issued_r;
-  logic [ROB_SLOTS-1:0] cancel_r;
-  logic [ROB_SLOTS-1:0] aborted_r;
-  logic [ROB_SLOTS-1:0] ended_r;
-  logic [ROB_SLOTS-1:0] error_r;
-  core_t [ROB_SLOTS-1:0] core_r;
-  logic [ROB_SLOTS-1:0] buffer_r;
-  job_id_t [ROB_SLOTS-1:0] job_r;
-  slot_t [ROB_SLOTS-1:0] slot_r;
-  gen_t [ROB_SLOTS-1:0] gen_r;
-  cb_t [ROB_SLOTS-1:0] r_r;
-  pos_t [ROB_SLOTS-1:0] ncb_r;
-  beats_t [ROB_SLOTS-1:0] beats_r;
-  unit_t [ROB_SLOTS-1:0] start_r;
+  logic [HAZ_ENTRIES-1:0] requested_r;
+  logic [HAZ_ENTRIES-1:0] issued_r;
+  logic [HAZ_ENTRIES-1:0] cancel_r;
+  logic [HAZ_ENTRIES-1:0] aborted_r;
+  logic [HAZ_ENTRIES-1:0] ended_r;
+  logic [HAZ_ENTRIES-1:0] error_r;
+  core_t [HAZ_ENTRIES-1:0] core_r;
+  logic [HAZ_ENTRIES-1:0] buffer_r;
+  job_id_t [HAZ_ENTRIES-1:0] job_r;
+  slot_t [HAZ_ENTRIES-1:0] slot_r;
+  gen_t [HAZ_ENTRIES-1:0] gen_r;
+  cb_t [HAZ_ENTRIES-1:0] r_r;
+  pos_t [HAZ_ENTRIES-1:0] ncb_r;
+  beats_t [HAZ_ENTRIES-1:0] beats_r;
+  unit_t [HAZ_ENTRIES-1:0] start_r;
+  lane_slot_t [HAZ_ENTRIES-1:0] lane_slot_r;
+  pack_log_t [HAZ_ENTRIES-1:0] slots_log_r;
 
   // selection
-  logic [ROB_SLOTS-1:0] candidate;
+  logic [HAZ_ENTRIES-1:0] candidate;
   logic pick_valid;
-  rob_t pick;
+  haz_t pick;
   logic pick_fire;
   logic engine_start;
 
   // engine
   logic eng_valid_r;
-  rob_t eng_entry_r;
+  haz_t eng_entry_r;
   logic eng_started_r;
   unit_t aw_unit_r;
   beats_t aw_left_r;
@@ -162,18 +169,18 @@ module bt_harq_wb
       ended_r <= '0;
     end else begin
       if (i_alloc_valid) begin
-        requested_r[i_alloc_rob] <= 1'b0;
-        issued_r[i_alloc_rob] <= 1'b0;
-        aborted_r[i_alloc_rob] <= 1'b0;
-        ended_r[i_alloc_rob] <= 1'b0;
+        requested_r[i_alloc_entry] <= 1'b0;
+        issued_r[i_alloc_entry] <= 1'b0;
+        aborted_r[i_alloc_entry] <= 1'b0;
+        ended_r[i_alloc_entry] <= 1'b0;
       end
       if (i_wb_valid) begin
-        requested_r[i_wb_rob] <= 1'b1;
-        if (i_wb_aborted) aborted_r[i_wb_rob] <= 1'b1;
+        requested_r[i_wb_entry] <= 1'b1;
+        if (i_wb_aborted) aborted_r[i_wb_entry] <= 1'b1;
       end
 
       // an abort drops every write-back of the job that has not started
-      for (int e = 0; e < ROB_SLOTS; e++) begin
+      for (int e = 0; e < HAZ_ENTRIES; e++) begin
         if (i_abort_valid && job_r[e] == i_abort_job && !issued_r[e] && !ended_r[e]) begin
           aborted_r[e] <= 1'b1;
         end
@@ -191,33 +198,35 @@ module bt_harq_wb
   // the job of an entry is compared with every abort and job end, so it is reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) job_r <= '0;
-    else if (i_alloc_valid) job_r[i_alloc_rob] <= i_alloc_job;
+    else if (i_alloc_valid) job_r[i_alloc_entry] <= i_alloc_job;
   end
 
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
-      slot_r[i_alloc_rob] <= i_alloc_slot;
-      r_r[i_alloc_rob] <= i_alloc_r;
-      ncb_r[i_alloc_rob] <= i_alloc_ncb;
-      beats_r[i_alloc_rob] <= i_alloc_beats;
-      start_r[i_alloc_rob] <= i_alloc_start;
+      slot_r[i_alloc_entry] <= i_alloc_slot;
+      r_r[i_alloc_entry] <= i_alloc_r;
+      ncb_r[i_alloc_entry] <= i_alloc_ncb;
+      beats_r[i_alloc_entry] <= i_alloc_beats;
+      start_r[i_alloc_entry] <= i_alloc_start;
+      lane_slot_r[i_alloc_entry] <= i_alloc_lane_slot;
+      slots_log_r[i_alloc_entry] <= i_alloc_slots_log;
     end
-    if (i_gen_valid) gen_r[i_gen_rob] <= i_gen;
+    if (i_gen_valid) gen_r[i_gen_entry] <= i_gen;
     if (i_wb_valid) begin
-      core_r[i_wb_rob]   <= i_wb_core;
-      buffer_r[i_wb_rob] <= i_wb_buffer;
+      core_r[i_wb_entry]   <= i_wb_core;
+      buffer_r[i_wb_entry] <= i_wb_buffer;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cancel_r <= '0;
-    else if (i_wb_valid) cancel_r[i_wb_rob] <= i_wb_cancel;
+    else if (i_wb_valid) cancel_r[i_wb_entry] <= i_wb_cancel;
   end
 
   always_comb begin
     for (int j = 0; j < JOB_SLOTS; j++) begin
       o_job_writing[j] = 1'b0;
-      for (int e = 0; e < ROB_SLOTS; e++) begin
+      for (int e = 0; e < HAZ_ENTRIES; e++) begin
         if (issued_r[e] && !ended_r[e] && job_r[e] == job_id_t'(j)) o_job_writing[j] = 1'b1;
       end
     end
@@ -225,16 +234,16 @@ module bt_harq_wb
 
   // an aborted entry leaves at once, others wait for older overlapping accesses
   always_comb begin
-    for (int e = 0; e < ROB_SLOTS; e++) begin
+    for (int e = 0; e < HAZ_ENTRIES; e++) begin
       candidate[e] = requested_r[e] && !issued_r[e]
           && (aborted_r[e] || (!i_blocked[e] && (cancel_r[e] || !eng_valid_r)));
     end
     pick_valid = 1'b0;
     pick = '0;
-    for (int e = ROB_SLOTS - 1; e >= 0; e--) begin
+    for (int e = HAZ_ENTRIES - 1; e >= 0; e--) begin
       if (candidate[e]) begin
         pick_valid = 1'b1;
-        pick = rob_t'(e);
+        pick = haz_t'(e);
       end
     end
   end
@@ -262,6 +271,8 @@ module bt_harq_wb
   end
   assign o_wbrd_start_buffer = buffer_r[eng_entry_r];
   assign o_wbrd_start_beats = beats_r[eng_entry_r];
+  assign o_wbrd_start_slot = lane_slot_r[eng_entry_r];
+  assign o_wbrd_start_slots_log = slots_log_r[eng_entry_r];
 
   assign aw_length = burst_beats(aw_unit_r[5:0], aw_left_r);
   assign aw_load = eng_valid_r && aw_left_r != '0 && (!aw_valid_r || i_harq_awready) && bq_ready;
@@ -422,7 +433,7 @@ module bt_harq_wb
 
   bt_fifo #(
       .WIDTH($bits(retire_t)),
-      .DEPTH(ROB_SLOTS)
+      .DEPTH(HAZ_ENTRIES)
   ) retire_fifo (
       .i_clk,
       .i_rst_n,
@@ -473,7 +484,7 @@ module bt_harq_wb
 
 `ifndef SYNTHESIS
   a_request_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid |-> !requested_r[i_wb_rob]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid |-> !requested_r[i_wb_entry]);
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bresp_fire |-> bq_valid);
   a_b_id :

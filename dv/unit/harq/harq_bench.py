@@ -13,6 +13,8 @@ from env.axi_mem import SlowAxiRam
 
 NUM_CORES = 4
 ROB_SLOTS = 16
+PACK_W = 3
+HAZ_ENTRIES = 64
 POS_PER_BEAT = 64
 ACC_W = 12
 HARQ_MEMORY = 1 << 20
@@ -61,6 +63,9 @@ class Block:
     gate: object = None
     # filled in by the harness
     rob: int = None
+    lane_slot: int = 0
+    pack: object = None
+    started: bool = False
     core: int = None
     buffer: int = None
     fill: list = field(default_factory=list)
@@ -86,6 +91,31 @@ class Block:
     def region(self):
         return self.job.harq_addr + self.r * self.seg.harq_bytes
 
+    @property
+    def blkid(self):
+        return self.rob << PACK_W | self.lane_slot
+
+    @property
+    def region_end(self):
+        return self.region + self.beats * POS_PER_BEAT
+
+
+@dataclass
+class Pack:
+    """Blocks that share a reorder slot and an input buffer, each in its own lane slot."""
+
+    rob: int
+    core: int
+    buffer: int
+    slots_log: int
+    blocks: list = field(default_factory=list)
+    closed: bool = False
+    releases: int = 0
+
+    @property
+    def released(self):
+        return self.releases == sum(1 for b in self.blocks if b.job.harq_en)
+
 
 def random_sums(rng, seg, spread=300):
     s = np.array([rng.randint(-spread, spread) for _ in range(seg.ncb)], dtype=np.int64)
@@ -93,8 +123,11 @@ def random_sums(rng, seg, spread=300):
 
 
 class Harness:
-    def __init__(self, dut, seed=1, stall=0.1, latency=300):
+    def __init__(self, dut, seed=1, stall=0.1, latency=300, pack_slots=1):
         self.dut = dut
+        self.pack_slots = pack_slots
+        self.open_pack = None
+        self.packs = []
         self.rng = random.Random(seed)
         self.stall = stall
         self.cycle = 0
@@ -134,10 +167,10 @@ class Harness:
         for name in ("blk_valid", "sum_valid", "sum_last", "sum_err", "wb_valid", "wb_cancel",
                      "wb_aborted", "jobend_valid", "jobend_pass", "abort_valid", "slot_clear",
                      "wbrd_valid", "wbrd_last", "wbrd_start_ready", "fill_ready", "slot_sel",
-                     "slot_clear_slot", "abort_job", "jobend_job", "wb_rob", "wb_core", "wb_buffer",
+                     "slot_clear_slot", "abort_job", "jobend_job", "wb_blk", "wb_core", "wb_buffer",
                      "sum", "wbrd_data"):
             getattr(d, name).value = 0
-        for name in ("blk_rob", "blk_core", "blk_buffer", "blk_job", "blk_slot", "blk_r", "blk_c",
+        for name in ("blk_rob", "blk_lane_slot", "blk_slots_log", "blk_core", "blk_buffer", "blk_job", "blk_slot", "blk_r", "blk_c",
                      "blk_first", "blk_harq_en", "blk_new_data", "blk_bg2", "blk_ncb", "blk_kp",
                      "blk_zc", "blk_beats", "blk_harq_addr"):
             getattr(d, name).value = 0
@@ -217,31 +250,45 @@ class Harness:
             self.next_dispatch += 1
         while self.sum_index < self.next_dispatch and self.blocks[self.sum_index].rob is None:
             self.sum_index += 1
-        if self.next_dispatch < len(self.blocks) and len(self.rob_order) < ROB_SLOTS:
-            block = self.blocks[self.next_dispatch]
+        block = self.blocks[self.next_dispatch] if self.next_dispatch < len(self.blocks) else None
+        ready = block is not None and not block.job.aborted and (block.gate is None or block.gate(self))
+        pack = self.open_pack
+        if pack is not None and not (ready and self._joins(pack, block)):
+            pack.closed = True
+            self._free_buffer(pack)
+            self.open_pack = pack = None
+        place = None
+        if ready and pack is not None:
+            place = (pack.rob, len(pack.blocks), pack.core, pack.buffer, pack.slots_log)
+        elif ready and len(self.rob_order) < ROB_SLOTS:
             pick = self._pick_buffer()
-            if pick and not block.job.aborted and (block.gate is None or block.gate(self)):
-                core, buffer = pick
-                job = block.job
-                seg = job.seg
-                d.blk_valid.value = 1
-                d.blk_rob.value = self.rob_next
-                d.blk_core.value = core
-                d.blk_buffer.value = buffer
-                d.blk_job.value = job.job
-                d.blk_slot.value = job.slot
-                d.blk_r.value = block.r
-                d.blk_c.value = job.c
-                d.blk_first.value = int(block.r == 0)
-                d.blk_harq_en.value = int(job.harq_en)
-                d.blk_new_data.value = int(job.new_data)
-                d.blk_bg2.value = int(seg.bg2)
-                d.blk_ncb.value = seg.ncb
-                d.blk_kp.value = seg.kp
-                d.blk_zc.value = seg.zc
-                d.blk_beats.value = block.beats
-                d.blk_harq_addr.value = block.region
-                self.offer = (block, core, buffer)
+            if pick:
+                slots_log = self.pack_slots.bit_length() - 1
+                place = (self.rob_next, 0, pick[0], pick[1], slots_log)
+        if place is not None:
+            rob, lane_slot, core, buffer, slots_log = place
+            job = block.job
+            seg = job.seg
+            d.blk_valid.value = 1
+            d.blk_rob.value = rob
+            d.blk_lane_slot.value = lane_slot
+            d.blk_slots_log.value = slots_log
+            d.blk_core.value = core
+            d.blk_buffer.value = buffer
+            d.blk_job.value = job.job
+            d.blk_slot.value = job.slot
+            d.blk_r.value = block.r
+            d.blk_c.value = job.c
+            d.blk_first.value = int(block.r == 0)
+            d.blk_harq_en.value = int(job.harq_en)
+            d.blk_new_data.value = int(job.new_data)
+            d.blk_bg2.value = int(seg.bg2)
+            d.blk_ncb.value = seg.ncb
+            d.blk_kp.value = seg.kp
+            d.blk_zc.value = seg.zc
+            d.blk_beats.value = block.beats
+            d.blk_harq_addr.value = block.region
+            self.offer = (block, place)
 
         # sums of the block at the head of the order
         d.sum_valid.value = 0
@@ -268,7 +315,7 @@ class Harness:
             block = self.wb_queue[0]
             job = block.job
             d.wb_valid.value = 1
-            d.wb_rob.value = block.rob
+            d.wb_blk.value = block.blkid
             d.wb_core.value = block.core
             d.wb_buffer.value = block.buffer
             d.wb_cancel.value = int(job.c == 1 and block.passed and not job.aborted)
@@ -317,12 +364,13 @@ class Harness:
             f["fill_core"] = int(d.fill_core.value)
             f["fill_data"] = int(d.fill_data.value)
             f["fill_last"] = int(d.fill_last.value)
-        f["flags"] = (int(d.flags_rob.value), int(d.flags.value)) if int(d.flags_valid.value) else None
+        f["flags"] = (int(d.flags_blk.value), int(d.flags.value)) if int(d.flags_valid.value) else None
         f["gen"] = (int(d.gen_job.value), int(d.gen.value)) if int(d.gen_valid.value) else None
         f["wb"] = int(d.wb_valid.value) == 1 and int(d.wb_ready.value) == 1
         start_valid = int(d.wbrd_start_valid.value)
         start_ready = int(d.wbrd_start_ready.value)
-        f["start"] = [(c, int(d.wbrd_start_buffer.value), int(d.wbrd_start_beats.value))
+        f["start"] = [(c, int(d.wbrd_start_buffer.value), int(d.wbrd_start_beats.value),
+                       int(d.wbrd_start_slot.value), int(d.wbrd_start_slots_log.value))
                       for c in range(NUM_CORES) if (start_valid & start_ready) >> c & 1]
         rd = int(d.wbrd_valid.value) & int(d.wbrd_ready.value)
         f["readout"] = [c for c in range(NUM_CORES) if rd >> c & 1]
@@ -335,14 +383,22 @@ class Harness:
     def _update(self, f):
         rng = self.rng
         if f["blk"]:
-            block, core, buffer = self.offer
-            block.rob, block.core, block.buffer = self.rob_next, core, buffer
+            block, (rob, lane_slot, core, buffer, slots_log) = self.offer
+            block.rob, block.lane_slot, block.core, block.buffer = rob, lane_slot, core, buffer
             block.dispatch_cycle = self.cycle
-            self.busy[core][buffer] = True
-            self.core_pointer = (core + 1) % NUM_CORES
-            self.rob_block[self.rob_next] = block
-            self.rob_order.append(block)
-            self.rob_next = (self.rob_next + 1) % ROB_SLOTS
+            if lane_slot == 0:
+                self.open_pack = Pack(rob=rob, core=core, buffer=buffer, slots_log=slots_log)
+                self.packs.append(self.open_pack)
+                self.busy[core][buffer] = True
+                self.core_pointer = (core + 1) % NUM_CORES
+                self.rob_order.append(self.open_pack)
+                self.rob_next = (self.rob_next + 1) % ROB_SLOTS
+            block.pack = self.open_pack
+            self.open_pack.blocks.append(block)
+            if len(self.open_pack.blocks) == self.pack_slots:
+                self.open_pack.closed = True
+                self.open_pack = None
+            self.rob_block[block.blkid] = block
             self.next_dispatch += 1
 
         if f["sum"]:
@@ -374,10 +430,10 @@ class Harness:
                 self.decoding.append((self.cycle + delay, block))
 
         if f["flags"] is not None:
-            rob, flags = f["flags"]
-            block = self.rob_block.get(rob)
+            blkid, flags = f["flags"]
+            block = self.rob_block.get(blkid)
             if block is None or block.flags is not None:
-                self.errors.append(f"unexpected flags for reorder slot {rob}")
+                self.errors.append(f"unexpected flags for block {blkid >> PACK_W}.{blkid % (1 << PACK_W)}")
             else:
                 block.flags = flags
                 block.flags_cycle = self.cycle
@@ -394,22 +450,25 @@ class Harness:
             block.done_cycle = self.cycle
             if block.job.harq_en:
                 self.wb_queue.append(block)
-            else:
-                self.busy[block.core][block.buffer] = False
+            self._free_buffer(block.pack)
         if f["wb"]:
             self.wb_queue.pop(0)
-        while self.rob_order and self.rob_order[0].done:
+        while self.rob_order and self.rob_order[0].closed and all(b.done for b in self.rob_order[0].blocks):
             self.rob_order.pop(0)
 
-        for core, buffer, beats in f["start"]:
+        for core, buffer, beats, slot, slots_log in f["start"]:
             owner = [b for b in self.blocks if b.core == core and b.buffer == buffer and b.done
-                     and not b.released and b.job.harq_en]
+                     and not b.released and b.job.harq_en and b.lane_slot == slot and not b.started]
             if len(owner) != 1:
-                self.errors.append(f"read-out start for core {core} buffer {buffer} owned by {len(owner)}")
+                self.errors.append(f"read-out start for core {core} buffer {buffer} slot {slot}"
+                                   f" owned by {len(owner)}")
                 continue
             block = owner[0]
+            block.started = True
             if beats != block.beats:
                 self.errors.append(f"read-out of {beats} beats, block has {block.beats}")
+            if slots_log != block.pack.slots_log:
+                self.errors.append(f"read-out with slots_log {slots_log}, pack has {block.pack.slots_log}")
             words = []
             for word in block.fill:
                 raw = bytearray(word.to_bytes(64, "little"))
@@ -429,19 +488,37 @@ class Harness:
 
         if f["release"] is not None:
             core, buffer = f["release"]
-            if not self.busy[core][buffer]:
+            owner = [p for p in self.packs if p.core == core and p.buffer == buffer and not p.released]
+            if not self.busy[core][buffer] or len(owner) != 1:
                 self.errors.append(f"release of free buffer {core}.{buffer}")
-            self.busy[core][buffer] = False
-            owner = [b for b in self.blocks if b.core == core and b.buffer == buffer and b.done
-                     and not b.released and b.job.harq_en]
-            for block in owner:
-                block.released = True
+            else:
+                pack = owner[0]
+                pack.releases += 1
+                if pack.released:
+                    for block in pack.blocks:
+                        block.released = True
+                self._free_buffer(pack)
             self.release_log.append((self.cycle, core, buffer))
         if f["wr_err"] is not None:
             self.wr_err_log.append((self.cycle, f["wr_err"]))
         if f["jobend"]:
             self.jobend_now.jobend_sent = True
             self.jobend_log.append((self.cycle, self.jobend_now.job))
+
+    def _joins(self, pack, block):
+        """A block joins the open pack unless it is full or would read what a block of the pack writes."""
+        if len(pack.blocks) >= self.pack_slots:
+            return False
+        if block.job.harq_en and not block.job.new_data:
+            for other in pack.blocks:
+                if other.job.harq_en and other.region < block.region_end and block.region < other.region_end:
+                    return False
+        return True
+
+    def _free_buffer(self, pack):
+        """The buffer is free once its pack is closed, every block done and every HARQ block released."""
+        if pack.closed and all(b.done for b in pack.blocks) and pack.released:
+            self.busy[pack.core][pack.buffer] = False
 
     def all_done(self):
         return self.next_dispatch == len(self.blocks) and all(
