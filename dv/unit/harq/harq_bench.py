@@ -78,6 +78,7 @@ class Block:
     released: bool = False
     done: bool = False
     wb_sent: bool = False
+    refused: int = 0
 
     @property
     def seg(self):
@@ -358,6 +359,8 @@ class Harness:
         d = self.dut
         f = {}
         f["blk"] = self.offer is not None and int(d.blk_ready.value) == 1
+        if self.offer is not None and not f["blk"]:
+            self.offer[0].refused += 1
         f["sum"] = int(d.sum_valid.value) == 1 and int(d.sum_ready.value) == 1
         f["fill"] = int(d.fill_valid.value) == 1 and int(d.fill_ready.value) == 1
         if f["fill"]:
@@ -452,7 +455,7 @@ class Harness:
                 self.wb_queue.append(block)
             self._free_buffer(block.pack)
         if f["wb"]:
-            self.wb_queue.pop(0)
+            self.wb_queue.pop(0).wb_sent = True
         while self.rob_order and self.rob_order[0].closed and all(b.done for b in self.rob_order[0].blocks):
             self.rob_order.pop(0)
 

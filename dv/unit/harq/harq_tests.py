@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
@@ -497,3 +499,169 @@ async def two_block_jobs_behind_restart(dut):
     for block in fresh.blocks:
         check_fill(block)
         check_flags(block, restarted=1)
+
+
+HAZ_ENTRIES = 64
+
+
+def entries_of(job):
+    """Hazard entries a block of the job holds: a write for HARQ, and a read unless new data."""
+    return int(job.harq_en) + int(job.harq_en and not job.new_data)
+
+
+def region_writes(harness, block):
+    return sorted(cycle for cycle, _, address, _, _ in harness.mem.b_log
+                  if block.region <= address < block.region_end)
+
+
+def region_reads(harness, block):
+    return sorted(cycle for cycle, _, address, _ in harness.mem.ar_log
+                  if block.region <= address < block.region_end)
+
+
+@cocotb.test()
+async def pack_table_full_waits(dut):
+    """With all 64 entries held, a HARQ block waits at dispatch and a block without HARQ passes."""
+    harness = await start(dut, seed=31, pack_slots=8)
+    seg = seg_of(*SMALL)
+    writers = [harness.add_job(Job(job=j, slot=j, seg=seg, harq_addr=0x10000 + 0x1000 * j, passes=[False]))
+               for j in range(32)]
+    # each retransmission waits at the read stage behind its writer's held write-back
+    readers = [harness.add_job(Job(job=32 + j, slot=j, seg=seg, harq_addr=0x10000 + 0x1000 * j,
+                                   new_data=False, passes=[False])) for j in range(16)]
+    plain = harness.add_job(Job(job=48, slot=0, seg=seg, harq_addr=0, harq_en=False))
+    late = harness.add_job(Job(job=49, slot=60, seg=seg, harq_addr=0x80000, passes=[False]))
+    held = {job.job for job in writers}
+    harness.hold_wb |= held
+    harness.hold_jobend |= held
+
+    assert sum(entries_of(job) for job in writers + readers) == HAZ_ENTRIES
+    await harness.run(lambda: late.blocks[0].refused >= 400, limit=100_000)
+    assert all(job.blocks[0].rob is not None for job in writers + readers + [plain]), "blocks ahead not dispatched"
+    assert late.blocks[0].rob is None, "a HARQ block was dispatched into a full hazard table"
+    assert not harness.release_log, "a write-back retired while held"
+
+    harness.hold_wb.clear()
+    await harness.run(lambda: all(job.blocks[0].wb_sent for job in writers), limit=100_000)
+    harness.hold_jobend.clear()
+    await harness.finish()
+
+    first_release = min(cycle for cycle, _, _ in harness.release_log)
+    assert late.blocks[0].dispatch_cycle > first_release, "dispatch did not wait for a retired entry"
+    assert plain.blocks[0].dispatch_cycle < first_release, "a block without HARQ waited for the table"
+    for writer, reader in zip(writers, readers):
+        h0 = check_fill(writer.blocks[0])
+        h1 = check_fill(reader.blocks[0], prev_h=h0)
+        check_flags(reader.blocks[0], combined=1)
+        check_region(harness, reader.blocks[0], h1)
+        assert min(region_reads(harness, reader.blocks[0])) > region_writes(harness, writer.blocks[0])[0]
+    for writer in writers[16:]:
+        check_region(harness, writer.blocks[0], check_fill(writer.blocks[0]))
+    check_region(harness, late.blocks[0], check_fill(late.blocks[0]))
+    check_fill(plain.blocks[0])
+
+
+async def lane_slot_rounds(dut, seed, pack_slots):
+    """Two rounds of eight one-block jobs in packs, the second reading what the first writes."""
+    harness = await start(dut, seed=seed, pack_slots=pack_slots)
+    seg = seg_of(*SMALL)
+    first = [harness.add_job(Job(job=j, slot=20 + j, seg=seg, harq_addr=0x40000 + 0x800 * j, passes=[False],
+                                 decode_cycles=300)) for j in range(8)]
+    second = [harness.add_job(Job(job=8 + j, slot=20 + j, seg=seg, harq_addr=0x40000 + 0x800 * j,
+                                  new_data=False, passes=[False])) for j in range(8)]
+    await harness.finish()
+
+    # blocks of one pack share the reorder slot in their own lane slots
+    for pack in harness.packs:
+        assert [block.lane_slot for block in pack.blocks] == list(range(len(pack.blocks)))
+        assert len({block.rob for block in pack.blocks}) == 1
+    assert max(len(pack.blocks) for pack in harness.packs) == pack_slots
+    for writer, reader in zip(first, second):
+        h0 = check_fill(writer.blocks[0])
+        check_flags(writer.blocks[0])
+        h1 = check_fill(reader.blocks[0], prev_h=h0)
+        check_flags(reader.blocks[0], combined=1)
+        check_region(harness, reader.blocks[0], h1)
+        bursts = (writer.blocks[0].beats + 15) // 16
+        assert min(region_reads(harness, reader.blocks[0])) > region_writes(harness, writer.blocks[0])[bursts - 1], \
+            f"job {reader.job} read before the write it combines"
+    return harness
+
+
+@cocotb.test()
+async def pack_lane_slots_two(dut):
+    """Reads and write-backs of blocks that share a reorder slot, two slots a pack."""
+    await lane_slot_rounds(dut, 41, 2)
+
+
+@cocotb.test()
+async def pack_lane_slots_four(dut):
+    """The same with four slots a pack."""
+    await lane_slot_rounds(dut, 42, 4)
+
+
+@cocotb.test()
+async def pack_lane_slots_eight(dut):
+    """The same with eight slots a pack."""
+    await lane_slot_rounds(dut, 43, 8)
+
+
+async def random_order(dut, seed, pack_slots):
+    """Random one-block jobs on six slots in packs, each block against the sequential model."""
+    rng = random.Random(seed)
+    harness = await start(dut, seed=seed, pack_slots=pack_slots)
+    sizes = [seg_of(*rng.choice((SMALL, MEDIUM))) for _ in range(6)]
+    jobs = []
+    started = set()
+    for j in range(40):
+        slot = rng.randrange(6)
+        if rng.random() < 0.15:
+            jobs.append(harness.add_job(Job(job=j, slot=slot, seg=sizes[slot], harq_addr=0, harq_en=False,
+                                            decode_cycles=rng.randint(20, 400))))
+            continue
+        new_data = slot not in started or rng.random() < 0.3
+        started.add(slot)
+        jobs.append(harness.add_job(Job(job=j, slot=slot, seg=sizes[slot], harq_addr=0x80000 + 0x4000 * slot,
+                                        new_data=new_data, passes=[False],
+                                        decode_cycles=rng.randint(20, 400))))
+    await harness.finish(limit=400_000)
+
+    last = {}
+    for job in jobs:
+        block = job.blocks[0]
+        if not job.harq_en:
+            check_fill(block)
+            check_flags(block)
+            continue
+        prev = None if job.new_data else last[job.slot]
+        last[job.slot] = check_fill(block, prev_h=prev)
+        check_flags(block, combined=int(not job.new_data))
+    for slot, h in last.items():
+        final = [job for job in jobs if job.harq_en and job.slot == slot][-1]
+        check_region(harness, final.blocks[0], h)
+    largest = max(len(pack.blocks) for pack in harness.packs)
+    assert largest <= pack_slots and (largest > 1 or pack_slots == 1), f"largest pack {largest}"
+
+
+@cocotb.test()
+async def pack_random_one(dut):
+    """Random jobs, one block a pack."""
+    await random_order(dut, 51, 1)
+
+
+@cocotb.test()
+async def pack_random_two(dut):
+    """Random jobs, two slots a pack."""
+    await random_order(dut, 52, 2)
+
+
+@cocotb.test()
+async def pack_random_four(dut):
+    """Random jobs, four slots a pack."""
+    await random_order(dut, 53, 4)
+
+
+@cocotb.test()
+async def pack_random_eight(dut):
+    """Random jobs, eight slots a pack."""
+    await random_order(dut, 54, 8)

@@ -40,6 +40,14 @@ TESTS = (
     "clear_while_reader_waits",
     "abort_while_done_waits",
     "two_block_jobs_behind_restart",
+    "pack_table_full_waits",
+    "pack_lane_slots_two",
+    "pack_lane_slots_four",
+    "pack_lane_slots_eight",
+    "pack_random_one",
+    "pack_random_two",
+    "pack_random_four",
+    "pack_random_eight",
 )
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2

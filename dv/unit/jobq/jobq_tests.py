@@ -453,3 +453,46 @@ async def test_reset_mid_traffic(dut):
     await bench.drain()
     later = [entry for entry in bench.emitted if entry[0] > bench.released]
     assert len(later) == 24
+
+
+JOB_SLOTS = 64
+
+
+@cocotb.test()
+async def test_sixty_four_jobs(dut):
+    """Every job identifier in flight at once: the 65th fetch waits for a return, lookups find any job."""
+    bench = JobqBench(dut, seed=901, latency=40, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      free_delay=(8000, 8000), sizes=(32, 32, 32, 32))
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(902)
+    for index in range(24):
+        for number in range(4):
+            bench.post(number, valid_descriptor(tag=32 * number + index, tbs=rng.choice([200, 400, 1000]),
+                                                g=rng.choice([600, 1200, 2400]), harq_slot=rng.randrange(256)))
+
+    # identifiers in flight, from the bench's fetch and return records
+    most = 0
+    seen = set()
+    asked = False
+    start = bench.cycle
+    while bench.outstanding():
+        await bench.cycles(1)
+        live = set(bench.by_id)
+        assert all(0 <= job_id < JOB_SLOTS for job_id in live), f"identifier out of range in {sorted(live)}"
+        seen |= live
+        most = max(most, len(live))
+        if len(live) == JOB_SLOTS and not asked:
+            # every job answers a lookup while the table is full, the highest identifier last
+            for job_id in sorted(live, key=lambda job: (job == JOB_SLOTS - 1, job)):
+                bench.abort(*bench.by_id[job_id])
+            asked = True
+        assert bench.cycle - start < 200_000, "watchdog: jobs not returned"
+    await bench.drain()
+    found = [answer for answer in bench.abort_answers if answer[3]]
+    dut._log.info("most in flight %d, identifiers used %d, lookups found %d", most, len(seen), len(found))
+    assert most == JOB_SLOTS, f"at most {most} jobs in flight, expected {JOB_SLOTS}"
+    assert seen == set(range(JOB_SLOTS)), "not every identifier was used"
+    assert len(bench.emitted) == 96
+    assert asked and len(found) >= JOB_SLOTS - 4, f"only {len(found)} of the lookups found their job"

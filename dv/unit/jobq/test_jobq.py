@@ -29,6 +29,7 @@ TESTS = [
     "test_abort_lookup",
     "test_first_task_latency",
     "test_reset_mid_traffic",
+    "test_sixty_four_jobs",
 ]
 
 
