@@ -146,6 +146,10 @@ module bt_harq
   logic [ROOM_W-1:0] room_r;
   logic [1:0] blk_entries;
   logic [1:0] retired;
+  logic [HAZ_ENTRIES-1:0] free;
+  logic [HAZ_ENTRIES-1:0] rest;
+  logic [HAZ_ENTRIES-1:0] first_free;
+  logic [HAZ_ENTRIES-1:0] second_free;
   haz_t alloc_read_entry;
   haz_t alloc_write_entry;
   stage_cmd_t alloc_stage;
@@ -275,16 +279,31 @@ module bt_harq
 
   assign read_retire = read_retire_stage | read_retire_data;
 
+  // the lowest free entry for the read, the next one for the write
+  assign free = ~(read_active | write_active);
+  assign rest = free & (free - 1'b1);
+  assign first_free = free & (~free + 1'b1);
+  assign second_free = rest & (~rest + 1'b1);
+
+  always_comb begin
+    alloc_read_entry  = '0;
+    alloc_write_entry = '0;
+    for (int e = 0; e < HAZ_ENTRIES; e++) begin
+      if (first_free[e]) alloc_read_entry = haz_t'(e);
+      if (alloc_cmd_r.harq_read ? second_free[e] : first_free[e]) alloc_write_entry = haz_t'(e);
+    end
+  end
+
   bt_harq_haz hazards (
       .i_clk,
       .i_rst_n,
       .i_alloc_valid      (alloc_valid_r && alloc_cmd_r.harq_en),
       .i_alloc_read       (alloc_cmd_r.harq_read),
+      .i_alloc_read_entry (alloc_read_entry),
       .i_alloc_write      (alloc_cmd_r.harq_en),
+      .i_alloc_write_entry(alloc_write_entry),
       .i_alloc_start      (alloc_cmd_r.start),
       .i_alloc_end        (alloc_end_r),
-      .o_alloc_read_entry (alloc_read_entry),
-      .o_alloc_write_entry(alloc_write_entry),
       .i_read_retire      (read_retire),
       .i_write_retire     (write_retire),
       .o_read_active      (read_active),
@@ -744,8 +763,15 @@ module bt_harq
   a_result_in_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     result_valid |-> stage_state_r == STAGE_WAIT);
+  // the block that took each write entry, to check the lookup of a write-back request
+  blkid_t [HAZ_ENTRIES-1:0] entry_owner;
+  always_ff @(posedge i_clk) begin
+    if (alloc_valid_r && alloc_cmd_r.harq_en) entry_owner[alloc_write_entry] <= alloc_cmd_r.blk;
+  end
+
   a_wb_entry_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid |-> write_active[wb_entry]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wb_valid |-> write_active[wb_entry] && entry_owner[wb_entry] == i_wb_blk);
   a_blk_ready_no_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_valid && !o_blk_ready |-> !accept);
 `endif

@@ -5,14 +5,14 @@ module bt_harq_haz
     input logic i_clk,
     input logic i_rst_n,
 
-    // entries of one block from the free pool, the read entry below the write entry
-    input  logic      i_alloc_valid,
-    input  logic      i_alloc_read,
-    input  logic      i_alloc_write,
-    input  unit_t     i_alloc_start,
-    input  unit_end_t i_alloc_end,
-    output haz_t      o_alloc_read_entry,
-    output haz_t      o_alloc_write_entry,
+    // free entries of one block, its read and its write
+    input logic      i_alloc_valid,
+    input logic      i_alloc_read,
+    input haz_t      i_alloc_read_entry,
+    input logic      i_alloc_write,
+    input haz_t      i_alloc_write_entry,
+    input unit_t     i_alloc_start,
+    input unit_end_t i_alloc_end,
 
     input logic [HAZ_ENTRIES-1:0] i_read_retire,
     input logic [HAZ_ENTRIES-1:0] i_write_retire,
@@ -34,28 +34,17 @@ module bt_harq_haz
   // for reads and writes, its own block's read included
   mask_t [HAZ_ENTRIES-1:0] wait_r;
 
-  mask_t free;
-  mask_t rest;
   mask_t read_pick;
   mask_t write_pick;
   mask_t older_reads;
   mask_t older_writes;
   mask_t retire;
 
-  // lowest free entry for the read, the next one for the write
-  assign free = ~(read_active_r | write_active_r);
-  assign rest = free & (free - 1'b1);
-  assign read_pick = i_alloc_read ? free & (~free + 1'b1) : '0;
-  assign write_pick = !i_alloc_write ? '0 : i_alloc_read ? rest & (~rest + 1'b1)
-      : free & (~free + 1'b1);
-
   always_comb begin
-    o_alloc_read_entry  = '0;
-    o_alloc_write_entry = '0;
-    for (int e = 0; e < HAZ_ENTRIES; e++) begin
-      if (read_pick[e]) o_alloc_read_entry = haz_t'(e);
-      if (write_pick[e]) o_alloc_write_entry = haz_t'(e);
-    end
+    read_pick  = '0;
+    write_pick = '0;
+    if (i_alloc_valid && i_alloc_read) read_pick[i_alloc_read_entry] = 1'b1;
+    if (i_alloc_valid && i_alloc_write) write_pick[i_alloc_write_entry] = 1'b1;
   end
 
   // range compare against every entry
@@ -74,8 +63,8 @@ module bt_harq_haz
       read_active_r  <= '0;
       write_active_r <= '0;
     end else begin
-      read_active_r  <= (read_active_r & ~i_read_retire) | (i_alloc_valid ? read_pick : '0);
-      write_active_r <= (write_active_r & ~i_write_retire) | (i_alloc_valid ? write_pick : '0);
+      read_active_r  <= (read_active_r & ~i_read_retire) | read_pick;
+      write_active_r <= (write_active_r & ~i_write_retire) | write_pick;
     end
   end
 
@@ -84,9 +73,9 @@ module bt_harq_haz
       wait_r <= '0;
     end else begin
       for (int q = 0; q < HAZ_ENTRIES; q++) begin
-        if (i_alloc_valid && read_pick[q]) begin
+        if (read_pick[q]) begin
           wait_r[q] <= older_writes;
-        end else if (i_alloc_valid && write_pick[q]) begin
+        end else if (write_pick[q]) begin
           wait_r[q] <= older_reads | older_writes | read_pick;
         end else begin
           wait_r[q] <= wait_r[q] & ~retire;
@@ -97,7 +86,7 @@ module bt_harq_haz
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < HAZ_ENTRIES; e++) begin
-      if (i_alloc_valid && (read_pick[e] || write_pick[e])) begin
+      if (read_pick[e] || write_pick[e]) begin
         start_r[e] <= i_alloc_start;
         end_r[e]   <= i_alloc_end;
       end
@@ -112,10 +101,12 @@ module bt_harq_haz
   assign o_write_active = write_active_r;
 
 `ifndef SYNTHESIS
-  a_alloc_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> $countones(
-      free
-  ) >= 32'(i_alloc_read) + 32'(i_alloc_write));
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((read_pick | write_pick) & (read_active_r | write_active_r)) == '0);
+  a_alloc_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid && i_alloc_read && i_alloc_write |-> i_alloc_read_entry != i_alloc_write_entry);
   a_entry_kinds_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_active_r & write_active_r) == '0);
   a_retire_read_active :

@@ -223,12 +223,11 @@ module bt_harq_wb
     else if (i_wb_valid) cancel_r[i_wb_entry] <= i_wb_cancel;
   end
 
+  // jobs with a write-back under way, one decoded job per entry
   always_comb begin
-    for (int j = 0; j < JOB_SLOTS; j++) begin
-      o_job_writing[j] = 1'b0;
-      for (int e = 0; e < HAZ_ENTRIES; e++) begin
-        if (issued_r[e] && !ended_r[e] && job_r[e] == job_id_t'(j)) o_job_writing[j] = 1'b1;
-      end
+    o_job_writing = '0;
+    for (int e = 0; e < HAZ_ENTRIES; e++) begin
+      if (issued_r[e] && !ended_r[e]) o_job_writing[job_r[e]] = 1'b1;
     end
   end
 
