@@ -18,7 +18,7 @@ Module            Function
 ``bt_csr_ring``   one per ring: ring registers, head pointer, halt, head write state,
                   interrupt count and timer
 ``bt_csr_hwb``    head-write request register shared by the rings, response routing
-``bt_csr_count``  busy, iteration and block counters per core
+``bt_csr_count``  busy, iteration, block and pack counters per core
 ================= ==========================================================================
 
 APB access
@@ -35,7 +35,8 @@ aligned and names a register of the map, and every other access completes with P
 reads 0 and has no effect. Writes merge PWDATA into the register by PSTRB, and a write to
 a read-only register has no effect. Unlisted bits read 0.
 
-Reset values are 0 except ``AGE_LIMIT`` (4096), ``ID`` and ``VERSION``. ``STATUS.idle``
+Reset values are 0 except ``AGE_LIMIT`` (4096), ``PACK_CTRL`` (0x31), ``ID`` and
+``VERSION``. ``STATUS.idle``
 follows ``i_idle`` from ``bt_jobq``, and ``SLOT_INFO`` and ``SLOT_RECORD`` show the slot
 inputs of ``bt_harq``.
 
@@ -90,8 +91,15 @@ of 1 to ``SLOT_CMD`` bit 0 pulses ``o_slot_clear_valid`` for the selected slot i
 next cycle. ``HARQ_ERR`` keeps the slot of the first HARQ write error until bit 0 is
 cleared, and every HARQ write error sets ``IRQ_STATUS`` bit 8.
 
+``PACK_CTRL`` drives ``o_pack_enable`` from bit 0 and ``o_pack_max_log`` from bits 5:4, both
+from registers. ``bt_disp`` samples them when a pack opens.
+
+``SLOT_INFO`` carries the slot state in bits 1:0, the generation (``gen_t``, 7 bits) in
+bits 14:8 and the record-valid bit in bit 16.
+
 The counters wrap at 32 bits. ``BUSY_CYCLES`` counts the cycles with ``i_core_busy`` set,
-``ITERATIONS`` and ``BLOCKS`` count the pulses of the core. A write of 1 to ``CNT_CTRL``
+``ITERATIONS`` and ``BLOCKS`` count the pulses of the core, and ``PACKS`` counts the pulses of
+``i_pack_start``, one for each pack a core starts. A write of 1 to ``CNT_CTRL``
 bit 0 clears every counter, and a count in that cycle is lost. The clear is registered and
 reaches the counters a cycle later, and a read whose setup phase falls in that cycle
 returns 0.
@@ -127,7 +135,7 @@ i_abort_rsp_valid      in     1
 i_abort_rsp_found      in     1
 o_slot_sel             out    8
 i_slot_state           in     slot_state_e
-i_slot_gen             in     5
+i_slot_gen             in     7
 i_slot_rec_valid       in     1
 i_slot_rec_c           in     8
 i_slot_rec_ncb         in     15
@@ -148,6 +156,9 @@ i_hwb_done_err         in     1
 i_core_busy            in     4
 i_core_iter_pulse      in     4
 i_core_block_pulse     in     4
+i_pack_start           in     4             a core's decoder took a pack
+o_pack_enable          out    1             ``PACK_CTRL.enable``
+o_pack_max_log         out    2             ``PACK_CTRL`` bits 5:4, log2 of the most slots
 o_irq                  out    1
 ====================== ====== ============= ===============================================
 
@@ -157,11 +168,13 @@ Shared modules
 ``bt_csr_regs``, ``bt_csr_ring``, ``bt_csr_hwb`` and ``bt_csr_count`` also serve the
 encoder's ``bt_enc_csr``. ``bt_csr_regs`` takes the ID and VERSION values, the map of
 mapped global words (``GLOBAL_MAP``, one bit per word of 0x000 to 0x03C), the width of
-``IRQ_STATUS`` (``IRQ_BITS``) and the number of counter groups at 0x080 (``CNT_GROUPS``) as
+``IRQ_STATUS`` (``IRQ_BITS``), the number of counter groups at 0x080 (``CNT_GROUPS``) and
+the words of each group (``CNT_WORDS``, 4 for the decoder and 3 for the encoder) as
 parameters. It decodes the ring and counter blocks and gives the enclosing unit the
 registered decode of each write, the merged write data and the setup-phase offset. The
 unit supplies the global words it owns on ``i_global_image`` and the access-phase read data
-on ``i_late_rdata``. ``bt_csr_count`` takes the number of counter groups as ``CORES``.
+on ``i_late_rdata``. ``bt_csr_count`` takes the number of counter groups as ``CORES`` and keeps the pack counter
+only when ``PACKS`` is set, which the encoder clears.
 
 Verification
 ------------
@@ -173,6 +186,10 @@ addresses, the absence of wait states, the doorbell range error, coalescing by c
 by timer, that each interrupt follows the response of the head write covering its last
 completion, a failing head write, ring enable and halt, the abort command, the counters
 with a clear under counting, and an access whose setup phase is the first cycle after
-reset. ``test_register_header`` compiles ``sw/bt_regs.h`` and compares its offsets, shifts
-and masks with the register map. ``make test`` runs the eleven cocotb tests and the header
+reset. ``test_pack_ctrl`` checks the reset value of ``PACK_CTRL``, every field value with
+the reserved bits written, the outputs, a write without its byte strobe and a counter
+clear. ``test_pack_counters`` drives random pulses on every counter input of every core and
+compares all 16 counters with the peer's count, then a clear in the cycle of a pack start.
+A generation of 0x7F is read through ``SLOT_INFO``. ``test_register_header`` compiles ``sw/bt_regs.h`` and compares its offsets, shifts
+and masks with the register map. ``make test`` runs the thirteen cocotb tests and the header
 test.

@@ -16,7 +16,8 @@ Module         Function
 bt_harq        block queue, in-order read stage, job generation and abort bookkeeping
 bt_harq_slot   slot table in a RAM wrapper (generation, record, bitmap, state), one update
                per cycle with forwarding, a copy for software, and a sweep after reset
-bt_harq_haz    hazard entries indexed by reorder slot, address-range compare at allocation
+bt_harq_haz    ``HAZ_ENTRIES`` (64) hazard entries shared by reads and writes, address-range
+               compare at allocation
 bt_harq_read   HARQ read bursts in dispatch order, 512-beat landing buffer with space
                reserved per burst, 32 bursts outstanding
 bt_harq_comb   saturating combine at 64 positions per cycle, filler and ``Ncb`` rules
@@ -27,13 +28,22 @@ bt_harq_wb     write-back requests, core read-out, 16-beat bursts, response coun
 Operation
 ---------
 
-A block is accepted from ``bt_disp`` when the stage queue has room and its reorder slot
-holds no active hazard entry. One cycle later its entries are allocated: a read entry for a
-combining job, a write entry for every HARQ-enabled block. Both entries of a block share one
-stored address range ``[addr, addr + S)``, whose end is summed when the block is accepted.
-At allocation each entry records which older active entries overlap that range: a read
-waits for older writes, and a write waits for older reads and writes. These wait bits clear
-as the older entries retire, so a blocked check is one OR over ``ROB_SLOTS`` bits.
+A block in flight is named by its ``blkid_t``, the reorder slot of its pack and its lane
+slot. Every HARQ-enabled block takes a write entry, and a block that is not new data takes
+a read entry as well. The entries come from one pool of ``HAZ_ENTRIES`` (64) and are taken
+in dispatch order. A block is accepted from ``bt_disp`` when the stage queue has room and
+the pool holds its entries. A room counter is lowered at acceptance by the entries the
+block needs and raised at every retire, so the block input is not ready while the table is
+full and a block without HARQ is never held by it.
+
+One cycle after acceptance the entries are allocated: the lowest free entry for the read and
+the next free one for the write. Both entries store the block's address range
+``[addr, addr + S)``, whose end is summed when the block is accepted. At allocation each
+entry records which older active entries overlap that range: a read waits for older writes,
+and a write waits for older reads and writes, its own block's read included. These wait bits
+clear as the older entries retire, so a blocked check is one OR over ``HAZ_ENTRIES`` bits.
+The write entry of each block is kept in a table indexed by ``blkid_t``, through which its
+write-back request finds it.
 
 The read stage takes one block at a time. At a job's first block it reads the slot and
 takes the generation decision of the interface chapter. A combining block waits until its
@@ -51,9 +61,11 @@ error) go to ``bt_out`` with the last beat.
 A write-back request arrives with the core's done. A cancel or an aborted block retires its
 write entry without traffic. An abort also marks every write entry of its job that has not
 started, so a decoded block that still waits at its core when the abort arrives issues no
-write-back. Otherwise, once the entry waits on nothing, the core's input buffer is read out
-and written in 16-beat bursts. At the last write response the slot update is queued under
-the generation rule and the buffer is released to ``bt_disp``.
+write-back. Otherwise, once the entry waits on nothing, the block's lanes of the core's input buffer are
+read out and written in 16-beat bursts. The read-out start carries the buffer, the beat count
+and the block's ``lane_slot`` and ``slots_log``. At the last write response the slot update
+is queued under the generation rule and the block's release goes to ``bt_disp``, once per
+block, which frees the buffer when every block of its pack is released.
 
 Ports
 -----
@@ -64,11 +76,15 @@ Port group                        Dir    Content
 ``i_blk*``, ``o_blk_ready``       in     dispatched blocks, ready low during the reset sweep
 ``i_sum_*``, ``o_sum_ready``      in     recovered sums from ``bt_rrec``
 ``o_fill_*``, ``i_fill_ready``    out    combined values to the block's core
-``o_flags_*``                     out    per-block status flags to ``bt_out``
+``o_flags_*``                     out    per-block status flags to ``bt_out``, named by
+                                         ``o_flags_blk``
 ``o_gen_*``                       out    generation of each HARQ job, for its header
-``i_wb_*``, ``o_wb_ready``        in     write-back requests from ``bt_disp``
-``o_wbrd_start_*``, ``i_wbrd_*``  both   input-buffer read-out of each core
-``o_release_*``                   out    buffer release to ``bt_disp``
+``i_wb_*``, ``o_wb_ready``        in     write-back requests from ``bt_disp``, named by
+                                         ``i_wb_blk``
+``o_wbrd_start_*``, ``i_wbrd_*``  both   input-buffer read-out of each core, the start
+                                         with ``o_wbrd_start_slot`` and
+                                         ``o_wbrd_start_slots_log``
+``o_release_*``                   out    block release to ``bt_disp``
 ``i_jobend_*``                    in     job end from ``bt_out``
 ``i_abort_*``                     in     abort broadcast and the dispatch abort mask
 ``i_slot_sel``, ``o_slot_*``      both   software view of one slot, ``i_slot_clear_*``
@@ -130,4 +146,20 @@ mismatched_job_behind_reader          a younger job of another size restarts beh
 clear_while_reader_waits              a clear reaches a waiting reader, which restarts
 abort_while_done_waits                decoded blocks waiting at their core when their job is
                                       aborted issue no write-back, and their slots end INVALID
+two_block_jobs_behind_restart         blocks of two-block jobs behind a restarted reader
+pack_table_full_waits                 32 writes and 16 waiting reads fill the 64 entries, a
+                                      HARQ block waits at dispatch until a write-back retires
+                                      and a block without HARQ passes it
+pack_lane_slots_two, _four, _eight    blocks sharing a reorder slot in 2, 4 and 8 lane slots
+                                      read and write back, each read after the write it
+                                      combines, read-out starts with the block's lane slot
+pack_random_one, _two, _four, _eight  40 random one-block jobs on six HARQ slots in packs of
+                                      up to 1, 2, 4 and 8, every block against the sequential
+                                      model
 ===================================== ==========================================================
+
+The bench's dispatcher forms packs of consecutive blocks and closes a pack before a block
+whose read overlaps the write region of a block already in it, as ``bt_disp`` does. The
+hazard-table proofs (``make -C formal haz_order haz_order_cover haz_bound haz_table
+haz_pair``) check the ordering rules on the unit with a few blocks in flight, and on the
+table alone at every entry through the pair proof.

@@ -5,6 +5,8 @@ bt_jobq
 five stages in order: fetch, field check, segmentation, the priority queue of its ring, and
 task emission. Each stage holds one job at a time except fetch, which keeps up to four
 descriptor reads in flight. The unit also owns the job identifiers and resolves aborts.
+The decoder has ``JOB_SLOTS`` (64) identifiers, enough one-block jobs in flight to fill packs
+behind four busy cores.
 
 Submodules
 ----------
@@ -19,6 +21,12 @@ Module                Function
 ``bt_jobq_sched``     four job queues, the job store and the aging choice
 ``bt_jobq_emit``      one task per code block of the chosen job
 ===================== ======================================================================
+
+``bt_jobq_ids`` and ``bt_jobq_sched`` take the number of identifiers as ``JOB_COUNT``
+(``JOB_SLOTS`` by default). The encoder's job queue uses the same modules with
+``ENC_JOB_SLOTS`` (16). Identifiers keep the width of ``job_id_t`` in both, and an
+encoder identifier never exceeds 15. The job store holds one word per identifier and maps
+to one column of 64-word register-file macros at either count.
 
 Descriptor fetch
 ----------------
@@ -158,7 +166,7 @@ o_desc_rd_err_ring        out    2            its ring
 o_fetch_valid             out    1            a descriptor was fetched
 o_fetch_ring              out    2            its ring
 o_fetch_index             out    16           its index
-o_fetch_job               out    4            its job identifier
+o_fetch_job               out    6            its job identifier
 o_idle                    out    1            every job identifier is free
 o_desc_req_valid          out    1            descriptor read request, 64 bytes
 i_desc_req_ready          in     1
@@ -168,9 +176,9 @@ i_desc_rsp_data           in     256
 i_desc_rsp_last           in     1
 i_desc_rsp_err            in     1            error response on this beat
 i_job_free_valid          in     1            job identifier returned by bt_out
-i_job_free_id             in     4
+i_job_free_id             in     6
 i_hdr_issue_valid         in     1            job header issued by bt_out, job complete
-i_hdr_issue_job           in     4
+i_hdr_issue_job           in     6
 o_task_valid              out    1            code-block task
 i_task_ready              in     1
 o_task                    out    task_t
@@ -180,7 +188,7 @@ i_abort_req_index         in     16
 o_abort_rsp_valid         out    1            answer, one cycle after the request
 o_abort_rsp_found         out    1
 o_abort_valid             out    1            broadcast to the units holding blocks
-o_abort_job               out    4
+o_abort_job               out    6
 ========================= ====== ============ ==============================================
 
 Verification
@@ -212,4 +220,7 @@ test_abort_lookup              lookups of queued, emitting, emitted, returned an
                                jobs, and answers in the cycle of the job's return
 test_first_task_latency        six cycles or fewer from queue entry to the first task
 test_reset_mid_traffic         reset with reads in flight, then traffic right after it
+test_sixty_four_jobs           96 jobs on four rings with returns held back: exactly 64
+                               identifiers in flight at once, every one used, and a lookup of
+                               each of the 64 jobs finds it
 ============================== ==============================================================
