@@ -3,7 +3,9 @@ module bt_haz_env_fv
   import bt_harq_pkg::*;
 #(
     parameter bit          CHECK_BOUND = 1'b0,
-    parameter int unsigned SLOTS_USED  = 4,
+    // reorder slots and lane slots the blocks may take
+    parameter int unsigned SLOTS_USED  = 2,
+    parameter int unsigned LANES_USED  = 2,
     parameter int unsigned UNIT_BITS   = 3,
     parameter int unsigned MAX_BEATS   = 4
 ) (
@@ -12,7 +14,7 @@ module bt_haz_env_fv
 
     // block fields left free
     input logic                    i_blk_valid,
-    input rob_t                    i_blk_rob,
+    input blkid_t                  i_blk_id,
     input job_id_t                 i_blk_job,
     input slot_t                   i_blk_slot,
     input logic                    i_blk_first,
@@ -21,12 +23,12 @@ module bt_haz_env_fv
     input logic    [UNIT_BITS-1:0] i_blk_unit,
     input logic    [  HBEAT_W-1:0] i_blk_beats,
     input logic                    i_blk_leave,
-    input rob_t                    i_blk_leave_rob,
+    input blkid_t                  i_blk_leave_id,
 
     // completions from the cores
-    input logic  i_wb_valid,
-    input rob_t  i_wb_rob,
-    input core_t i_wb_core,
+    input logic   i_wb_valid,
+    input blkid_t i_wb_blk,
+    input core_t  i_wb_core,
     input logic  i_wb_buffer,
     input logic  i_wb_cancel,
     input logic  i_wb_aborted,
@@ -56,7 +58,8 @@ module bt_haz_env_fv
 
   localparam int unsigned OPEN_W = $clog2(WRITE_BURSTS + READ_BURSTS + 4);
 
-  localparam int unsigned RETIRE_BOUND = ROB_SLOTS + 2;
+  localparam int unsigned RETIRE_BOUND = HAZ_ENTRIES + 2;
+  localparam int unsigned BLOCK_IDS = ROB_SLOTS * PACK_SLOTS;
 
   // ranges stay below one 4 KB page, so every access is one burst
   localparam unit_t UNIT_LIMIT = unit_t'(2 ** UNIT_BITS);
@@ -70,7 +73,9 @@ module bt_haz_env_fv
   blk_t blk;
   always_comb begin
     blk = '0;
-    blk.rob = i_blk_rob;
+    blk.rob = i_blk_id.rob;
+    blk.pack.lane_slot = i_blk_id.lane_slot;
+    blk.pack.first = i_blk_id.lane_slot == '0;
     blk.task_info.job.job = i_blk_job;
     blk.task_info.job.slot = i_blk_slot;
     blk.task_info.job.harq_en = i_blk_harq_en;
@@ -110,14 +115,14 @@ module bt_haz_env_fv
       .o_fill_data(),
       .o_fill_last(),
       .o_flags_valid(),
-      .o_flags_rob(),
+      .o_flags_blk(),
       .o_flags(),
       .o_gen_valid(),
       .o_gen_job(),
       .o_gen(),
       .i_wb_valid,
       .o_wb_ready(wb_ready),
-      .i_wb_rob,
+      .i_wb_blk,
       .i_wb_core,
       .i_wb_buffer,
       .i_wb_cancel,
@@ -126,6 +131,8 @@ module bt_haz_env_fv
       .i_wbrd_start_ready,
       .o_wbrd_start_buffer(),
       .o_wbrd_start_beats(),
+      .o_wbrd_start_slot(),
+      .o_wbrd_start_slots_log(),
       .i_wbrd_valid,
       .o_wbrd_ready(),
       .i_wbrd_data('0),
@@ -197,40 +204,45 @@ module bt_haz_env_fv
       .i_rst_n,
       .i_focus('1),
       .i_alloc_valid(u_harq.hazards.i_alloc_valid),
-      .i_alloc_rob(u_harq.hazards.i_alloc_rob),
       .i_alloc_read(u_harq.hazards.i_alloc_read),
+      .i_alloc_read_entry(u_harq.hazards.i_alloc_read_entry),
       .i_alloc_write(u_harq.hazards.i_alloc_write),
+      .i_alloc_write_entry(u_harq.hazards.i_alloc_write_entry),
       .i_alloc_start(u_harq.hazards.i_alloc_start),
       .i_alloc_end(u_harq.hazards.i_alloc_end),
       .i_read_grant(u_harq.stage_op_take && u_harq.needs_order),
-      .i_read_grant_rob(u_harq.stage_cmd.rob),
+      .i_read_grant_entry(u_harq.stage_cmd.read_entry),
       .i_read_issue(u_harq.reads.load),
-      .i_read_issue_rob(u_harq.reads.cur_rob_r),
+      .i_read_issue_entry(u_harq.reads.cur_entry_r),
       .i_read_done(u_harq.reads.burst_done && u_harq.reads.burst_head.last),
-      .i_read_done_rob(u_harq.reads.burst_head.rob),
+      .i_read_done_entry(u_harq.reads.burst_head.entry),
       .i_read_skip(u_harq.stage_pop && u_harq.stage_cmd.harq_read && !u_harq.stage_comb.combine),
-      .i_read_skip_rob(u_harq.stage_cmd.rob),
+      .i_read_skip_entry(u_harq.stage_cmd.read_entry),
       .i_read_retire(u_harq.hazards.i_read_retire),
       .i_write_start(write_start),
       .i_write_cancel(write_pick && !write_start && !write_drop),
       .i_write_drop(write_drop),
-      .i_write_rob(u_harq.writes.pick),
+      .i_write_entry(u_harq.writes.pick),
       .i_write_done(u_harq.writes.b_retire),
-      .i_write_done_rob(u_harq.writes.bq_head.entry),
+      .i_write_done_entry(u_harq.writes.bq_head.entry),
       .i_write_retire(u_harq.hazards.i_write_retire)
   );
 
-  // a few reorder slots and narrow ranges: a few units, one to MAX_BEATS beats
+  // a few reorder and lane slots and narrow ranges: a few units, one to MAX_BEATS beats
+  function automatic logic used_id(input blkid_t id);
+    return 32'(id.rob) < SLOTS_USED && 32'(id.lane_slot) < LANES_USED;
+  endfunction
+
   always_comb begin
-    assume (32'(i_blk_rob) < SLOTS_USED);
+    assume (used_id(i_blk_id));
     assume (i_blk_beats != '0 && 32'(i_blk_beats) <= MAX_BEATS);
   end
 
-  // a reorder slot is used again only after its block has left the core
-  logic [ROB_SLOTS-1:0] live_r;
-  logic [ROB_SLOTS-1:0] harq_r;
-  logic [ROB_SLOTS-1:0] passed_r;
-  logic [ROB_SLOTS-1:0] requested_r;
+  // a block's place is used again only after the block has left the core
+  logic [BLOCK_IDS-1:0] live_r;
+  logic [BLOCK_IDS-1:0] harq_r;
+  logic [BLOCK_IDS-1:0] passed_r;
+  logic [BLOCK_IDS-1:0] requested_r;
   logic accept;
   assign accept = i_blk_valid && blk_ready;
 
@@ -240,22 +252,38 @@ module bt_haz_env_fv
       passed_r <= '0;
       requested_r <= '0;
     end else begin
-      if (u_harq.stage_pop) passed_r[u_harq.stage_cmd.rob] <= 1'b1;
+      if (u_harq.stage_pop) passed_r[u_harq.stage_cmd.blk] <= 1'b1;
       if (i_wb_valid && wb_ready) begin
-        requested_r[i_wb_rob] <= 1'b1;
-        live_r[i_wb_rob] <= 1'b0;
+        requested_r[i_wb_blk] <= 1'b1;
+        live_r[i_wb_blk] <= 1'b0;
       end
-      if (i_blk_leave) live_r[i_blk_leave_rob] <= 1'b0;
+      if (i_blk_leave) live_r[i_blk_leave_id] <= 1'b0;
       if (accept) begin
-        live_r[i_blk_rob] <= 1'b1;
-        passed_r[i_blk_rob] <= 1'b0;
-        requested_r[i_blk_rob] <= 1'b0;
+        live_r[i_blk_id] <= 1'b1;
+        passed_r[i_blk_id] <= 1'b0;
+        requested_r[i_blk_id] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) harq_r[i_blk_rob] <= i_blk_harq_en;
+    if (accept) harq_r[i_blk_id] <= i_blk_harq_en;
+  end
+
+  // the block that owns each entry, and the read entry of each block
+  blkid_t [HAZ_ENTRIES-1:0] owner_r;
+  haz_t [BLOCK_IDS-1:0] read_entry_r;
+  logic [BLOCK_IDS-1:0] reads_r;
+  always_ff @(posedge i_clk) begin
+    if (u_harq.hazards.i_alloc_valid) begin
+      owner_r[u_harq.hazards.i_alloc_write_entry] <= u_harq.alloc_cmd_r.blk;
+      if (u_harq.hazards.i_alloc_read) begin
+        owner_r[u_harq.hazards.i_alloc_read_entry] <= u_harq.alloc_cmd_r.blk;
+        read_entry_r[u_harq.alloc_cmd_r.blk] <= u_harq.hazards.i_alloc_read_entry;
+      end
+    end
+    if (!i_rst_n) reads_r <= '0;
+    else if (u_harq.alloc_valid_r) reads_r[u_harq.alloc_cmd_r.blk] <= u_harq.alloc_cmd_r.harq_read;
   end
 
   // a block held at the input stays until taken
@@ -266,16 +294,37 @@ module bt_haz_env_fv
     blk_held_r_info <= blk;
   end
 
+  // A place is taken again once its block has left, while the block's write-back may still
+  // hold its entry, so the entries in use are bounded here rather than by the places.
+  localparam int unsigned ENTRIES_USED = 2 * SLOTS_USED * LANES_USED;
+
+  function automatic int unsigned held_entries();
+    int unsigned count = 0;
+    for (int e = 0; e < ENTRIES_USED; e++) begin
+      count += 32'(u_harq.read_active[e] || u_harq.write_active[e]);
+    end
+    return count;
+  endfunction
+
+  always_comb begin
+    if (i_blk_valid) begin
+      assume (held_entries() + (u_harq.alloc_valid_r ? 32'(u_harq.alloc_cmd_r.harq_en)
+              + 32'(u_harq.alloc_cmd_r.harq_read) : 0) + 32'(i_blk_harq_en)
+              + 32'(i_blk_harq_en && !i_blk_new_data) <= ENTRIES_USED);
+    end
+  end
+
   // the core finishes a block only after its combined data, so after its read
   always_comb begin
-    if (i_blk_valid) assume (!live_r[i_blk_rob]);
+    if (i_blk_valid) assume (!live_r[i_blk_id]);
     if (blk_held_r) assume (i_blk_valid && blk == blk_held_r_info);
     if (i_blk_leave) begin
-      assume (live_r[i_blk_leave_rob] && !harq_r[i_blk_leave_rob] && passed_r[i_blk_leave_rob]);
+      assume (live_r[i_blk_leave_id] && !harq_r[i_blk_leave_id] && passed_r[i_blk_leave_id]);
     end
     if (i_wb_valid) begin
-      assume (live_r[i_wb_rob] && harq_r[i_wb_rob] && passed_r[i_wb_rob]);
-      assume (!requested_r[i_wb_rob] && !u_harq.read_active[i_wb_rob]);
+      assume (live_r[i_wb_blk] && harq_r[i_wb_blk] && passed_r[i_wb_blk]);
+      assume (!requested_r[i_wb_blk]
+              && !(reads_r[i_wb_blk] && u_harq.read_active[read_entry_r[i_wb_blk]]));
     end
   end
 
@@ -322,8 +371,9 @@ module bt_haz_env_fv
 
   // lemmas that tie the design state to the reference table, for induction
   localparam int unsigned STAGE_DEPTH = ROB_SLOTS + 2;
+  localparam int unsigned BLOCKS_USED = SLOTS_USED * LANES_USED;
 
-  typedef logic [ROB_SLOTS-1:0] mask_t;
+  typedef logic [HAZ_ENTRIES-1:0] mask_t;
 
   mask_t ra;
   mask_t wa;
@@ -335,6 +385,17 @@ module bt_haz_env_fv
   assign rg = haz_fv.read_granted_r;
   assign wg = haz_fv.write_granted_r;
   assign we = haz_fv.write_effect_r;
+
+  // the blocks the environment may use, in a fixed order
+  function automatic blkid_t block_of(input int unsigned index);
+    return '{rob: rob_t'(index / LANES_USED), lane_slot: lane_slot_t'(index % LANES_USED)};
+  endfunction
+
+  function automatic logic [BLOCK_IDS-1:0] used_blocks();
+    logic [BLOCK_IDS-1:0] result = '0;
+    for (int index = 0; index < BLOCKS_USED; index++) result[block_of(index)] = 1'b1;
+    return result;
+  endfunction
 
   function automatic int unsigned wrap(input int unsigned index, input int unsigned depth);
     return (index >= depth) ? index - depth : index;
@@ -350,28 +411,29 @@ module bt_haz_env_fv
         '(u_harq.read_fifo.storage_r[wrap(32'(u_harq.read_fifo.read_ptr_r)+offset, ROB_SLOTS)]);
   endfunction
 
-  // bursts as {slot, last}
-  function automatic logic [ROB_W:0] read_burst(input int unsigned offset);
+  // bursts as {entry, last}
+  function automatic logic [HAZ_W:0] read_burst(input int unsigned offset);
     return u_harq.reads.burst_fifo.storage_r[
         wrap(32'(u_harq.reads.burst_fifo.read_ptr_r)+offset, READ_BURSTS)];
   endfunction
 
-  function automatic logic [ROB_W:0] write_burst(input int unsigned offset);
+  function automatic logic [HAZ_W:0] write_burst(input int unsigned offset);
     return u_harq.writes.burst_fifo.storage_r[
         wrap(32'(u_harq.writes.burst_fifo.read_ptr_r)+offset, WRITE_BURSTS)];
   endfunction
 
   function automatic retire_t retire_entry(input int unsigned offset);
     return retire_t'(u_harq.writes.retire_fifo.storage_r[
-                     wrap(32'(u_harq.writes.retire_fifo.read_ptr_r)+offset, ROB_SLOTS)]);
+                     wrap(32'(u_harq.writes.retire_fifo.read_ptr_r)+offset, HAZ_ENTRIES)]);
   endfunction
 
   function automatic mask_t in_the_way(input int unsigned q);
     mask_t result;
-    for (int p = 0; p < ROB_SLOTS; p++) begin
+    for (int p = 0; p < ENTRIES_USED; p++) begin
       result[p] = {1'b0, haz_fv.start_r[p]} < haz_fv.end_r[q]
           && {1'b0, haz_fv.start_r[q]} < haz_fv.end_r[p];
     end
+    for (int p = ENTRIES_USED; p < HAZ_ENTRIES; p++) result[p] = 1'b0;
     return result & haz_fv.older_r[q];
   endfunction
 
@@ -379,47 +441,69 @@ module bt_haz_env_fv
     return (bits & (bits - 1'b1)) == '0;
   endfunction
 
-  // the table itself
+  function automatic int unsigned entries_held();
+    int unsigned count = 0;
+    for (int e = 0; e < ENTRIES_USED; e++) count += 32'(ra[e] || wa[e]);
+    return count;
+  endfunction
+
+  // the table itself, and the room counted for it
   always_comb begin
     if (i_rst_n) begin
       l_read_active : assert (u_harq.hazards.read_active_r == ra);
       l_write_active : assert (u_harq.hazards.write_active_r == wa);
       l_unused :
       assert (((ra | wa | u_harq.writes.requested_r | u_harq.writes.issued_r
-                | u_harq.write_retire | live_r) >> SLOTS_USED) == '0);
+                | u_harq.write_retire) >> ENTRIES_USED) == '0
+              && (live_r & ~used_blocks()) == '0);
+      l_kinds : assert ((ra & wa) == '0 && (ra & wg) == '0 && (wa & rg) == '0);
       l_write_granted : assert ((we & ~wg) == '0);
+      l_room :
+      assert (32'(u_harq.room_r) + (u_harq.alloc_valid_r ? 32'(u_harq.alloc_cmd_r.harq_en)
+                                    + 32'(u_harq.alloc_cmd_r.harq_read) : 0)
+              == HAZ_ENTRIES - entries_held());
     end
   end
 
-  for (genvar q = 0; q < SLOTS_USED; q++) begin : g_slot_lemma
+  for (genvar q = 0; q < ENTRIES_USED; q++) begin : g_entry_lemma
     always_comb begin
       if (i_rst_n) begin
         l_older_self : assert (!(ra[q] || wa[q]) || !haz_fv.older_r[q][q]);
+        l_older_used : assert (!(ra[q] || wa[q]) || (haz_fv.older_r[q] >> ENTRIES_USED) == '0);
         l_range :
         assert (!(ra[q] || wa[q])
                 || (u_harq.hazards.start_r[q] == haz_fv.start_r[q]
                     && u_harq.hazards.end_r[q] == haz_fv.end_r[q]));
-        l_read_row : assert (!ra[q] || u_harq.hazards.read_on_write_r[q] == (wa & in_the_way(q)));
-        l_write_rows :
-        assert (!wa[q] || (u_harq.hazards.write_on_read_r[q] == (ra & in_the_way(
-            q
-        )) && u_harq.hazards.write_on_write_r[q] == (wa & in_the_way(
-            q
-        ))));
+        l_read_row : assert (!ra[q] || u_harq.hazards.wait_r[q] == (wa & in_the_way(q)));
+        l_write_row : assert (!wa[q] || u_harq.hazards.wait_r[q] == ((ra | wa) & in_the_way(q)));
         l_read_clear : assert (!(ra[q] && rg[q]) || (wa & in_the_way(q)) == '0);
         l_write_clear : assert (!(wa[q] && wg[q] && we[q]) || ((ra | wa) & in_the_way(q)) == '0);
-        for (int p = 0; p < SLOTS_USED; p++) begin
+        for (int p = 0; p < ENTRIES_USED; p++) begin
           if (p != q && (ra[p] || wa[p]) && (ra[q] || wa[q])) begin
             assert (haz_fv.older_r[q][p] != haz_fv.older_r[p][q]);
           end
         end
+
+        // owners: a read entry belongs to a live HARQ block, whose write entry is younger
+        l_reads_live :
+        assert (!ra[q] || (used_id(owner_r[q]) && live_r[owner_r[q]] && harq_r[owner_r[q]]
+                           && reads_r[owner_r[q]] && read_entry_r[owner_r[q]] == haz_t'(q)
+                           && wa[u_harq.blk_write_entry_r[owner_r[q]]]
+                           && owner_r[u_harq.blk_write_entry_r[owner_r[q]]] == owner_r[q]
+                           && haz_fv.older_r[u_harq.blk_write_entry_r[owner_r[q]]][q]));
+        // a place can take a new block once the write-back is requested, so only an entry
+        // not yet requested is still named by its block
+        l_write_owner :
+        assert (!wa[q] || u_harq.writes.requested_r[q] || wg[q]
+                || (used_id(owner_r[q]) && live_r[owner_r[q]] && harq_r[owner_r[q]]
+                    && u_harq.blk_write_entry_r[owner_r[q]] == haz_t'(q)));
 
         // write-back engine
         l_write_shape :
         assert (!wa[q]
                 || (u_harq.writes.beats_r[q] != '0 && 32'(u_harq.writes.beats_r[q]) <= MAX_BEATS
                     && u_harq.writes.start_r[q] < UNIT_LIMIT));
-        l_requested : assert (!u_harq.writes.requested_r[q] || (wa[q] && !ra[q]));
+        l_requested : assert (!u_harq.writes.requested_r[q] || wa[q]);
         l_issued :
         assert (u_harq.writes.issued_r[q] == (wa[q] && wg[q] && !u_harq.write_retire[q]));
         l_issued_requested : assert (!u_harq.writes.issued_r[q] || u_harq.writes.requested_r[q]);
@@ -427,13 +511,26 @@ module bt_haz_env_fv
         assert (!u_harq.write_retire[q] || (wa[q] && wg[q] && !u_harq.writes.requested_r[q]));
         l_not_requested :
         assert (!(wa[q] && wg[q]) || u_harq.writes.requested_r[q] || u_harq.write_retire[q]);
+      end
+    end
+  end
 
-        // a slot holds one block at a time
-        l_reads_live : assert (!ra[q] || (live_r[q] && harq_r[q]));
+  // a block in flight and its entries
+  for (genvar index = 0; index < BLOCKS_USED; index++) begin : g_block_lemma
+    localparam blkid_t B = block_of(index);
+    haz_t write_entry;
+    assign write_entry = u_harq.blk_write_entry_r[B];
+    always_comb begin
+      if (i_rst_n) begin
         l_live_write :
-        assert (!(live_r[q] && harq_r[q])
-                || (wa[q] && !u_harq.writes.requested_r[q] && !wg[q])
-                || (u_harq.alloc_valid_r && 32'(u_harq.alloc_cmd_r.rob) == q));
+        assert (!(live_r[B] && harq_r[B])
+                || (wa[write_entry] && owner_r[write_entry] == B
+                    && !u_harq.writes.requested_r[write_entry] && !wg[write_entry]
+                    && 32'(write_entry) < ENTRIES_USED)
+                || (u_harq.alloc_valid_r && u_harq.alloc_cmd_r.blk == B));
+        l_requested_block :
+        assert (!requested_r[B] || !harq_r[B] || !wa[write_entry] || owner_r[write_entry] != B
+                || u_harq.writes.requested_r[write_entry] || wg[write_entry]);
       end
     end
   end
@@ -475,36 +572,34 @@ module bt_haz_env_fv
           32'(u_harq.writes.retire_fifo.read_ptr_r),
           32'(u_harq.writes.retire_fifo.write_ptr_r),
           32'(u_harq.writes.retire_fifo.count_r),
-          ROB_SLOTS
+          HAZ_ENTRIES
       ));
-      l_alloc_slot :
+      l_alloc_block :
       assert (!u_harq.alloc_valid_r
-              || (32'(u_harq.alloc_cmd_r.rob) < SLOTS_USED && live_r[u_harq.alloc_cmd_r.rob]
-                  && !passed_r[u_harq.alloc_cmd_r.rob]
-                  && harq_r[u_harq.alloc_cmd_r.rob] == u_harq.alloc_cmd_r.harq_en
-                  && !ra[u_harq.alloc_cmd_r.rob]
-                  && (!u_harq.alloc_cmd_r.harq_en || !wa[u_harq.alloc_cmd_r.rob])));
+              || (used_id(u_harq.alloc_cmd_r.blk) && live_r[u_harq.alloc_cmd_r.blk]
+                  && !passed_r[u_harq.alloc_cmd_r.blk]
+                  && harq_r[u_harq.alloc_cmd_r.blk] == u_harq.alloc_cmd_r.harq_en));
       l_alloc_read :
       assert (!u_harq.alloc_valid_r
                              || u_harq.alloc_cmd_r.harq_read
                                 == (u_harq.alloc_cmd_r.harq_en && !u_harq.alloc_cmd_r.new_data));
-      l_stage_count : assert (32'(u_harq.stage_count) <= SLOTS_USED);
+      l_stage_count : assert (32'(u_harq.stage_count) <= BLOCKS_USED);
       l_stage_state :
       assert (u_harq.stage_state_r == 2'd0
               || (u_harq.stage_count != '0 && u_harq.stage_state_r != 2'd3));
-      l_read_count : assert (32'(u_harq.read_fifo.count_r) <= SLOTS_USED);
+      l_read_count : assert (32'(u_harq.read_fifo.count_r) <= BLOCKS_USED);
       l_read_bursts :
-      assert (32'(u_harq.reads.burst_fifo.count_r) <= SLOTS_USED
+      assert (32'(u_harq.reads.burst_fifo.count_r) <= BLOCKS_USED
               && 32'(u_harq.reads.burst_fifo.count_r) == 32'(ar_open_r) + 32'(u_harq.reads.ar_valid_r));
       l_write_bursts :
-      assert (32'(u_harq.writes.burst_fifo.count_r) <= SLOTS_USED
+      assert (32'(u_harq.writes.burst_fifo.count_r) <= ENTRIES_USED
               && 32'(u_harq.writes.burst_fifo.count_r)
                  == 32'(aw_open_r) + 32'(u_harq.writes.aw_valid_r));
-      l_retire_count : assert (32'(u_harq.writes.retire_fifo.count_r) <= SLOTS_USED);
+      l_retire_count : assert (32'(u_harq.writes.retire_fifo.count_r) <= ENTRIES_USED);
       l_read_cur :
       assert (!u_harq.reads.cur_valid_r
-              || (32'(u_harq.reads.cur_rob_r) < SLOTS_USED && ra[u_harq.reads.cur_rob_r]
-                  && rg[u_harq.reads.cur_rob_r] && passed_r[u_harq.reads.cur_rob_r]
+              || (32'(u_harq.reads.cur_entry_r) < ENTRIES_USED && ra[u_harq.reads.cur_entry_r]
+                  && rg[u_harq.reads.cur_entry_r] && passed_r[owner_r[u_harq.reads.cur_entry_r]]
                   && u_harq.reads.cur_left_r != '0
                   && 32'(u_harq.reads.cur_left_r) <= MAX_BEATS
                   && u_harq.reads.cur_unit_r < UNIT_LIMIT));
@@ -517,7 +612,7 @@ module bt_haz_env_fv
       l_write_retire : assert (one_at_most(u_harq.write_retire));
       l_engine :
       assert (!engine_loading
-              || (32'(u_harq.writes.eng_entry_r) < SLOTS_USED
+              || (32'(u_harq.writes.eng_entry_r) < ENTRIES_USED
                   && u_harq.writes.issued_r[u_harq.writes.eng_entry_r]
                   && we[u_harq.writes.eng_entry_r] && !u_harq.write_retire[u_harq.writes.eng_entry_r]
                   && 32'(u_harq.writes.aw_left_r) <= MAX_BEATS
@@ -525,89 +620,52 @@ module bt_haz_env_fv
     end
   end
 
-  for (genvar offset = 0; offset < SLOTS_USED; offset++) begin : g_queue_lemma
+  // blocks in the stage and read queues, write entries in the write queues
+  for (genvar offset = 0; offset < ENTRIES_USED; offset++) begin : g_queue_lemma
+    stage_cmd_t stage;
+    read_cmd_t read;
+    assign stage = stage_entry(offset);
+    assign read = read_entry(offset);
     always_comb begin
       if (i_rst_n) begin
         if (offset < 32'(u_harq.stage_count)) begin
-          l_stage_slot :
-          assert (32'(stage_entry(
-              offset
-          ).rob) < SLOTS_USED && live_r[stage_entry(
-              offset
-          ).rob] && !passed_r[stage_entry(
-              offset
-          ).rob] && harq_r[stage_entry(
-              offset
-          ).rob] == stage_entry(
-              offset
-          ).harq_en);
-          l_stage_kind :
-          assert (stage_entry(
-              offset
-          ).harq_read == (stage_entry(
-              offset
-          ).harq_en && !stage_entry(
-              offset
-          ).new_data));
-          l_stage_read : assert (ra[stage_entry(offset).rob] == stage_entry(offset).harq_read);
+          l_stage_block :
+          assert (used_id(stage.blk) && live_r[stage.blk] && !passed_r[stage.blk]
+                  && harq_r[stage.blk] == stage.harq_en && reads_r[stage.blk] == stage.harq_read);
+          l_stage_kind : assert (stage.harq_read == (stage.harq_en && !stage.new_data));
+          l_stage_read :
+          assert (!stage.harq_read
+                  || (ra[stage.read_entry] && owner_r[stage.read_entry] == stage.blk
+                      && read_entry_r[stage.blk] == stage.read_entry
+                      && 32'(stage.read_entry) < ENTRIES_USED));
           l_stage_write :
-          assert (!stage_entry(
-              offset
-          ).harq_en || (wa[stage_entry(
-              offset
-          ).rob] && !wg[stage_entry(
-              offset
-          ).rob]));
+          assert (!stage.harq_en
+                  || (wa[stage.write_entry] && !wg[stage.write_entry]
+                      && owner_r[stage.write_entry] == stage.blk
+                      && u_harq.blk_write_entry_r[stage.blk] == stage.write_entry
+                      && 32'(stage.write_entry) < ENTRIES_USED));
           l_stage_granted :
-          assert (!stage_entry(
-              offset
-          ).harq_read || rg[stage_entry(
-              offset
-          ).rob] == (offset == 0 && u_harq.stage_state_r != 2'd0));
+          assert (!stage.harq_read
+                  || rg[stage.read_entry] == (offset == 0 && u_harq.stage_state_r != 2'd0));
           l_stage_retire :
-          assert (!stage_entry(
-              offset
-          ).harq_read || (!u_harq.read_retire_stage[stage_entry(
-              offset
-          ).rob] && !u_harq.read_retire_data[stage_entry(
-              offset
-          ).rob]));
+          assert (!stage.harq_read
+                  || (!u_harq.read_retire_stage[stage.read_entry]
+                      && !u_harq.read_retire_data[stage.read_entry]));
           l_stage_range :
-          assert (stage_entry(
-              offset
-          ).beats != '0 && 32'(stage_entry(
-              offset
-          ).beats) <= MAX_BEATS && stage_entry(
-              offset
-          ).start < UNIT_LIMIT);
+          assert (stage.beats != '0 && 32'(stage.beats) <= MAX_BEATS && stage.start < UNIT_LIMIT);
           for (int other = 0; other < offset; other++) begin
-            assert (stage_entry(other).rob != stage_entry(offset).rob);
+            assert (stage_entry(other).blk != stage.blk);
           end
         end
         if (offset < 32'(u_harq.read_fifo.count_r)) begin
           l_read_entry :
-          assert (32'(read_entry(
-              offset
-          ).rob) < SLOTS_USED && ra[read_entry(
-              offset
-          ).rob] && rg[read_entry(
-              offset
-          ).rob] && passed_r[read_entry(
-              offset
-          ).rob] && read_entry(
-              offset
-          ).beats != '0 && 32'(read_entry(
-              offset
-          ).beats) <= MAX_BEATS && read_entry(
-              offset
-          ).start < UNIT_LIMIT &&
-              !(u_harq.reads.cur_valid_r && u_harq.reads.cur_rob_r == read_entry(
-              offset
-          ).rob) && !u_harq.read_retire_data[read_entry(
-              offset
-          ).rob]);
+          assert (32'(read.entry) < ENTRIES_USED && ra[read.entry] && rg[read.entry]
+                  && passed_r[owner_r[read.entry]] && read.beats != '0
+                  && 32'(read.beats) <= MAX_BEATS && read.start < UNIT_LIMIT
+                  && !(u_harq.reads.cur_valid_r && u_harq.reads.cur_entry_r == read.entry)
+                  && !u_harq.read_retire_data[read.entry]);
           for (int other = 0; other < offset; other++) begin
-            assert (read_entry(other).rob != read_entry(offset).rob);
+            assert (read_entry(other).entry != read.entry);
           end
         end
         if (offset < 32'(u_harq.reads.burst_fifo.count_r)) begin
@@ -616,23 +674,23 @@ module bt_haz_env_fv
               offset
           ) [0] && 32'(read_burst(
               offset
-          ) [ROB_W:1]) < SLOTS_USED && ra[read_burst(
+          ) [HAZ_W:1]) < ENTRIES_USED && ra[read_burst(
               offset
-          ) [ROB_W:1]] && rg[read_burst(
+          ) [HAZ_W:1]] && rg[read_burst(
               offset
-          ) [ROB_W:1]] && passed_r[read_burst(
+          ) [HAZ_W:1]] && passed_r[owner_r[read_burst(
               offset
-          ) [ROB_W:1]] && !u_harq.read_retire_data[read_burst(
+          ) [HAZ_W:1]]] && !u_harq.read_retire_data[read_burst(
               offset
-          ) [ROB_W:1]] && !(u_harq.reads.cur_valid_r && u_harq.reads.cur_rob_r == read_burst(
+          ) [HAZ_W:1]] && !(u_harq.reads.cur_valid_r && u_harq.reads.cur_entry_r == read_burst(
               offset
-          ) [ROB_W:1]));
+          ) [HAZ_W:1]));
           for (int other = 0; other < offset; other++) begin
-            assert (read_burst(other) [ROB_W:1] != read_burst(offset) [ROB_W:1]);
+            assert (read_burst(other) [HAZ_W:1] != read_burst(offset) [HAZ_W:1]);
           end
-          for (int entry = 0; entry < SLOTS_USED; entry++) begin
+          for (int entry = 0; entry < BLOCKS_USED; entry++) begin
             if (entry < 32'(u_harq.read_fifo.count_r)) begin
-              assert (read_entry(entry).rob != read_burst(offset) [ROB_W:1]);
+              assert (read_entry(entry).entry != read_burst(offset) [HAZ_W:1]);
             end
           end
         end
@@ -642,22 +700,22 @@ module bt_haz_env_fv
               offset
           ) [0] && 32'(write_burst(
               offset
-          ) [ROB_W:1]) < SLOTS_USED && u_harq.writes.issued_r[write_burst(
+          ) [HAZ_W:1]) < ENTRIES_USED && u_harq.writes.issued_r[write_burst(
               offset
-          ) [ROB_W:1]] && we[write_burst(
+          ) [HAZ_W:1]] && we[write_burst(
               offset
-          ) [ROB_W:1]]);
+          ) [HAZ_W:1]]);
           for (int other = 0; other < offset; other++) begin
-            assert (write_burst(other) [ROB_W:1] != write_burst(offset) [ROB_W:1]);
+            assert (write_burst(other) [HAZ_W:1] != write_burst(offset) [HAZ_W:1]);
           end
           l_write_burst_engine :
-          assert (!engine_loading || u_harq.writes.eng_entry_r != write_burst(offset) [ROB_W:1]);
+          assert (!engine_loading || u_harq.writes.eng_entry_r != write_burst(offset) [HAZ_W:1]);
         end
         if (offset < 32'(u_harq.writes.retire_fifo.count_r)) begin
-          l_retire_slot :
+          l_retire_entry :
           assert (32'(retire_entry(
               offset
-          ).entry) < SLOTS_USED && u_harq.writes.issued_r[retire_entry(
+          ).entry) < ENTRIES_USED && u_harq.writes.issued_r[retire_entry(
               offset
           ).entry]);
           l_retire_engine :
@@ -667,9 +725,9 @@ module bt_haz_env_fv
           for (int other = 0; other < offset; other++) begin
             assert (retire_entry(other).entry != retire_entry(offset).entry);
           end
-          for (int burst = 0; burst < SLOTS_USED; burst++) begin
+          for (int burst = 0; burst < ENTRIES_USED; burst++) begin
             if (burst < 32'(u_harq.writes.burst_fifo.count_r)) begin
-              assert (retire_entry(offset).entry != write_burst(burst) [ROB_W:1]);
+              assert (retire_entry(offset).entry != write_burst(burst) [HAZ_W:1]);
             end
           end
         end
@@ -683,7 +741,7 @@ module bt_haz_env_fv
     function automatic logic queued(input int unsigned entry, input int unsigned wait_cycles);
       logic found;
       found = 1'b0;
-      for (int offset = 0; offset < SLOTS_USED; offset++) begin
+      for (int offset = 0; offset < ENTRIES_USED; offset++) begin
         if (offset < 32'(u_harq.writes.retire_fifo.count_r) && 32'(retire_entry(
                 offset
             ).entry) == entry && wait_cycles + offset < RETIRE_BOUND - 1) begin
@@ -699,7 +757,7 @@ module bt_haz_env_fv
       end
     end
 
-    for (genvar e = SLOTS_USED; e < ROB_SLOTS; e++) begin : g_unused
+    for (genvar e = ENTRIES_USED; e < HAZ_ENTRIES; e++) begin : g_unused
       always_comb begin
         if (i_rst_n) begin
           l_unused_wait :
@@ -709,7 +767,7 @@ module bt_haz_env_fv
       end
     end
 
-    for (genvar e = 0; e < SLOTS_USED; e++) begin : g_entry
+    for (genvar e = 0; e < ENTRIES_USED; e++) begin : g_entry
       always_comb begin
         if (i_rst_n) begin
           l_read_wait : assert (haz_fv.read_wait_r[e] == '0);
