@@ -1,39 +1,31 @@
 module bt_chk
   import bt_pkg::*;
+  import bt_dec_pkg::*;
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    // block accepted by the decoder
+    // pack accepted by the decoder, of which the code parameters are kept
     input  logic                    i_start_valid,
-    // only the block's code parameters are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  blk_t                    i_start_blk,
+    input  pack_t                   i_start,
     /* verilator lint_on UNUSEDSIGNAL */
     // hard-decision writes
     input  logic                    i_hd_valid,
-    input  logic                    i_hd_bank,
+    input  slot_mask_t              i_hd_bank,
+    input  slot_mask_t              i_hd_mask,
     input  logic       [ COL_W-1:0] i_hd_col,
     input  hd_col_t                 i_hd_bits,
-    // crc check
+    // crc check of one slot's bank
     input  logic                    i_crc_req_valid,
     output logic                    o_crc_req_ready,
+    input  lane_slot_t              i_crc_req_slot,
     input  logic                    i_crc_req_bank,
     output logic                    o_crc_done,
     output logic                    o_crc_ok,
-    // block end
+    // slot end
     input  logic                    i_end_valid,
     output logic                    o_end_ready,
-    // only the identifiers and code parameters are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  blk_t                    i_end_blk,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_end_bank,
-    input  logic       [ITER_W-1:0] i_end_iterations,
-    input  logic                    i_end_pass,
-    input  logic                    i_end_crc_ok,
-    input  logic                    i_end_syndrome_ok,
-    input  logic                    i_end_check_pass,
-    input  logic                    i_end_aborted,
+    input  dec_end_t                i_end,
     // abort broadcast
     input  logic                    i_abort_valid,
     input  job_id_t                 i_abort_job,
@@ -50,225 +42,331 @@ module bt_chk
 );
 
   localparam int unsigned BANK_COLS = MAX_INFO_COLS;
-  localparam int unsigned HD_ADDR_W = $clog2(2 * BANK_COLS);
   localparam int unsigned INFO_COL_W = $clog2(BANK_COLS);
   localparam int unsigned WORDS_W = $clog2(ROB_WORDS + 1);
   localparam int unsigned WORD_SHIFT = $clog2(ROB_WORD_W);
   localparam int unsigned CRC_W = 24;
+  localparam int unsigned QUEUE_W = $clog2(PACK_SLOTS);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(PACK_SLOTS + 1);
+  localparam int unsigned SLOT_WORDS = ROB_WORDS / PACK_SLOTS;
   localparam logic [23:0] POLY_CRC24A = 24'h864CFB;
   localparam logic [23:0] POLY_CRC24B = 24'h800063;
   localparam logic [15:0] POLY_CRC16 = 16'h1021;
 
   typedef enum logic [1:0] {
-    CHK_IDLE,
-    CHK_CRC,
-    CHK_PACK,
-    CHK_DONE
-  } chk_state_e;
+    ENG_IDLE,
+    ENG_CRC,
+    ENG_COPY
+  } engine_e;
 
-  typedef enum logic [1:0] {
-    KIND_CRC24A,
-    KIND_CRC24B,
-    KIND_CRC16
-  } crc_kind_e;
-
-  // code parameters of the blocks accepted by the decoder and not yet ended, oldest first
+  // code parameters of one slot
   typedef struct packed {
-    logic [K_W-1:0]  kp;
-    logic [ZC_W-1:0] zc;
-    crc_kind_e       kind;
+    job_id_t            job;
+    rob_t               rob;
+    logic [ZC_W-1:0]    zc;
+    logic [K_W-1:0]     kp;
+    logic [WORDS_W-1:0] words;
+    crc_kind_e          kind;
   } code_t;
 
-  code_t                       start_code;
-  code_t                       dec_code;
-  logic                        code_valid;
-  logic                        code_ready;
-  // the queue depth follows from the decoder holding at most a running and a next block
+  typedef struct packed {
+    pack_log_t              slots_log;
+    slot_mask_t             used;
+    code_t [PACK_SLOTS-1:0] slot;
+  } codes_t;
+
+  // slot end waiting for its copy
+  typedef struct packed {
+    job_id_t           job;
+    lane_slot_t        lane_slot;
+    logic              buffer;
+    logic              bank;
+    logic [ITER_W-1:0] iterations;
+    logic              pass;
+    logic              crc_ok;
+    logic              syndrome_ok;
+    logic              check_pass;
+    logic              aborted;
+  } ended_t;
+
+  // packs accepted by the decoder, the running one first
+  codes_t                         start_codes;
+  codes_t                         codes;
+  logic                           codes_valid;
+  logic                           codes_ready;
+  logic                           codes_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [           1:0] code_count;
+  logic       [              1:0] codes_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  slot_mask_t                     ended_r;
 
-  // job control
-  chk_state_e                  state_r;
-  chk_state_e                  state_nxt;
-  logic                        take_end;
-  logic                        take_crc;
-  logic                        bank_r;
-  crc_kind_e                   kind_r;
-  logic       [       K_W-1:0] start_kp;
-  logic       [      ZC_W-1:0] start_zc;
-  logic       [   WORDS_W-1:0] start_words;
-  logic                        unpack_start_ready;
+  // ended slots of the running pack, in end order
+  ended_t     [   PACK_SLOTS-1:0] queue_r;
+  logic       [      QUEUE_W-1:0] queue_read_r;
+  logic       [      QUEUE_W-1:0] queue_write_r;
+  logic       [QUEUE_COUNT_W-1:0] queue_count_r;
+  logic                           queue_valid;
+  logic                           queue_room;
+  logic                           queue_push;
+  ended_t                         queue_in;
+  ended_t                         queue_head;
 
-  // end record
-  core_done_t                  done_r;
-  logic                        end_abort_r;
-  logic                        end_abort_now;
-  logic                        end_aborted;
-  logic                        held_abort;
+  // engine jobs
+  engine_e                        state_r;
+  logic                           engine_free;
+  logic                           take_crc;
+  logic                           copy_queued;
+  logic                           take_last;
+  logic                           copy_start;
+  ended_t                         copy_source;
+  logic                           copy_aborted;
+  logic                           copy_abort_now;
+  logic                           copy_words;
+  logic                           last_abort_r;
+  lane_slot_t                     job_slot;
+  code_t                          job_code;
+  logic                           unpack_start_ready;
+  logic                           bank_r;
+  lane_slot_t                     group_r;
+  lane_slot_t                     job_group;
+  crc_kind_e                      kind_r;
+  logic       [       ROBW_W-1:0] base_r;
+  logic       [       ROBW_W-1:0] job_base;
+  logic       [       ROBW_W-1:0] rob_word_r;
 
-  // bank storage
-  logic                        hd_read;
-  logic       [INFO_COL_W-1:0] hd_read_col;
-  logic       [ HD_ADDR_W-1:0] hd_raddr;
-  logic       [ HD_ADDR_W-1:0] hd_waddr;
-  hd_col_t                     hd_rdata;
+  // completion
+  core_done_t                     done_r;
+  logic                           done_valid_r;
+  logic                           done_load;
+  logic                           held_abort;
+
+  // bank reads
+  logic                           hd_read;
+  logic       [   INFO_COL_W-1:0] hd_read_col;
+  hd_col_t                        hd_rdata;
 
   // word stream
-  logic                        word_valid;
-  logic                        word_ready;
-  rob_word_t                   word_data;
-  logic                        word_last;
-  logic                        word_take;
-  logic       [ROB_WORD_W-1:0] crc_data;
-  logic       [     CRC_W-1:0] crc_r;
-  logic       [     CRC_W-1:0] crc_nxt;
-  logic       [          23:0] crc24a_nxt;
-  logic       [          23:0] crc24b_nxt;
-  logic       [          15:0] crc16_nxt;
-  logic                        crc_done_r;
-  logic                        crc_ok_r;
-  logic       [    ROBW_W-1:0] rob_word_r;
+  logic                           word_valid;
+  logic                           word_ready;
+  rob_word_t                      word_data;
+  logic                           word_last;
+  logic                           word_take;
+  logic                           job_end;
+  logic       [   ROB_WORD_W-1:0] crc_data;
+  logic       [        CRC_W-1:0] crc_r;
+  logic       [        CRC_W-1:0] crc_nxt;
+  logic       [             23:0] crc24a_nxt;
+  logic       [             23:0] crc24b_nxt;
+  logic       [             15:0] crc16_nxt;
+  logic                           crc_done_r;
+  logic                           crc_ok_r;
 
-  // the running block's crc parameters are the oldest entry, because blocks end in the order
-  // the decoder accepts them
+  // pack parameters
   always_comb begin
-    start_code.kp = i_start_blk.task_info.job.kp;
-    start_code.zc = i_start_blk.task_info.job.zc;
-    if (i_start_blk.task_info.job.c > cb_t'(1)) begin
-      start_code.kind = KIND_CRC24B;
-    end else if (i_start_blk.task_info.job.crc16) begin
-      start_code.kind = KIND_CRC16;
-    end else begin
-      start_code.kind = KIND_CRC24A;
+    start_codes.slots_log = i_start.slots_log;
+    start_codes.used = i_start.used;
+    for (int slot = 0; slot < PACK_SLOTS; slot++) begin
+      start_codes.slot[slot].job = i_start.slot[slot].job;
+      start_codes.slot[slot].rob = i_start.slot[slot].rob;
+      start_codes.slot[slot].zc = i_start.slot[slot].zc;
+      start_codes.slot[slot].kp = i_start.slot[slot].kp;
+      start_codes.slot[slot].words =
+          WORDS_W'((i_start.slot[slot].kp + K_W'(ROB_WORD_W - 1)) >> WORD_SHIFT);
+      start_codes.slot[slot].kind = i_start.slot[slot].crc_kind;
     end
   end
 
+  // the decoder holds at most a running and a next pack
   bt_fifo #(
-      .WIDTH($bits(code_t)),
+      .WIDTH($bits(codes_t)),
       .DEPTH(2)
   ) u_codes (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_start_valid),
-      .o_ready(code_ready),
-      .i_data (start_code),
-      .o_valid(code_valid),
-      .i_ready(take_end),
-      .o_data (dec_code),
-      .o_count(code_count)
+      .o_ready(codes_ready),
+      .i_data (start_codes),
+      .o_valid(codes_valid),
+      .i_ready(codes_pop),
+      .o_data (codes),
+      .o_count(codes_count)
   );
 
-  // bank writes, bank 1 above bank 0
-  assign hd_waddr = i_hd_bank ? HD_ADDR_W'(i_hd_col) + HD_ADDR_W'(BANK_COLS) : HD_ADDR_W'(i_hd_col);
-  assign hd_raddr = bank_r ? HD_ADDR_W'(hd_read_col) + HD_ADDR_W'(BANK_COLS) : HD_ADDR_W'(hd_read_col);
+  assign codes_pop = take_last;
 
-  bt_ram_1r1w #(
-      .WIDTH(LANES),
-      .DEPTH(2 * BANK_COLS)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || codes_pop) begin
+      ended_r <= '0;
+    end else if (i_end_valid && o_end_ready) begin
+      ended_r[i_end.lane_slot] <= 1'b1;
+    end
+  end
+
+  // hard-decision banks, one per lane group and iteration parity
+  bt_chk_bank #(
+      .COLS(BANK_COLS)
   ) u_banks (
-      .i_clk  (i_clk),
-      .i_we   (i_hd_valid),
-      .i_waddr(hd_waddr),
-      .i_wdata(i_hd_bits),
-      .i_re   (hd_read),
-      .i_raddr(hd_raddr),
-      .o_rdata(hd_rdata)
+      .i_clk        (i_clk),
+      .i_slots_log  (codes.slots_log),
+      .i_write_valid(i_hd_valid),
+      .i_write_bank (i_hd_bank),
+      .i_write_mask (i_hd_mask),
+      .i_write_col  (INFO_COL_W'(i_hd_col)),
+      .i_write_bits (i_hd_bits),
+      .i_read       (hd_read),
+      .i_read_bank  (bank_r),
+      .i_read_col   (hd_read_col),
+      .i_read_group (group_r),
+      .o_read_bits  (hd_rdata)
   );
 
-  // job selection: a block end goes before a crc request
-  assign take_end = (state_r == CHK_IDLE) && unpack_start_ready && i_end_valid;
-  assign take_crc = (state_r == CHK_IDLE) && unpack_start_ready && !i_end_valid && i_crc_req_valid;
-  assign o_end_ready = take_end;
+  // slot ends before the last are queued, because their banks are no longer written. the last
+  // end is taken only when its copy starts, after every queued copy, since the decoder may
+  // start the next pack, which writes the same banks, as soon as it is taken.
+  always_comb begin
+    queue_in.job = codes.slot[i_end.lane_slot].job;
+    queue_in.lane_slot = i_end.lane_slot;
+    queue_in.buffer = i_end.buffer;
+    queue_in.bank = i_end.bank;
+    queue_in.iterations = i_end.iterations;
+    queue_in.pass = i_end.pass;
+    queue_in.crc_ok = i_end.crc_ok;
+    queue_in.syndrome_ok = i_end.syndrome_ok;
+    queue_in.check_pass = i_end.check_pass;
+    queue_in.aborted = i_end.aborted;
+  end
+
+  assign queue_valid = queue_count_r != '0;
+  assign queue_room  = 32'(queue_count_r) < PACK_SLOTS;
+  assign queue_push  = i_end_valid && !i_end.pack_last && queue_room;
+  assign queue_head  = queue_r[queue_read_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_read_r  <= '0;
+      queue_write_r <= '0;
+      queue_count_r <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_write_r <= queue_write_r + 1'b1;
+      end
+      if (copy_queued) begin
+        queue_read_r <= queue_read_r + 1'b1;
+      end
+      queue_count_r <= queue_count_r + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(copy_queued);
+    end
+  end
+
+  // an abort of a queued slot's job leaves it without words
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < PACK_SLOTS; entry++) begin
+      if (queue_push && queue_write_r == QUEUE_W'(entry)) begin
+        queue_r[entry] <= queue_in;
+        if (i_abort_valid && i_abort_job == queue_in.job) begin
+          queue_r[entry].aborted <= 1'b1;
+          queue_r[entry].pass <= 1'b0;
+        end
+      end else if (i_abort_valid && i_abort_job == queue_r[entry].job) begin
+        queue_r[entry].aborted <= 1'b1;
+        queue_r[entry].pass <= 1'b0;
+      end
+    end
+  end
+
+  // the last end keeps an abort that arrives while it waits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || take_last) begin
+      last_abort_r <= 1'b0;
+    end else if (i_end_valid && i_end.pack_last && i_abort_valid
+                 && i_abort_job == codes.slot[i_end.lane_slot].job) begin
+      last_abort_r <= 1'b1;
+    end
+  end
+
+  // job selection: crc checks, then queued copies, then the last end
+  assign engine_free = state_r == ENG_IDLE && unpack_start_ready;
+  assign take_crc = engine_free && i_crc_req_valid;
+  assign copy_queued = engine_free && !i_crc_req_valid && !done_valid_r && queue_valid;
+  assign take_last = engine_free && !i_crc_req_valid && !done_valid_r && !queue_valid
+      && i_end_valid && i_end.pack_last;
+  assign copy_start = copy_queued || take_last;
   assign o_crc_req_ready = take_crc;
-
-  // the crc runs over the packed words, whose zeros past bit K' - 1 multiply the stream by a
-  // power of x, which leaves a zero remainder zero and a nonzero one nonzero
-  always_comb begin
-    if (i_end_valid) begin
-      start_kp = i_end_blk.task_info.job.kp;
-      start_zc = i_end_blk.task_info.job.zc;
-    end else begin
-      start_kp = dec_code.kp;
-      start_zc = dec_code.zc;
-    end
-    start_words = WORDS_W'((start_kp + K_W'(ROB_WORD_W - 1)) >> WORD_SHIFT);
-  end
-
-  // the decoder no longer applies an abort once its end record is offered, so an abort of an
-  // ended block is kept here. a block aborted before its end is taken writes no words, and one
-  // aborted while it packs still writes them. both report the abort in the done. the done record
-  // holds while it is offered, so a later abort is left to the abort masks of bt_disp and bt_out.
-  assign end_abort_now = i_abort_valid && i_abort_job == i_end_blk.task_info.job.job;
-  assign end_aborted = i_end_aborted || end_abort_r;
-  assign held_abort = i_abort_valid && state_r == CHK_PACK && i_abort_job == done_r.job;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      end_abort_r <= 1'b0;
-    end else if (take_end) begin
-      end_abort_r <= 1'b0;
-    end else if (i_end_valid && end_abort_now) begin
-      end_abort_r <= 1'b1;
-    end
-  end
+  assign o_end_ready = take_last || queue_push;
 
   always_comb begin
-    state_nxt = state_r;
-    case (state_r)
-      CHK_IDLE: begin
-        if (take_end) begin
-          state_nxt = end_aborted ? CHK_DONE : CHK_PACK;
-        end else if (take_crc) begin
-          state_nxt = CHK_CRC;
-        end
-      end
-      CHK_CRC: begin
-        if (word_take && word_last) begin
-          state_nxt = CHK_IDLE;
-        end
-      end
-      CHK_PACK: begin
-        if (word_take && word_last) begin
-          state_nxt = CHK_DONE;
-        end
-      end
-      CHK_DONE: begin
-        if (i_done_ready) begin
-          state_nxt = CHK_IDLE;
-        end
-      end
-      default: state_nxt = CHK_IDLE;
-    endcase
+    copy_source = copy_queued ? queue_head : queue_in;
+    copy_aborted = copy_source.aborted || (take_last && last_abort_r);
+    copy_abort_now = i_abort_valid && i_abort_job == copy_source.job;
+    copy_words = copy_start && !copy_aborted;
+    job_slot = take_crc ? i_crc_req_slot : copy_source.lane_slot;
+    job_code = codes.slot[job_slot];
+    job_group = job_slot << (PACK_W - int'(codes.slots_log));
+    job_base = (ROBW_W'(job_slot) * ROBW_W'(SLOT_WORDS)) << (PACK_W - int'(codes.slots_log));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= CHK_IDLE;
+      state_r <= ENG_IDLE;
     end else begin
-      state_r <= state_nxt;
+      case (state_r)
+        ENG_IDLE: begin
+          if (take_crc) begin
+            state_r <= ENG_CRC;
+          end else if (copy_words) begin
+            state_r <= ENG_COPY;
+          end
+        end
+        ENG_CRC, ENG_COPY: begin
+          if (job_end) begin
+            state_r <= ENG_IDLE;
+          end
+        end
+        default: state_r <= ENG_IDLE;
+      endcase
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take_end) begin
-      bank_r <= i_end_bank;
-      done_r.rob <= i_end_blk.rob;
-      done_r.core <= i_end_blk.core;
-      done_r.buffer <= i_end_blk.buffer;
-      done_r.job <= i_end_blk.task_info.job.job;
-      done_r.iterations <= i_end_iterations;
-      done_r.pass <= i_end_pass && !end_aborted && !end_abort_now;
-      done_r.crc_ok <= i_end_crc_ok;
-      done_r.syndrome_ok <= i_end_syndrome_ok;
-      done_r.check_pass <= i_end_check_pass;
-      done_r.aborted <= end_aborted || end_abort_now;
-    end else if (take_crc) begin
-      bank_r <= i_crc_req_bank;
-      kind_r <= dec_code.kind;
+    if (take_crc || copy_words) begin
+      bank_r  <= take_crc ? i_crc_req_bank : copy_source.bank;
+      group_r <= job_group;
+      kind_r  <= job_code.kind;
+      base_r  <= job_base;
+    end
+  end
+
+  // done record, loaded when a copy starts and offered after its last word. an abort while
+  // the words are written still lets them complete, and one after the done is offered is left
+  // to the abort masks of bt_disp and bt_out.
+  assign held_abort = i_abort_valid && state_r == ENG_COPY && i_abort_job == done_r.job;
+  assign done_load  = (copy_start && copy_aborted) || (state_r == ENG_COPY && job_end);
+
+  always_ff @(posedge i_clk) begin
+    if (copy_start) begin
+      done_r.rob <= job_code.rob;
+      done_r.lane_slot <= copy_source.lane_slot;
+      done_r.core <= '0;
+      done_r.buffer <= copy_source.buffer;
+      done_r.job <= job_code.job;
+      done_r.iterations <= copy_source.iterations;
+      done_r.pass <= copy_source.pass && !copy_aborted && !copy_abort_now;
+      done_r.crc_ok <= copy_source.crc_ok;
+      done_r.syndrome_ok <= copy_source.syndrome_ok;
+      done_r.check_pass <= copy_source.check_pass;
+      done_r.aborted <= copy_aborted || copy_abort_now;
     end else if (held_abort) begin
       done_r.pass <= 1'b0;
       done_r.aborted <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else if (done_load) begin
+      done_valid_r <= 1'b1;
+    end else if (i_done_ready) begin
+      done_valid_r <= 1'b0;
     end
   end
 
@@ -284,11 +382,11 @@ module bt_chk
   ) u_unpack (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_start_valid (take_end && !end_aborted || take_crc),
+      .i_start_valid (take_crc || copy_words),
       .o_start_ready (unpack_start_ready),
-      .i_start_zc    (start_zc),
-      .i_start_length(start_kp),
-      .i_start_words (start_words),
+      .i_start_zc    (job_code.zc),
+      .i_start_length(job_code.kp),
+      .i_start_words (job_code.words),
       .o_col_read    (hd_read),
       .o_col_index   (hd_read_col),
       .i_col_data    (hd_rdata),
@@ -298,8 +396,9 @@ module bt_chk
       .o_last        (word_last)
   );
 
-  assign word_ready = (state_r == CHK_CRC) || (state_r == CHK_PACK && i_rob_ready);
-  assign word_take  = word_valid && word_ready;
+  assign word_ready = (state_r == ENG_CRC) || (state_r == ENG_COPY && i_rob_ready);
+  assign word_take = word_valid && word_ready;
+  assign job_end = word_take && word_last;
 
   // crc over the word stream, lane 0 first in time
   always_comb begin
@@ -340,8 +439,8 @@ module bt_chk
 
   always_comb begin
     case (kind_r)
-      KIND_CRC24B: crc_nxt = crc24b_nxt;
-      KIND_CRC16: crc_nxt = {8'd0, crc16_nxt};
+      CRC_KIND_24B: crc_nxt = crc24b_nxt;
+      CRC_KIND_16: crc_nxt = {8'd0, crc16_nxt};
       default: crc_nxt = crc24a_nxt;
     endcase
   end
@@ -349,7 +448,7 @@ module bt_chk
   always_ff @(posedge i_clk) begin
     if (take_crc) begin
       crc_r <= '0;
-    end else if (state_r == CHK_CRC && word_take) begin
+    end else if (state_r == ENG_CRC && word_take) begin
       crc_r <= crc_nxt;
     end
   end
@@ -358,88 +457,130 @@ module bt_chk
     if (!i_rst_n) begin
       crc_done_r <= 1'b0;
     end else begin
-      crc_done_r <= (state_r == CHK_CRC) && word_take && word_last;
+      crc_done_r <= state_r == ENG_CRC && job_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == CHK_CRC && word_take && word_last) begin
-      crc_ok_r <= (crc_nxt == '0);
+    if (state_r == ENG_CRC && job_end) begin
+      crc_ok_r <= crc_nxt == '0;
     end
   end
 
   assign o_crc_done = crc_done_r;
   assign o_crc_ok   = crc_ok_r;
 
-  // reorder-buffer words
+  // reorder-buffer words from the slot's first word on
   always_ff @(posedge i_clk) begin
-    if (take_end) begin
+    if (copy_words) begin
       rob_word_r <= '0;
-    end else if (state_r == CHK_PACK && word_take) begin
+    end else if (state_r == ENG_COPY && word_take) begin
       rob_word_r <= rob_word_r + 1'b1;
     end
   end
 
-  assign o_rob_valid = (state_r == CHK_PACK) && word_valid;
+  assign o_rob_valid = state_r == ENG_COPY && word_valid;
   assign o_rob_slot = done_r.rob;
-  assign o_rob_word = rob_word_r;
+  assign o_rob_word = base_r + rob_word_r;
   assign o_rob_data = word_data;
 
-  // completion after the last word was accepted
-  assign o_done_valid = (state_r == CHK_DONE);
+  assign o_done_valid = done_valid_r;
   assign o_done = done_r;
 
 `ifndef SYNTHESIS
-  code_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> code_ready)
-  else $error("more than two blocks accepted by the decoder");
+  bt_chk_codes_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> codes_ready)
+  else $error("more than two packs accepted by the decoder");
 
-  crc_for_running_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_crc |-> code_valid)
-  else $error("crc request with no block in the decoder");
+  bt_chk_start_layout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_valid |-> i_start.used[0]
+      && (i_start.used >> (1 << i_start.slots_log)) == '0)
+  else $error("pack with slots used past its size");
 
-  end_for_running_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_end |-> code_valid)
-  else $error("block end with no block in the decoder");
+  bt_chk_crc_for_running_pack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_crc_req_valid |-> codes_valid && codes.used[i_crc_req_slot] && !ended_r[i_crc_req_slot])
+  else $error("crc request for slot %0d, which is not running", i_crc_req_slot);
 
-  hd_column_in_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hd_valid |-> i_hd_col < COL_W'(BANK_COLS))
+  bt_chk_end_for_running_pack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_end_valid |-> codes_valid && codes.used[i_end.lane_slot] && !ended_r[i_end.lane_slot])
+  else $error("end of slot %0d, which is not running", i_end.lane_slot);
+
+  bt_chk_last_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_end_valid && i_end.pack_last |-> (codes.used & ~ended_r) == (slot_mask_t'(1) << i_end.lane_slot))
+  else $error("last end of a pack with slots still running");
+
+  bt_chk_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_end_valid && !i_end.pack_last |-> queue_room)
+  else $error("end queue full");
+
+  bt_chk_stopped_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hd_valid |-> (i_hd_mask & ended_r) == '0)
+  else $error("hard decisions written to a stopped slot");
+
+  bt_chk_hd_col :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hd_valid |-> i_hd_col < COL_W'(BANK_COLS))
   else $error("hard decisions written to column %0d", i_hd_col);
 
-  words_only_when_busy :
+  bt_chk_words_only_when_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      word_valid |-> state_r == CHK_CRC || state_r == CHK_PACK)
+      word_valid |-> state_r == ENG_CRC || state_r == ENG_COPY)
   else $error("word left over from a finished job");
 
-  crc_kind_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CHK_CRC |-> kind_r != 2'd3)
+  bt_chk_crc_kind_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ENG_CRC |-> kind_r != crc_kind_e'(2'd3))
   else $error("crc of an unknown kind");
 
-  aborted_no_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_end && i_end_aborted |-> !i_end_pass)
-  else $error("aborted block reported as passed");
+  bt_chk_slot_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      copy_words |-> 32'(job_code.words) <= (ROB_WORDS >> codes.slots_log))
+  else $error("slot %0d needs %0d words", job_slot, job_code.words);
 
-  done_aborted_no_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid && o_done.aborted |-> !o_done.pass)
+  bt_chk_aborted_no_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_end_valid && i_end.aborted |-> !i_end.pass)
+  else $error("aborted slot reported as passed");
+
+  bt_chk_done_aborted_no_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid && o_done.aborted |-> !o_done.pass)
   else $error("done reports a pass for an aborted block");
 
-  end_held_for_abort :
+  bt_chk_end_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_end_valid && !o_end_ready |=> i_end_valid && $stable(
-      i_end_blk.task_info.job.job
+      i_end
   ))
-  else $error("block end withdrawn or changed while an abort may be kept for it");
+  else $error("slot end withdrawn or changed while waiting");
 
-  rob_held :
+  bt_chk_crc_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_crc_req_valid && !o_crc_req_ready |=> i_crc_req_valid && $stable(
+      i_crc_req_slot
+  ) && $stable(
+      i_crc_req_bank
+  ))
+  else $error("crc request withdrawn or changed while waiting");
+
+  bt_chk_rob_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rob_valid && !i_rob_ready |=> o_rob_valid && $stable(
       o_rob_data
   ) && $stable(
       o_rob_word
+  ) && $stable(
+      o_rob_slot
   ))
   else $error("reorder-buffer word changed while stalled");
 
-  done_held :
+  bt_chk_done_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done_valid && !i_done_ready |=> o_done_valid && $stable(
       o_done
