@@ -1,7 +1,11 @@
 module bt_out
   import bt_pkg::*;
   import bt_out_pkg::*;
-(
+#(
+    parameter  int unsigned SLOTS  = ROB_SLOTS,
+    parameter  int unsigned PACK   = PACK_SLOTS,
+    localparam int unsigned BLOCKS = SLOTS * PACK
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -24,10 +28,10 @@ module bt_out
     // block status from dispatch, flags and generation from the HARQ unit
     input  logic       i_status_valid,
     output logic       o_status_ready,
-    input  rob_t       i_status_rob,
+    input  blkid_t     i_status_blk,
     input  cb_status_t i_status,
     input  logic       i_flags_valid,
-    input  rob_t       i_flags_rob,
+    input  blkid_t     i_flags_blk,
     input  blk_flags_t i_flags,
     input  logic       i_gen_valid,
     input  job_id_t    i_gen_job,
@@ -37,6 +41,12 @@ module bt_out
     input job_id_t i_abort_job,
     input logic    i_abort_lookup,
 
+    // pack sizes from dispatch, before or after the pack's blocks
+    input  logic        i_close_valid,
+    output logic        o_close_ready,
+    input  pack_close_t i_close,
+
+    // a reorder slot returns once every block of its pack is drained
     output logic o_rob_free_valid,
 
     // completion
@@ -87,7 +97,9 @@ module bt_out
   logic hdr_hold;
   logic blk_pop;
   logic blk_accept;
-  logic [$clog2(ROB_SLOTS+1)-1:0] blk_count;
+  logic [$clog2(BLOCKS+1)-1:0] blk_count;
+  blkid_t head_blk;
+  blkid_t alloc_blk;
 
   logic head_done;
   cb_status_t head_status;
@@ -131,6 +143,8 @@ module bt_out
   // block queue in dispatch order
   always_comb begin
     blk_in.rob = i_blk.rob;
+    blk_in.lane_slot = i_blk.pack.lane_slot;
+    blk_in.slots_log = i_blk.pack.slots_log;
     blk_in.job = i_blk.task_info.job.job;
     blk_in.r = i_blk.task_info.r;
     blk_in.c = i_blk.task_info.job.c;
@@ -151,22 +165,48 @@ module bt_out
 
   assign blk_accept = i_blk_valid && o_blk_ready;
 
-  bt_fifo #(
-      .WIDTH($bits(out_blk_t)),
-      .DEPTH(ROB_SLOTS)
-  ) blk_fifo (
-      .i_clk,
-      .i_rst_n,
-      .i_valid(i_blk_valid),
-      .o_ready(o_blk_ready),
-      .i_data (blk_in),
-      .o_valid(blk_head_valid),
-      .i_ready(blk_pop),
-      .o_data (blk_head),
-      .o_count(blk_count)
-  );
+  // blocks in flight, at most one pack of PACK blocks in each reorder slot
+  if (BLOCKS > FLOP_BLOCKS) begin : g_ram_queue
+    bt_fifo_ram #(
+        .WIDTH($bits(out_blk_t)),
+        .DEPTH(BLOCKS)
+    ) blk_fifo (
+        .i_clk,
+        .i_rst_n,
+        .i_valid(i_blk_valid),
+        .o_ready(o_blk_ready),
+        .i_data (blk_in),
+        .o_valid(blk_head_valid),
+        .i_ready(blk_pop),
+        .o_data (blk_head),
+        .o_count(blk_count)
+    );
+  end else begin : g_flop_queue
+    bt_fifo #(
+        .WIDTH($bits(out_blk_t)),
+        .DEPTH(BLOCKS)
+    ) blk_fifo (
+        .i_clk,
+        .i_rst_n,
+        .i_valid(i_blk_valid),
+        .o_ready(o_blk_ready),
+        .i_data (blk_in),
+        .o_valid(blk_head_valid),
+        .i_ready(blk_pop),
+        .o_data (blk_head),
+        .o_count(blk_count)
+    );
+  end
 
-  bt_out_rob rob (
+  assign alloc_blk.rob = i_blk.rob;
+  assign alloc_blk.lane_slot = i_blk.pack.lane_slot;
+  assign head_blk.rob = blk_head.rob;
+  assign head_blk.lane_slot = blk_head.lane_slot;
+
+  bt_out_rob #(
+      .SLOTS(SLOTS),
+      .PACK (PACK)
+  ) rob (
       .i_clk,
       .i_rst_n,
       .i_rob_valid,
@@ -179,22 +219,28 @@ module bt_out
       .i_rd_word(rd_word),
       .o_rd_data(rd_data),
       .i_alloc_valid(blk_accept),
-      .i_alloc_rob(i_blk.rob),
+      .i_alloc_blk(alloc_blk),
       .i_status_valid,
-      .i_status_rob,
+      .i_status_blk,
       .i_status,
       .i_flags_valid,
-      .i_flags_rob,
+      .i_flags_blk,
       .i_flags,
       .i_release_valid(release_valid),
-      .i_release_rob(blk_head.rob),
-      .i_head_rob(blk_head.rob),
+      .i_release_blk(head_blk),
+      .i_close_valid,
+      .i_close,
+      .i_drained_valid(blk_pop),
+      .i_drained_rob(blk_head.rob),
+      .o_free_valid(o_rob_free_valid),
+      .i_head_blk(head_blk),
       .o_head_done(head_done),
       .o_head_status(head_status),
       .o_head_flags(head_flags)
   );
 
   assign o_status_ready = 1'b1;
+  assign o_close_ready  = 1'b1;
 
   bt_out_drain drain (
       .i_clk,
@@ -221,8 +267,6 @@ module bt_out
       .o_crc_valid(crc_valid),
       .o_crc_ok(crc_ok)
   );
-
-  assign o_rob_free_valid = blk_pop;
 
   bt_out_burst burst_former (
       .i_clk,
@@ -340,14 +384,25 @@ module bt_out
   a_blk_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_valid |-> o_blk_ready);
   a_blk_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(blk_count) <= ROB_SLOTS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(blk_count) <= BLOCKS);
   a_head_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    blk_pop |=> !blk_head_valid || blk_head.rob == $past(
+    blk_pop |=> !blk_head_valid
+      || (blk_head.rob == $past(
       blk_head.rob
-  ) + 1'b1);
+  ) && blk_head.lane_slot == $past(
+      blk_head.lane_slot
+  ) + 1'b1) || (32'(blk_head.rob) == (32'($past(
+      blk_head.rob
+  )) + 1) % SLOTS && blk_head.lane_slot == '0));
+  a_pack_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_blk_valid |-> i_blk.pack.first == (i_blk.pack.lane_slot == '0)
+      && 32'(i_blk.pack.lane_slot) < (1 << i_blk.pack.slots_log));
   a_status_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_status_ready);
+  a_close_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_close_ready);
 `endif
 
 endmodule

@@ -85,6 +85,7 @@ module bt_out_drain
   logic [31:0] status_word_r;
   logic block_aborted_r;
   logic [ROBW_W-1:0] word_r;
+  logic [ROBW_W-1:0] base_r;
   logic [ROBW_W-1:0] last_word_r;
   logic [NBITS_W-1:0] last_bits_r;
   logic last_emit_r;
@@ -277,6 +278,7 @@ module bt_out_drain
       status_word_r <= status_eff;
       block_aborted_r <= blk_aborted;
       word_r <= '0;
+      base_r <= slot_base(i_blk.lane_slot, i_blk.slots_log);
       last_word_r <= ROBW_W'((blk_bits - 1'b1) >> SHIFT_W);
       last_bits_r <= last_bits;
       last_emit_r <= last_reach[NBITS_W-1+:2] != '0;
@@ -315,7 +317,7 @@ module bt_out_drain
   assign o_release_valid = block_done && !blk_r.skip;
   assign o_rd_en = issue && state_r == ST_DATA;
   assign o_rd_slot = blk_r.rob;
-  assign o_rd_word = word_r;
+  assign o_rd_word = base_r + word_r;
   assign o_job_start_valid = start && first_blk;
   assign o_job_start_job = i_blk.job;
 
@@ -473,7 +475,7 @@ module bt_out_drain
   a_word_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start && !i_blk.desc_err && !i_blk.skip
-      |-> blk_bits != '0 && ((blk_bits - 1'b1) >> SHIFT_W) < K_W'(ROB_WORDS));
+      |-> blk_bits != '0 && ((blk_bits - 1'b1) >> SHIFT_W) < K_W'(ROB_WORDS >> i_blk.slots_log));
   a_flush_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start && i_blk.first |-> fill_r == '0);
 `endif

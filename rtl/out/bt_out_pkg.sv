@@ -10,6 +10,9 @@ package bt_out_pkg;
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned ROB_DEPTH = ROB_SLOTS * ROB_WORDS;
   localparam int unsigned ROB_ADDR_W = $clog2(ROB_DEPTH);
+
+  // block queues up to this depth stay in flops
+  localparam int unsigned FLOP_BLOCKS = 16;
   localparam int unsigned SPACE_W = $clog2(WDATA_DEPTH + 1);
 
   // stream counters
@@ -26,6 +29,8 @@ package bt_out_pkg;
   // block as kept between dispatch and drain
   typedef struct packed {
     rob_t rob;
+    lane_slot_t lane_slot;
+    pack_log_t slots_log;
     job_id_t job;
     cb_t r;
     cb_t c;
@@ -43,6 +48,29 @@ package bt_out_pkg;
     logic [RIDX_W-1:0] ring_index;
     slot_t slot;
   } out_blk_t;
+
+  // status fields of a block that the drain passes on
+  typedef struct packed {
+    logic [ITER_W-1:0] iterations;
+    logic pass;
+    logic crc_ok;
+    logic syndrome_ok;
+    logic check_pass;
+    logic aborted;
+  } kept_status_t;
+
+  // first reorder-buffer word of a block: lane slot g of a pack of S slots starts at g * 40 / S
+  function automatic logic [ROBW_W-1:0] slot_base(input lane_slot_t lane_slot,
+                                                  input pack_log_t slots_log);
+    logic [ROBW_W-1:0] lane;
+    lane = ROBW_W'(lane_slot);
+    case (slots_log)
+      pack_log_t'(1): return lane * ROBW_W'(ROB_WORDS / 2);
+      pack_log_t'(2): return lane * ROBW_W'(ROB_WORDS / 4);
+      pack_log_t'(3): return lane * ROBW_W'(ROB_WORDS / 8);
+      default: return '0;
+    endcase
+  endfunction
 
   // job summary, pushed when the last block drains
   typedef struct packed {

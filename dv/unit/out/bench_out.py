@@ -13,7 +13,8 @@ from btmodel.system import pack_header, pack_status
 ROB_SLOTS = 16
 NUM_CORES = 4
 WORD_BITS = 256
-ROB_WORDS = 33
+ROB_WORDS = 40
+PACK_SLOTS = 8
 MEM_SIZE = 1 << 22
 FILL = 0xA5
 B_LATENCY = 300
@@ -59,10 +60,35 @@ class Block:
     dispatched_at: int = -1
     words_done: bool = False
     status_sent: bool = False
+    pack: "Pack" = None
+    lane: int = 0
 
     @property
     def words(self):
         return -(-len(self.bits) // WORD_BITS)
+
+    @property
+    def out_words(self):
+        """Words the drain reads: those holding the block's output bits."""
+        job = self.job
+        return -(-(job.a if job.c == 1 else job.kp - 24) // WORD_BITS)
+
+    @property
+    def base(self):
+        return self.lane * ROB_WORDS // (1 << self.pack.slots_log)
+
+
+@dataclass
+class Pack:
+    rob: int
+    slots_log: int
+    blocks: list
+    core: int
+    close_mode: str
+    close_at: int = None
+    close_sent: bool = False
+    dispatched: int = 0
+    freed: bool = False
 
 
 @dataclass
@@ -80,6 +106,7 @@ class Job:
     desc_err: bool = False
     gen: int = 0
     corrupt: bool = False
+    order: int = 0
     c: int = 0
     kp: int = 0
     blocks: list = field(default_factory=list)
@@ -113,9 +140,16 @@ class Env:
         self.queue = []
         self.slots_used = 0
         self.alloc = 0
+        self.packs = []
+        self.open_pack = None
+        self.close_queue = []
+        self.max_log = 0
+        self.join = 1.0
+        self.close_modes = ("after",)
         self.core_queue = [[] for _ in range(NUM_CORES)]
         self.core_word = [0] * NUM_CORES
         self.core_wait = [0] * NUM_CORES
+        self.rob_drive = [None] * NUM_CORES
         self.done_pool = []
         self.flag_queue = []
         self.gen_queue = []
@@ -151,7 +185,7 @@ class Env:
         job_id = len(self.jobs) % 16
         base = 0x1000 + len(self.jobs) * 0x10000
         job = Job(
-            job_id=job_id, ring=self.rng.randrange(4) if ring is None else ring, ring_index=self.rng.randrange(1 << 16),
+            order=len(self.jobs), job_id=job_id, ring=self.rng.randrange(4) if ring is None else ring, ring_index=self.rng.randrange(1 << 16),
             tag=self.rng.randrange(1 << 16), slot=self.rng.randrange(256), a=a, bg2=bg2,
             out_addr=base + 0x400 if out_addr is None else out_addr, status_addr=base + 0xE000, harq_en=harq_en,
             desc_err=desc_err, corrupt=corrupt,
@@ -246,19 +280,23 @@ class Env:
         dut = self.dut
         now = self.cycle
 
-        # dispatch
+        # dispatch, one pack at a time
         self.blk_drive = None
         dut.blk_valid.value = 0
-        if self.queue and self.slots_used < ROB_SLOTS:
+        if self.queue and (self.open_pack is not None or self.slots_used < ROB_SLOTS):
             block = self.queue[0]
             job = block.job
             if job.aborted_from is not None and block.r >= job.aborted_from and job.abort_sent:
                 block.skip = True
-            if block.dispatch_hold is None or block.dispatch_hold(self):
+            if (block.dispatch_hold is None or block.dispatch_hold(self)) and self.job_id_free(block):
+                if self.open_pack is None:
+                    self.form_pack(now)
                 self.blk_drive = block
                 dut.blk_valid.value = 1
                 dut.blk_skip.value = int(block.skip)
-                dut.blk_rob.value = self.alloc
+                dut.blk_rob.value = block.pack.rob
+                dut.blk_lane_slot.value = block.lane
+                dut.blk_slots_log.value = block.pack.slots_log
                 dut.blk_job.value = job.job_id
                 dut.blk_r.value = block.r
                 dut.blk_c.value = job.c
@@ -275,6 +313,17 @@ class Env:
                 dut.blk_ring_index.value = job.ring_index
                 dut.blk_slot.value = job.slot
 
+        # pack closes
+        dut.close_valid.value = 0
+        self.close_drive = None
+        due = [pack for pack in self.close_queue if pack.close_at is not None and pack.close_at <= now]
+        if due:
+            pack = due[0]
+            self.close_drive = pack
+            dut.close_valid.value = 1
+            dut.close_rob.value = pack.rob
+            dut.close_count.value = len(pack.blocks)
+
         # hard bits, one word per core
         valid = slot = word = data = 0
         self.rob_drive = [None] * NUM_CORES
@@ -288,7 +337,9 @@ class Env:
             chunk = block.bits[index * WORD_BITS:(index + 1) * WORD_BITS]
             valid |= 1 << core
             slot |= block.rob << (4 * core)
-            word |= index << (6 * core)
+            word |= (block.base + index) << (6 * core)
+            assert block.base + index < ROB_WORDS, (
+                f"lane {block.lane} of S={1 << block.pack.slots_log}, word {index} of {block.words}, a {block.job.a}")
             data |= bits_to_int(chunk) << (WORD_BITS * core)
             self.rob_drive[core] = block
         dut.rob_valid.value = valid
@@ -305,6 +356,7 @@ class Env:
             self.status_drive = block
             dut.status_valid.value = 1
             dut.status_rob.value = block.rob
+            dut.status_lane_slot.value = block.lane
             dut.status_iterations.value = block.iterations
             dut.status_pass.value = 0 if block.core_aborted else block.passed
             dut.status_crc_ok.value = block.crc_ok
@@ -318,6 +370,7 @@ class Env:
             _, block = self.flag_queue.pop(0)
             dut.flags_valid.value = 1
             dut.flags_rob.value = block.rob
+            dut.flags_lane_slot.value = block.lane
             for name in ("bus_err", "harq_rd_err", "combined", "restarted"):
                 getattr(dut, "flags_" + name).value = block.flags.get(name, 0)
         dut.gen_valid.value = 0
@@ -363,19 +416,33 @@ class Env:
                 self.errors.append(f"cycle {now}: blk_ready low with a free slot")
             else:
                 self.queue.pop(0)
-                block.rob = self.alloc
+                block.rob = block.pack.rob
                 block.dispatched_at = now
-                self.alloc = (self.alloc + 1) % ROB_SLOTS
-                self.slots_used += 1
+                pack = block.pack
+                pack.dispatched += 1
+                if pack.dispatched == len(pack.blocks):
+                    self.open_pack = None
+                    if pack.close_mode == "after":
+                        pack.close_at = now + 1 + self.rng.randrange(4)
+                    elif pack.close_mode == "late":
+                        pack.close_at = now + self.rng.randrange(20, 400)
                 job = block.job
                 if block.r == 0 and job.harq_en and not block.skip:
                     self.gen_queue.append((now + 2, job))
                 if not block.skip:
-                    block.core = self.rng.randrange(NUM_CORES)
+                    block.core = pack.core
                     self.core_queue[block.core].append(block)
+                    self.order_core_queue(block.core)
                     if block.flags:
                         self.flag_queue.append((now + 1 + self.rng.randrange(3), block))
                         self.flag_queue.sort(key=lambda item: item[0])
+
+        if self.close_drive is not None:
+            if not int(dut.close_ready.value):
+                self.errors.append(f"cycle {now}: close_ready low")
+            else:
+                self.close_queue.remove(self.close_drive)
+                self.close_drive.close_sent = True
 
         ready = int(dut.rob_ready.value)
         for core in range(NUM_CORES):
@@ -386,8 +453,10 @@ class Env:
             if self.rng.random() < 0.2:
                 self.core_wait[core] = now + self.rng.randrange(1, 6)
             if self.core_word[core] == block.words:
-                self.core_queue[core].pop(0)
+                self.core_queue[core].remove(block)
                 self.core_word[core] = 0
+                self.rob_drive[core] = None
+                self.order_core_queue(core)
                 block.words_done = True
                 self.core_wait[core] = now + self.rng.randrange(0, 40)
                 self.done_pool.append(block)
@@ -399,6 +468,15 @@ class Env:
         if int(dut.rob_free_valid.value):
             self.slots_used -= 1
             self.rob_free += 1
+            oldest = next((pack for pack in self.packs if not pack.freed), None)
+            if oldest is None:
+                self.errors.append(f"cycle {now}: a reorder slot returned with no pack in flight")
+            else:
+                oldest.freed = True
+                missing = [b for b in oldest.blocks if b.dispatched_at < 0 or not (b.skip or b.status_sent)]
+                if missing or not oldest.close_sent:
+                    self.errors.append(f"cycle {now}: slot {oldest.rob} returned with {len(missing)} blocks "
+                                       f"not finished, closed {oldest.close_sent}")
 
         if self.hwb_queue and self.hwb_queue[0][0] <= now and int(dut.hwb_ready.value):
             self.hwb_sent.append(self.hwb_queue.pop(0))
@@ -455,6 +533,54 @@ class Env:
         if int(dut.hwb_done_valid.value):
             self.hwb_done.append(int(dut.hwb_done_err.value))
 
+    def form_pack(self, now):
+        """Opens a pack at the queue head: the first block sets the largest S its words allow,
+        limited by max_log, and the following blocks that fit join it, up to S of them."""
+        first = self.queue[0]
+        fits = [log for log in range(self.max_log + 1) if first.skip or first.job.desc_err
+                or self.words_of(first) <= ROB_WORDS >> log]
+        slots_log = fits[-1] if self.rng.random() < 0.6 else self.rng.choice(fits)
+        members = [first]
+        for block in self.queue[1:]:
+            if len(members) == 1 << slots_log or self.rng.random() >= self.join:
+                break
+            if not (block.job.desc_err or self.words_of(block) <= ROB_WORDS >> slots_log):
+                break
+            members.append(block)
+        pack = Pack(rob=self.alloc, slots_log=slots_log, blocks=members, core=self.rng.randrange(NUM_CORES),
+                    close_mode=self.rng.choice(self.close_modes))
+        for lane, block in enumerate(members):
+            block.pack = pack
+            block.lane = lane
+        if pack.close_mode == "before":
+            pack.close_at = now
+        self.close_queue.append(pack)
+        self.packs.append(pack)
+        self.open_pack = pack
+        self.alloc = (self.alloc + 1) % ROB_SLOTS
+        self.slots_used += 1
+
+    def job_id_free(self, block):
+        """A job's identifier is reused only after the job sixteen places earlier returned it."""
+        return block.r != 0 or len(self.job_free) >= block.job.order - 15
+
+    @staticmethod
+    def words_of(block):
+        """Reorder-buffer words the core writes for a block: those of its K' bits."""
+        return 0 if block.job.desc_err else block.words
+
+    def order_core_queue(self, core):
+        """Blocks of a pack finish on their core in any order, packs in dispatch order."""
+        queue = self.core_queue[core]
+        if self.core_word[core] or self.rob_drive[core] is not None or len(queue) < 2:
+            return
+        head = queue[0].pack
+        same = [b for b in queue if b.pack is head]
+        if len(same) > 1 and self.rng.random() < 0.5:
+            pick = self.rng.choice(same)
+            queue.remove(pick)
+            queue.insert(0, pick)
+
     def block_written(self, job, r):
         word = int.from_bytes(self.ram.read(job.status_addr + 32 + 4 * r, 4), "little")
         return word != int.from_bytes(bytes([FILL]) * 4, "little")
@@ -472,7 +598,7 @@ class Env:
     async def reset(self, cycles=5):
         dut = self.dut
         for name in ("blk_valid", "rob_valid", "status_valid", "flags_valid", "gen_valid", "abort_valid", "hwb_valid",
-                     "sys_bvalid"):
+                     "sys_bvalid", "close_valid"):
             getattr(dut, name).value = 0
         dut.ram_bready.value = 1
         dut.rst_n.value = 0
@@ -543,8 +669,10 @@ class Env:
         exp_wr_err = sorted(j.ring for j in self.jobs if j.wr_error or j.hdr_error)
         if sorted(self.wr_err) != exp_wr_err:
             errors.append(f"write errors on rings {self.wr_err}, expected {exp_wr_err}")
-        if self.rob_free != sum(len(j.blocks) for j in self.jobs):
-            errors.append(f"{self.rob_free} slots returned")
+        if self.rob_free != len(self.packs):
+            errors.append(f"{self.rob_free} slots returned for {len(self.packs)} packs")
+        if self.close_queue:
+            errors.append(f"{len(self.close_queue)} closes not taken")
         errors += self.check_header_order()
         return errors
 
@@ -718,4 +846,109 @@ async def test_reset_mid_traffic(dut):
     env.add_job(1000)
     env.add_job(8424, harq_en=True)
     await env.run(env.cycle + 200_000)
+    finish(env)
+
+
+# packing
+
+
+def small_jobs(env, count, sizes=(24, 40, 100, 200, 472, 1000, 1700, 3816), multi=0.1):
+    """One-block jobs of the sizes that packs hold, and now and then a job of two blocks."""
+    for _ in range(count):
+        if env.rng.random() < multi:
+            env.add_job(env.rng.choice([4000, 5000]), bg2=True, harq_en=env.rng.random() < 0.3)
+        else:
+            env.add_job(env.rng.choice(sizes), bg2=env.rng.random() < 0.5, harq_en=env.rng.random() < 0.3,
+                        corrupt=env.rng.random() < 0.1)
+
+
+def pack_sizes(env):
+    sizes = {}
+    for pack in env.packs:
+        key = (1 << pack.slots_log, len(pack.blocks))
+        sizes[key] = sizes.get(key, 0) + 1
+    return sizes
+
+
+@cocotb.test()
+async def test_packed_mixed(dut):
+    """Packs of mixed S and block counts, the close before, right after or long after the blocks,
+    blocks of a pack finishing in any order, with flags and a status entry per block."""
+    env = await start(dut, 71)
+    env.max_log = 3
+    env.join = 0.95
+    env.close_modes = ("before", "after", "late")
+    small_jobs(env, 16, sizes=(24, 40, 100, 200), multi=0)
+    small_jobs(env, 44, sizes=(24, 40, 100, 200, 472, 1000, 1700, 3816))
+    await env.run(400_000)
+    sizes = pack_sizes(env)
+    dut._log.info("packs by (S, blocks): %s", sorted(sizes.items()))
+    assert {s for s, _ in sizes} == {1, 2, 4, 8}, f"pack sizes {sizes}"
+    assert (8, 8) in sizes and any(n < s for s, n in sizes)
+    finish(env)
+
+
+@cocotb.test()
+async def test_packed_close_order(dut):
+    """Closes that arrive before any block of their pack and closes that arrive after every block
+    of it has drained; the reorder slot returns only then, in dispatch order."""
+    env = await start(dut, 72, backpressure=0.0, b_latency=50)
+    env.max_log = 3
+    env.join = 1.0
+    env.close_modes = ("before", "drained")
+    small_jobs(env, 40, sizes=(24, 100, 200, 472))
+    original = env.form_pack
+
+    def form_pack(now):
+        original(now)
+        pack = env.open_pack
+        if pack.close_mode == "drained":
+            pack.close_at = None
+            env.delayed.append(pack)
+
+    env.delayed = []
+    env.form_pack = form_pack
+
+    async def release():
+        while True:
+            await RisingEdge(dut.clk)
+            for pack in list(env.delayed):
+                written = all(b.skip or env.block_written(b.job, b.r) for b in pack.blocks)
+                if pack.dispatched == len(pack.blocks) and written:
+                    pack.close_at = env.cycle + 20
+                    env.delayed.remove(pack)
+
+    cocotb.start_soon(release())
+    await env.run(400_000)
+    modes = {pack.close_mode for pack in env.packs}
+    assert modes == {"before", "drained"}, modes
+    finish(env)
+
+
+@cocotb.test()
+async def test_packed_abort(dut):
+    """Aborted jobs whose blocks share packs with other jobs' blocks: a job aborted before its
+    status, one whose core stopped its block, and one aborted while it waits for dispatch."""
+    env = await start(dut, 73)
+    env.max_log = 3
+    env.join = 1.0
+    env.close_modes = ("before", "after")
+    small_jobs(env, 6, sizes=(24, 100, 200))
+    early = env.add_job(200, harq_en=True)
+    early.aborted_from = 0
+    early.blocks[0].status_hold = lambda e, j=early: j.abort_sent
+    env.aborts.append((lambda e, j=early: j.blocks[0].dispatched_at >= 0, early))
+    small_jobs(env, 3, sizes=(24, 100))
+    stopped = env.add_job(100)
+    stopped.aborted_from = 0
+    stopped.blocks[0].core_aborted = 1
+    stopped.blocks[0].status_hold = lambda e, j=stopped: j.abort_sent
+    env.aborts.append((lambda e, j=stopped: j.blocks[0].words_done, stopped))
+    small_jobs(env, 3, sizes=(40, 472))
+    queued = env.add_job(200)
+    queued.aborted_from = 0
+    queued.blocks[0].dispatch_hold = lambda e, j=queued: j.abort_sent
+    env.aborts.append((lambda e, j=queued: e.queue and e.queue[0] is j.blocks[0], queued))
+    small_jobs(env, 8, sizes=(24, 100, 200))
+    await env.run(400_000)
     finish(env)

@@ -4,25 +4,27 @@ module tb_bt_out
     input logic clk,
     input logic rst_n,
 
-    input  logic                 blk_valid,
-    output logic                 blk_ready,
-    input  logic                 blk_skip,
-    input  rob_t                 blk_rob,
-    input  job_id_t              blk_job,
-    input  cb_t                  blk_r,
-    input  cb_t                  blk_c,
-    input  logic                 blk_first,
-    input  logic                 blk_last,
-    input  logic                 blk_desc_err,
-    input  logic                 blk_harq_en,
-    input  logic    [ TBS_W-1:0] blk_a,
-    input  logic    [   K_W-1:0] blk_kp,
-    input  addr_t                blk_out_addr,
-    input  addr_t                blk_status_addr,
-    input  logic    [ TAG_W-1:0] blk_tag,
-    input  ring_t                blk_ring,
-    input  logic    [RIDX_W-1:0] blk_ring_index,
-    input  slot_t                blk_slot,
+    input  logic                    blk_valid,
+    output logic                    blk_ready,
+    input  logic                    blk_skip,
+    input  rob_t                    blk_rob,
+    input  lane_slot_t              blk_lane_slot,
+    input  pack_log_t               blk_slots_log,
+    input  job_id_t                 blk_job,
+    input  cb_t                     blk_r,
+    input  cb_t                     blk_c,
+    input  logic                    blk_first,
+    input  logic                    blk_last,
+    input  logic                    blk_desc_err,
+    input  logic                    blk_harq_en,
+    input  logic       [ TBS_W-1:0] blk_a,
+    input  logic       [   K_W-1:0] blk_kp,
+    input  addr_t                   blk_out_addr,
+    input  addr_t                   blk_status_addr,
+    input  logic       [ TAG_W-1:0] blk_tag,
+    input  ring_t                   blk_ring,
+    input  logic       [RIDX_W-1:0] blk_ring_index,
+    input  slot_t                   blk_slot,
 
     input  logic [           NUM_CORES-1:0] rob_valid,
     output logic [           NUM_CORES-1:0] rob_ready,
@@ -30,28 +32,35 @@ module tb_bt_out
     input  logic [    NUM_CORES*ROBW_W-1:0] rob_word,
     input  logic [NUM_CORES*ROB_WORD_W-1:0] rob_data,
 
-    input  logic              status_valid,
-    output logic              status_ready,
-    input  rob_t              status_rob,
-    input  logic [ITER_W-1:0] status_iterations,
-    input  logic              status_pass,
-    input  logic              status_crc_ok,
-    input  logic              status_syndrome_ok,
-    input  logic              status_check_pass,
-    input  logic              status_aborted,
+    input  logic                    status_valid,
+    output logic                    status_ready,
+    input  rob_t                    status_rob,
+    input  lane_slot_t              status_lane_slot,
+    input  logic       [ITER_W-1:0] status_iterations,
+    input  logic                    status_pass,
+    input  logic                    status_crc_ok,
+    input  logic                    status_syndrome_ok,
+    input  logic                    status_check_pass,
+    input  logic                    status_aborted,
 
-    input logic flags_valid,
-    input rob_t flags_rob,
-    input logic flags_bus_err,
-    input logic flags_harq_rd_err,
-    input logic flags_combined,
-    input logic flags_restarted,
+    input logic       flags_valid,
+    input rob_t       flags_rob,
+    input lane_slot_t flags_lane_slot,
+    input logic       flags_bus_err,
+    input logic       flags_harq_rd_err,
+    input logic       flags_combined,
+    input logic       flags_restarted,
 
     input logic    gen_valid,
     input job_id_t gen_job,
     input gen_t    gen,
     input logic    abort_valid,
     input job_id_t abort_job,
+
+    input  logic        close_valid,
+    output logic        close_ready,
+    input  rob_t        close_rob,
+    input  pack_count_t close_count,
 
     output logic                 rob_free_valid,
     output logic                 job_done_valid,
@@ -101,6 +110,9 @@ module tb_bt_out
 );
 
   blk_t blk;
+  blkid_t status_blk;
+  blkid_t flags_blk;
+  pack_close_t close;
   cb_status_t status;
   blk_flags_t flags;
   job_done_t job_done;
@@ -108,6 +120,16 @@ module tb_bt_out
   always_comb begin
     blk = '0;
     blk.rob = blk_rob;
+    blk.pack.lane_slot = blk_lane_slot;
+    blk.pack.slots_log = blk_slots_log;
+    blk.pack.first = blk_lane_slot == '0;
+    status_blk.rob = status_rob;
+    status_blk.lane_slot = status_lane_slot;
+    flags_blk.rob = flags_rob;
+    flags_blk.lane_slot = flags_lane_slot;
+    close = '0;
+    close.rob = close_rob;
+    close.count = close_count;
     blk.task_info.r = blk_r;
     blk.task_info.first = blk_first;
     blk.task_info.last = blk_last;
@@ -155,10 +177,10 @@ module tb_bt_out
       .i_rob_data(rob_data),
       .i_status_valid(status_valid),
       .o_status_ready(status_ready),
-      .i_status_rob(status_rob),
+      .i_status_blk(status_blk),
       .i_status(status),
       .i_flags_valid(flags_valid),
-      .i_flags_rob(flags_rob),
+      .i_flags_blk(flags_blk),
       .i_flags(flags),
       .i_gen_valid(gen_valid),
       .i_gen_job(gen_job),
@@ -166,6 +188,9 @@ module tb_bt_out
       .i_abort_valid(abort_valid),
       .i_abort_job(abort_job),
       .i_abort_lookup(1'b0),
+      .i_close_valid(close_valid),
+      .o_close_ready(close_ready),
+      .i_close(close),
       .o_rob_free_valid(rob_free_valid),
       .o_job_done_valid(job_done_valid),
       .o_job_done(job_done),

@@ -6,4 +6,4 @@ HERE = Path(__file__).resolve().parent
 
 
 def test_out():
-    run_unit_bench("out", HERE, 6)
+    run_unit_bench("out", HERE, 9)
