@@ -541,8 +541,10 @@ class PackRun:
     iteration's parity, the CRC of a slot's clean iteration is read while the next iteration
     writes the other bank, and each slot ends at its own iteration, in any order."""
 
-    def __init__(self, bench, slots_log, blocks, stops, crc_iterations, aborts=()):
+    def __init__(self, bench, slots_log, blocks, stops, crc_iterations, aborts=(), late_aborts=0.0):
         self.bench = bench
+        self.late_aborts = late_aborts
+        self.late = {}
         self.slots_log = slots_log
         self.width = LANES >> slots_log
         self.blocks = blocks
@@ -627,6 +629,11 @@ class PackRun:
                 if taken:
                     break
             dut.end_valid.value = 0
+            if slot != last_slot and not aborted and bench.rng.random() < self.late_aborts:
+                for _ in range(bench.rng.randrange(4)):
+                    await RisingEdge(dut.clk)
+                self.late[slot] = self.blocks[slot].job
+                await pulse_abort(dut, self.blocks[slot].job)
 
     async def run(self, overrun=False):
         """With overrun, each slot also writes the iteration after its stop into the other bank, as
@@ -661,6 +668,9 @@ class Monitor:
         self.bench = bench
         self.words = []
         self.dones = []
+        self.cycle = 0
+        self.offered = None
+        self.aborts = []
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
@@ -672,11 +682,17 @@ class Monitor:
             dut.rob_ready.value = rob_ready
             dut.done_ready.value = done_ready
             await ReadOnly()
+            self.cycle += 1
+            if int(dut.abort_valid.value):
+                self.aborts.append((self.cycle, int(dut.abort_job.value)))
             if int(dut.rob_valid.value) and rob_ready:
                 self.words.append((int(dut.rob_slot.value), int(dut.rob_word.value), int(dut.rob_data.value)))
+            if int(dut.done_valid.value) and self.offered is None:
+                self.offered = self.cycle
             if int(dut.done_valid.value) and done_ready:
                 done = {name: int(getattr(dut, "done_" + name).value) for name in DONE_FIELDS}
-                self.dones.append((done, len(self.words)))
+                self.dones.append((done, len(self.words), self.offered))
+                self.offered = None
             await RisingEdge(dut.clk)
 
     async def wait_dones(self, count, limit=20_000):
@@ -696,17 +712,28 @@ def check_pack(run, monitor, first_done, first_word):
     last_slot = max(slots, key=lambda g: (run.stops[g], g))
     assert dones[-1][0]["lane_slot"] == last_slot, "the pack's last slot did not finish last"
     seen = set()
-    for done, word_count in dones:
+    late_words = 0
+    for done, word_count, offered in dones:
         slot = done["lane_slot"]
         assert slot in run.blocks and slot not in seen, f"done for lane slot {slot}"
         seen.add(slot)
         block = run.blocks[slot]
         expected = dict(run.fields[slot], rob=block.rob, job=block.job, lane_slot=slot, core=0)
-        assert done == expected, f"slot {slot}: done {done}, expected {expected}"
         base = slot_base(slot, run.slots_log)
         mine = [(index, data) for rob, index, data in words[:word_count - first_word]
                 if rob == block.rob and base <= index < base + ROB_WORDS // (1 << run.slots_log)]
-        if expected["aborted"]:
+        aborted_at = [cycle for cycle, job in monitor.aborts if job == block.job and slot in run.late]
+        if aborted_at and offered > aborted_at[0]:
+            # aborted after its end was taken: no words if it waited, all of them if it was copied
+            expected.update(aborted=1, **{"pass": 0})
+            run.late_hits = getattr(run, "late_hits", 0) + 1
+            if not mine:
+                run.late_waiting = getattr(run, "late_waiting", 0) + 1
+                late_words += len(block.rob_words)
+                assert done == expected, f"slot {slot}: done {done}, expected {expected}"
+                continue
+        assert done == expected, f"slot {slot}: done {done}, expected {expected}"
+        if expected["aborted"] and not (aborted_at and mine):
             assert mine == [], f"aborted slot {slot} wrote words"
             continue
         assert [index for index, _ in mine] == list(range(base, base + len(block.rob_words))), (
@@ -715,8 +742,8 @@ def check_pack(run, monitor, first_done, first_word):
             assert data == block.rob_words[offset], (
                 f"slot {slot} kp {block.kp} zc {block.zc} stop {run.stops[slot]}: word {offset} is {data:064x}, "
                 f"expected {block.rob_words[offset]:064x}")
-    assert len(words) == sum(0 if run.fields[g]["aborted"] else len(run.blocks[g].rob_words) for g in slots), (
-        "words written outside the slots' places")
+    assert len(words) == sum(0 if run.fields[g]["aborted"] else len(run.blocks[g].rob_words)
+                             for g in slots) - late_words, "words written outside the slots' places"
     for slot, iteration, ok, model in run.crc_results:
         assert ok == model, f"slot {slot} iteration {iteration}: crc_ok {ok}, model {model}"
 
@@ -729,16 +756,18 @@ def random_pack(rng, slots_log, kinds=None, full=None):
     used = count if full else rng.randint(1, count)
     blocks = {}
     rob = rng.randrange(16)
+    jobs = rng.sample(range(16), used)
     for slot in range(used):
         kind = kinds[slot % len(kinds)] if kinds else None
         block = make_block(rng, kind=kind, width=width)
-        block.job = rng.randrange(16)
+        block.job = jobs[slot]
         block.rob = rob
         blocks[slot] = block
     return blocks
 
 
-async def run_pack(bench, monitor, slots_log, blocks, max_iterations=4, aborts=(), clean_together=False):
+async def run_pack(bench, monitor, slots_log, blocks, max_iterations=4, aborts=(), clean_together=False,
+                   late_aborts=0.0):
     rng = bench.rng
     if clean_together:
         stop = rng.randint(1, max_iterations)
@@ -746,7 +775,7 @@ async def run_pack(bench, monitor, slots_log, blocks, max_iterations=4, aborts=(
     else:
         stops = {g: rng.randint(0, max_iterations) for g in blocks}
     crc_iterations = {g: {i for i in range(stops[g] + 1) if i == stops[g] or rng.random() < 0.4} for g in blocks}
-    run = PackRun(bench, slots_log, blocks, stops, crc_iterations, aborts)
+    run = PackRun(bench, slots_log, blocks, stops, crc_iterations, aborts, late_aborts)
     first_done = len(monitor.dones)
     first_word = len(monitor.words)
     slots = [blocks.get(g) for g in range(1 << slots_log)]
@@ -846,15 +875,22 @@ async def test_packed_banks_during_next_iteration(dut):
 
 @cocotb.test()
 async def test_packed_aborts(dut):
-    """Aborted slots in a pack write no words and report aborted; the others complete."""
-    bench = ChkBench(dut, seed=35)
+    """Aborted slots in a pack write no words and report aborted, and an abort that reaches a
+    slot after its end was taken marks it aborted, with no words while it waits and all of them
+    once its copy has started; the other slots complete."""
+    bench = ChkBench(dut, seed=35, rob_gap=0.6, done_gap=0.7)
     await bench.reset()
     monitor = Monitor(bench)
-    for index in range(12):
+    late = waiting = 0
+    for index in range(24):
         slots_log = 1 + index % 3
         blocks = random_pack(bench.rng, slots_log, full=True)
         aborts = {g for g in blocks if bench.rng.random() < 0.3}
-        await run_pack(bench, monitor, slots_log, blocks, aborts=aborts)
+        run = await run_pack(bench, monitor, slots_log, blocks, aborts=aborts, late_aborts=0.5)
+        late += getattr(run, "late_hits", 0)
+        waiting += getattr(run, "late_waiting", 0)
+    dut._log.info("slots aborted after their end was taken: %d, %d of them before their copy", late, waiting)
+    assert 0 < waiting < late
 
 
 def test_chk():
