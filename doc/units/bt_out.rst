@@ -2,7 +2,8 @@ bt_out
 ======
 
 ``bt_out`` owns the reorder buffer and the write channels of the system port. It takes the
-blocks of every job in dispatch order, writes their decoded bits as one bit stream per
+blocks of every job in dispatch order, one pack of up to ``PACK_SLOTS`` blocks in each
+reorder slot, writes their decoded bits as one bit stream per
 transport block, checks the transport-block CRC, writes a status word per block and the
 job header, and reports the job's completion. Head writes of ``bt_csr`` share the port.
 Every write uses AWID 0, so write responses return in issue order.
@@ -13,7 +14,8 @@ Submodules
 ================== =========================================================================
 Module             Function
 ================== =========================================================================
-``bt_out_rob``     reorder-buffer RAM and its write arbiter, per-slot status and flags
+``bt_out_rob``     reorder-buffer RAM and its write arbiter, per-block status and flags,
+                   per-pack close and drain counts
 ``bt_out_drain``   in-order drain, bit realignment, transport-block CRC, beats and job summary
 ``bt_out_burst``   burst forming, write-data and burst queues
 ``bt_out_hdr``     per-job write tracking, header image, completion outputs
@@ -23,22 +25,42 @@ Module             Function
 Reorder buffer
 --------------
 
-The buffer is one ``bt_ram_1r1w`` of ``ROB_SLOTS x ROB_WORDS`` words of 256 bits. Word
-``w`` of slot ``s`` is at address ``33 s + w`` and holds hard bits ``256 w`` to
-``256 w + 255``. The cores' write streams share the write port through a round-robin
-arbiter, and a granted word is written in the cycle of its handshake, so a core's done,
-which follows its last word, always finds the data in place. Per slot the unit keeps the
-status from ``bt_disp`` and the flags posted by ``bt_harq``. Flags are cleared when the
-slot is dispatched, a flag posted in that cycle is kept, and later flags are ORed in.
+The buffer is one ``bt_ram_1r1w`` of ``ROB_SLOTS x ROB_WORDS`` (16 x 40) words of 256 bits.
+Word ``w`` of slot ``s`` is at address ``40 s + w``. A reorder slot holds one pack of S
+blocks, and block ``g`` of the pack owns words ``g * 40 / S`` onward, so a block of S = 8
+has 5 words and one of S = 1 has 40. The cores write absolute word indices. The cores'
+write streams share the write port through a round-robin arbiter, and a granted word is
+written in the cycle of its handshake, so a core's done, which follows its last word,
+always finds the data in place.
+
+Each reorder slot has ``PACK_SLOTS`` block entries, named by ``blkid_t`` (reorder slot and
+lane slot). An entry keeps the status fields from ``bt_disp`` that the drain passes on
+(iterations, ``pass``, ``crc_ok``, ``syndrome_ok``, ``check_pass``, ``aborted``), a bit
+that the status is in, and the flags posted by ``bt_harq``. Flags are cleared when the
+block is dispatched, a flag posted in that cycle is kept, and later flags are ORed in.
 Flags of a block must arrive before its status.
 
-The blocks' fields that the drain needs wait in a 16-entry queue in dispatch order.
+The blocks' fields that the drain needs, with their lane slot and S, wait in a queue of
+``ROB_SLOTS x PACK_SLOTS`` (128) entries in dispatch order, a ``bt_fifo_ram``. A queue of
+at most 16 entries, as in the formal harness, is kept in flops.
+
+Packs
+-----
+
+Blocks still arrive one at a time in dispatch order, the blocks of a pack one after the
+other with lane slots 0 to S - 1. ``bt_disp`` sends a ``pack_close_t`` per pack on the
+close port, which is always ready and may come before, between or after the pack's blocks.
+Per reorder slot the unit keeps whether the close is in, the pack's block count from it,
+and the number of its blocks drained. Packs are returned in dispatch order: the slot at the
+return pointer is returned with ``o_rob_free_valid`` in the first cycle in which its close
+is in and all of its blocks are drained, and the pointer moves on. A pack whose blocks have
+drained before its close arrives is returned in the cycle after the close.
 
 Drain
 -----
 
 The oldest block starts when its status is in, or at once when it came with
-``i_blk_skip``. A block with ``C > 1`` contributes its first ``K' - 24`` hard bits to the
+``i_blk_skip``. Its words are read from ``g * 40 / S`` on. A block with ``C > 1`` contributes its first ``K' - 24`` hard bits to the
 job's stream, and the block of a job with ``C = 1`` its first ``A`` bits. The stream of a
 ``C > 1`` job is therefore ``A + 24`` bits long, its last 24 bits being the received
 transport-block CRC.
@@ -144,7 +166,7 @@ Port                 Dir    Width               Description
 ==================== ====== =================== ===========================================
 i_clk, i_rst_n       in     1                   clock, synchronous reset (active low)
 i_blk_valid          in     1                   dispatched block
-o_blk_ready          out    1                   not full, always 1 while slots are counted
+o_blk_ready          out    1                   not full, always 1 while packs are counted
 i_blk                in     blk_t
 i_blk_skip           in     1                   complete on arrival (descriptor error, abort)
 i_rob_valid          in     4                   hard-bit word, per core
@@ -154,10 +176,10 @@ i_rob_word           in     4 x 6
 i_rob_data           in     4 x 256
 i_status_valid       in     1                   block status from ``bt_disp``
 o_status_ready       out    1                   always 1
-i_status_rob         in     4
+i_status_blk         in     blkid_t
 i_status             in     cb_status_t
 i_flags_valid        in     1                   flags from ``bt_harq``, ORed in
-i_flags_rob          in     4
+i_flags_blk          in     blkid_t
 i_flags              in     blk_flags_t
 i_gen_valid          in     1                   slot generation of a job, from ``bt_harq``
 i_gen_job            in     4
@@ -165,7 +187,10 @@ i_gen                in     5
 i_abort_valid        in     1                   abort broadcast
 i_abort_job          in     4
 i_abort_lookup       in     1                   abort lookup running in ``bt_jobq``
-o_rob_free_valid     out    1                   oldest slot returned to ``bt_disp``
+i_close_valid        in     1                   pack close from ``bt_disp``
+o_close_ready        out    1                   always 1
+i_close              in     pack_close_t        reorder slot and block count
+o_rob_free_valid     out    1                   oldest pack's slot returned to ``bt_disp``
 o_job_done_valid     out    1                   to ``bt_csr``
 o_job_done           out    job_done_t
 o_job_free_valid     out    1                   to ``bt_jobq``
@@ -203,5 +228,26 @@ descriptor errors, 4 KB crossings, head writes, the header-after-response rule (
 responses delayed 500 cycles more than headers), aborts before, during and after a job's
 drain, write errors on data, status, header and head writes, throughput and a reset in
 mid-traffic. In every test the bench also checks that ``o_hdr_issue_valid`` names each job
-once, in job order, before the header's address is offered on AW. ``make test`` runs its
-six tests.
+once, in job order, before the header's address is offered on AW.
+
+The bench forms packs from consecutive blocks in the queue: the first block sets the largest
+S that its words allow (or a smaller one), and the following blocks join while they fit, up
+to S of them. The blocks of a pack finish on their core in any order, and the bench checks
+that every return of a reorder slot names the oldest pack, after its close and the status of
+each of its blocks. The first six tests use packs of one block with the close right after
+the block. The packed tests are:
+
+============================== ===================================================================
+Test                           Cases
+============================== ===================================================================
+``test_packed_mixed``          60 jobs, packs of S = 1, 2, 4 and 8 with full and partial block
+                               counts, closes before the first block, right after the last and up
+                               to 400 cycles later, flags and a status word per block
+``test_packed_close_order``    closes that come before any block of their pack and closes held
+                               until every block of the pack has written its status word
+``test_packed_abort``          a job aborted before its status, one whose core stopped its block
+                               and one aborted while it waits for dispatch, in packs shared with
+                               other jobs' blocks
+============================== ===================================================================
+
+``make test`` runs its nine tests.
