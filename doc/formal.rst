@@ -20,70 +20,92 @@ place the checkers in ``bt_top``, ``bt_harq`` and ``bt_harq_slot``.
 Reorder buffer
 --------------
 
-Reorder slots form one ring that spans two units. ``bt_disp`` allocates the next slot
-when it dispatches a block and counts the slots in use. ``bt_out`` queues the block in
-dispatch order, records the slot's status from ``bt_disp``, drains the oldest slot once
-its status is in (or at once for a skipped block) and returns it with
-``o_rob_free_valid``. The harness ``bt_rob_env_fv`` therefore instantiates both units,
-connected as in ``bt_top``, and the checker follows the ring with a reference model of
-its own: the next slot to allocate, the oldest slot, the count, and per slot whether it is
-in use, skipped or complete, and the status fields posted for it.
+A reorder slot holds one pack of up to ``PACK_SLOTS`` blocks. ``bt_disp`` takes the next
+slot when a pack opens and sends the pack's blocks, with lane slots 0, 1 and so on, and one
+close with the pack's block count, which ``bt_out`` may see before, between or after the
+blocks. ``bt_out`` queues the blocks in dispatch order, records each block's status from
+``bt_disp``, drains the oldest block once its status is in (or at once for a skipped block)
+and returns a slot with ``o_rob_free_valid`` once the pack's close is in and all of its
+blocks are drained, packs in dispatch order. The harness ``bt_rob_env_fv`` instantiates
+``bt_out`` and drives its block, close and status inputs as a dispatch model, and the
+checker follows the packs with a reference model of its own: the next slot to open, the
+oldest slot, the count, per slot whether it is in use and closed, its block count, the
+blocks arrived and drained, and per block whether it is skipped or complete, and the status
+fields posted for it.
 
 =================== ==========================================================================
 Assertion           Rule
 =================== ==========================================================================
-alloc_order         a block takes the slot after the previous block's, from slot 0 after reset
-alloc_free          a slot is allocated only while fewer than ``ROB_SLOTS`` are in use and
-                    only when it is not in use
-status_owned        a status arrives only for a slot in use, not skipped and without status
-head_oldest         the drain queue head is the oldest slot in use, and the queue is empty
-                    only when no slot is in use
+alloc_order         a pack's first block, in lane slot 0, takes the slot after the previous
+                    pack's, from slot 0 after reset, only while fewer than ``SLOTS`` are in use
+                    and only when it is not in use; a later block takes the next lane slot of
+                    the newest pack
+alloc_room          no block joins a closed pack that already holds its count
+close_once          a slot is closed once per pack
+status_owned        a status arrives only for a block that has arrived, is not skipped, is not
+                    drained and has no status
+head_present        the drain queue has a head exactly when a block has arrived and is not
+                    drained
+head_oldest         the head is the oldest such block: the first undrained lane slot of the
+                    oldest pack that has one
 head_skip           the head's skip bit is the one it was dispatched with
-drain_status        the drain starts a block with the status fields posted for its slot
-free_order          a slot is returned only as the oldest slot in use
-free_complete       a slot is returned only when its status is in or it was skipped
-slot_offered        a skipped task is taken whenever a slot is free
-progress            the oldest slot, once complete, is returned within ``PROGRESS_BOUND``
-                    cycles, not counting the cycles in which the write queues hold the drain
-                    for room
+drain_status        the drain starts a block with the status fields posted for it
+drain_complete      a block is drained only when its status is in or it was skipped
+free_complete       a slot is returned only as the oldest slot in use, closed, with every block
+                    of its count arrived and drained
+free_prompt         the oldest slot is returned in the first cycle in which it is closed and
+                    every block of its count is drained
+progress            the head, once complete, is drained within ``PROGRESS_BOUND`` cycles, not
+                    counting the cycles in which the write queues hold the drain for room
 =================== ==========================================================================
 
-``alloc_free`` and ``free_order`` give exclusive ownership, and ``free_order`` with
-``status_owned`` and ``drain_status`` give that no slot, status or block is lost or
-duplicated. The progress bound is 36 cycles (``ROB_WORDS + 3``): one cycle to start, 33
-data words of the largest block, the flush word of a job's last block and the status word.
-A cycle in which the drain has a word to issue but the queues of the burst former report
-too little room (``space_ok`` low in ``bt_out_drain``) is not counted.
+``alloc_order`` and ``free_complete`` give exclusive ownership of a slot, and
+``head_oldest`` with ``status_owned``, ``drain_status`` and ``drain_complete`` give that no
+block or status is lost, duplicated or drained out of order. With ``free_prompt`` a pack
+is returned as soon as its last block and its close are in, whichever comes last. The
+progress bound is 43 cycles (``ROB_WORDS + 3``): one cycle to start, 40 data words of the
+largest block, the flush word of a job's last block and the status word. A cycle in which
+the drain has a word to issue but the queues of the burst former report too little room
+(``space_ok`` low in ``bt_out_drain``) is not counted.
 
 Environment
 ~~~~~~~~~~~
 
-Tasks follow the rules of ``bt_jobq``: the blocks of one job arrive in order ``r = 0`` to
-``C - 1`` with the job's fields unchanged, a job identifier is used again only after
-``bt_out`` returns it, a descriptor-error job is one block, and an offered task is held
-until it is taken. ``C`` is 1 to 3, ``K'`` is 25 to 8,448 and ``A`` is at least 24 (at
-most 8,424 for ``C = 1``). Output and status addresses are free in bits 11 to 5 so that
-bursts meet 4 KB boundaries. Aborts, receiver readiness and buffer releases are free, and
-a release only returns a buffer whose write-back was requested. A core reports done only
-for a block it holds, once, with the block's core, buffer and job, and holds a done that
-is not yet taken. Hard-bit words, HARQ flags and generations carry no slot state and are
-tied off. Reset is applied in the first cycle only.
+The dispatch model opens a pack with a free S (1 or 2 here) and block count (1 to S),
+either with its first block or with a close that comes before its blocks, sends the pack's
+blocks in lane order, and sends the closes in pack order with the pack's count. A new pack
+opens only after every block of the previous one has been sent and while fewer than
+``SLOTS`` slots are in use. Blocks follow the rules of ``bt_jobq``: the blocks of one job
+arrive in order ``r = 0`` to ``C - 1`` with the job's fields unchanged, a job identifier
+is used again only after ``bt_out`` returns it, and a descriptor-error job is one skipped
+block. Any other block may be skipped. ``C`` is 1 to 3, ``K'`` is 25 to 8,448 and ``A`` is
+at least 24 (at most 8,424 for ``C = 1``), and a block's output bits fit the ``40 / S``
+words of its lane slot. Output and status addresses are free in bits 11 to 5 so that bursts
+meet 4 KB boundaries. A core posts the status of a block it holds, once, with free fields
+(``pass`` never with ``aborted``). Aborts are free. Hard-bit words, HARQ flags and
+generations carry no slot state and are tied off. Reset is applied in the first cycle only.
 
 Proofs
 ~~~~~~
 
-All tasks run at the full size, ``ROB_SLOTS = 16``, which comes from ``bt_pkg`` and is not
-a module parameter.
+``bt_out`` and ``bt_out_rob`` take the number of reorder slots and of block entries per
+slot as parameters (``SLOTS``, ``PACK``), which the design leaves at ``ROB_SLOTS`` (16)
+and ``PACK_SLOTS`` (8). The proofs run with ``SLOTS = 4`` and ``PACK = 2`` (packs of
+S = 1 and 2), set in the harness, because the lemmas over the block queue grow with the
+number of entries. The block queue of 8 entries is then held in flops (``bt_fifo``), while
+the design's 128-entry queue is a ``bt_fifo_ram``, which these proofs do not read.
 
 =============== =============== ====================== ================================ =====
 Task            Engine          Result                 Scope                            Time
 =============== =============== ====================== ================================ =====
 rob_order       smtbmc yices    unbounded, k-induction every property except progress   33 s
                                 (depth 1)
-rob_order_cover smtbmc yices    all covers reached by  ring full, wrap, skipped slot,   44 s
-                                step 33                status out of order, return and
-                                                       allocation in one cycle
-rob_drain       smtbmc yices    unbounded, k-induction every property with progress     24 s
+rob_order_cover smtbmc yices    all covers reached by  ring full, wrap, full pack,      6 s
+                                step 10                close before the blocks, close
+                                                       after the drain, skipped block,
+                                                       status out of order, return and
+                                                       opening in one cycle
+rob_drain       smtbmc yices    unbounded, k-induction every property with progress     31 s
                                 (depth 1)
 =============== =============== ====================== ================================ =====
 
@@ -93,9 +115,12 @@ the real write path and more. The read data of the reorder RAM is free, because 
 hard bits only.
 
 The unbounded tasks carry lemmas in the harness that tie the RTL to the reference model:
-the allocation pointer and count of ``bt_disp``, the queue pointers of ``bt_out`` (queue
-entry ``k`` holds slot ``k``), its per-slot status bits and fields, the drain state, and the
-drain's word counter against the cycles waited. They are proved along with the properties.
+the dispatch model's pointers against the checker's, the return pointer, close bits, counts
+and drain counts of ``bt_out_rob``, its per-block status bits and fields, the queue
+pointers and count of ``bt_out``, every live queue entry as an arrived and undrained block
+of its pack, consecutive entries as the next lane slot of the same pack or lane slot 0 of
+the next, the queue head as the checker's oldest block, the drain state, and the drain's
+word counter against the cycles waited. They are proved along with the properties.
 
 Queue room
 ~~~~~~~~~~
@@ -433,6 +458,12 @@ Left out
   queues with more than four entries and the retire bound with more than four blocks in
   flight are not covered. The table's ordering holds at the full size through the pair
   check.
+* The reorder buffer is proved with 4 reorder slots of 2 block entries, so packs of S = 4
+  and 8, more than 8 blocks in flight and the design's RAM-backed block queue are not
+  covered. The unit bench covers packs of every S.
+* ``bt_disp``'s side of the reorder slots (allocation, counting and the closes it sends) is
+  modelled by the harness and not proved with ``bt_disp``. The concurrent forms of the
+  checker's input rules check it in the top-level tests.
 * Progress of the reorder buffer is proved in cycles with queue room, and the write path's
   rate in the cycles without, with the queue lemmas of ``wr_queue`` proved. The rate is
   proved for a port that is always ready and answers every write within 8 cycles (or, with
