@@ -185,7 +185,8 @@ class Env:
         job_id = len(self.jobs) % 16
         base = 0x1000 + len(self.jobs) * 0x10000
         job = Job(
-            order=len(self.jobs), job_id=job_id, ring=self.rng.randrange(4) if ring is None else ring, ring_index=self.rng.randrange(1 << 16),
+            order=len(self.jobs), job_id=job_id, ring=self.rng.randrange(4) if ring is None else ring,
+            ring_index=self.rng.randrange(1 << 16),
             tag=self.rng.randrange(1 << 16), slot=self.rng.randrange(256), a=a, bg2=bg2,
             out_addr=base + 0x400 if out_addr is None else out_addr, status_addr=base + 0xE000, harq_en=harq_en,
             desc_err=desc_err, corrupt=corrupt,
