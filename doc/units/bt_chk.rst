@@ -121,8 +121,9 @@ o_done               out    core_done_t    completion record, with ``lane_slot``
 Assertions check that a pack is accepted only while the queue has room, that CRC requests
 and end records name a used slot of the running pack that has not ended, that the record
 with ``pack_last`` comes when every other used slot has ended, that no hard decision is
-written to an ended slot, that a slot's words fit its ``40 / S`` words, and that requests,
-end records, words and dones are held while they wait.
+written to an ended slot, that no write reaches a column of the bank being copied before the
+copy has read it, that a slot's words fit its ``40 / S`` words, and that requests, end
+records, words and dones are held while they wait.
 
 Verification
 ------------

@@ -488,6 +488,30 @@ module bt_chk
   assign o_done = done_r;
 
 `ifndef SYNTHESIS
+  // lane groups, lifting size and length of the slot being copied
+  slot_mask_t            copy_groups_r;
+  logic       [ZC_W-1:0] copy_zc_r;
+  logic       [ K_W-1:0] copy_kp_r;
+  slot_mask_t            hazard_groups;
+
+  always_ff @(posedge i_clk) begin
+    if (copy_words) begin
+      copy_groups_r <= slot_mask_t'((1 << (PACK_SLOTS >> codes.slots_log)) - 1) << job_group;
+      copy_zc_r <= job_code.zc;
+      copy_kp_r <= job_code.kp;
+    end
+  end
+
+  assign hazard_groups = u_banks.group_write & copy_groups_r & ~(u_banks.group_bank ^ {PACK_SLOTS{bank_r}});
+
+  // the next pack may be taken once the last copy starts, and must not overwrite a column of
+  // that copy before it is read
+  bt_chk_copy_bank_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ENG_COPY && i_hd_col > COL_W'(hd_read_col)
+      && 32'(i_hd_col) * 32'(copy_zc_r) < 32'(copy_kp_r) |-> hazard_groups == '0)
+  else $error("column %0d of a bank being copied overwritten", i_hd_col);
+
   bt_chk_codes_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> codes_ready)
   else $error("more than two packs accepted by the decoder");
