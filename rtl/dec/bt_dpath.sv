@@ -58,7 +58,6 @@ module bt_dpath
   localparam int unsigned LOCAL_W = SHIFT_W + 1;
 
   typedef logic [LANES-1:0][APP_W-1:0] app_vector_t;
-  typedef logic [BANK_LANES-1:0][APP_W-1:0] app_bank_t;
   typedef logic [BANKS-1:0] bank_mask_t;
   typedef logic [LOCAL_W-1:0] local_t;
 
@@ -256,11 +255,11 @@ module bt_dpath
   always_ff @(posedge i_clk) begin
     for (int unsigned z = 0; z < LANES; z++) begin
       int unsigned bank;
-      int unsigned banks_per_slot;
+      int unsigned bank_in_slot;
       local_t lane;
       bank = z / BANK_LANES;
-      banks_per_slot = BANKS >> int'(i_slots_log);
-      lane = LOCAL_W'((bank % banks_per_slot) * BANK_LANES + z % BANK_LANES);
+      bank_in_slot = bank & ((BANKS >> int'(i_slots_log)) - 1);
+      lane = LOCAL_W'(bank_in_slot * BANK_LANES + z % BANK_LANES);
       lane_inside_r[z] <= lane < {1'b0, i_zc[bank_slot(bank, i_slots_log)]};
     end
   end

@@ -34,9 +34,9 @@ module bt_dpath_seg_shift
   endfunction
 
   function automatic local_t bank_base(input int unsigned bank, input pack_log_t slots_log);
-    int unsigned banks_per_slot;
-    banks_per_slot = BANKS >> int'(slots_log);
-    return LOCAL_W'((bank % banks_per_slot) * BANK_LANES);
+    int unsigned bank_in_slot;
+    bank_in_slot = bank & ((BANKS >> int'(slots_log)) - 1);
+    return LOCAL_W'(bank_in_slot * BANK_LANES);
   endfunction
 
   // one step of each shifter, each lane steered by its own bank's shift bit
