@@ -609,10 +609,14 @@ module bt_dpath
   owed_t owed_r[MAX_COLS];
   logic [MAX_COLS-1:0] loaded_r;
   logic [POOL_ENTRIES-1:0] pool_full_r;
+  slot_mask_t pool_update_r[POOL_ENTRIES];
   bank_mask_t [CONTEXTS-1:0] context_normalized_r;
   logic app_write;
 
-  assign app_write = we_valid_r || load_d_valid_r;
+  // The scheduler still issues write-backs for a layer of an update pass in which no slot
+  // updates. Such a write-back writes nothing and its read filled no pool entry, so neither
+  // counts below.
+  assign app_write = (we_valid_r && we_update_r != '0) || load_d_valid_r;
 
   // every value comes in as an argument, so the assertion samples all of them; a free
   // variable read inside the function would be taken after the clock edge by some simulators
@@ -641,6 +645,9 @@ module bt_dpath
       end
       loaded_r <= '0;
       pool_full_r <= '0;
+      for (int unsigned p = 0; p < POOL_ENTRIES; p++) begin
+        pool_update_r[p] <= '0;
+      end
       context_normalized_r <= '0;
     end else begin
       for (int unsigned c = 0; c < MAX_COLS; c++) begin
@@ -655,7 +662,8 @@ module bt_dpath
         loaded_r[i_load.column] <= 1'b1;
       end
       if (pool_we) begin
-        pool_full_r[re_op_r.slot] <= 1'b1;
+        pool_full_r[re_op_r.slot]   <= 1'b1;
+        pool_update_r[re_op_r.slot] <= re_op_r.update;
       end
       if (i_write_valid) begin
         pool_full_r[i_write.slot] <= 1'b0;
@@ -677,7 +685,7 @@ module bt_dpath
       i_read.column,
       app_write,
       app_waddr,
-      wd_valid_r,
+      wd_valid_r && wd_update_r != '0,
       wd_column_r,
       load_c_valid_r,
       load_c_r.column
@@ -690,18 +698,19 @@ module bt_dpath
 
   pool_written_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write_valid |-> pool_full_r[i_write.slot])
+      i_write_valid && i_write.update != '0 |-> pool_full_r[i_write.slot])
   else $error("pool entry %0d read before it was written", i_write.slot);
 
   pool_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_we |-> !pool_full_r[re_op_r.slot])
   else $error("pool entry %0d overwritten before write-back", re_op_r.slot);
 
-  // a write-back only follows a read that updates some slot, and never updates a slot that
-  // its read left alone
-  write_updates :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid |-> i_write.update != '0)
-  else $error("write-back of column %0d updates no slot", i_write.column);
+  // The pool holds variable-to-check values only for the slots that its read updated, so a
+  // write-back may drop slots (a slot that stops) but never add one.
+  write_updates_read_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write_valid |-> (i_write.update & ~pool_update_r[i_write.slot]) == '0)
+  else $error("write-back of column %0d updates a slot that its read did not", i_write.column);
 
   // the layer contexts of the check-node lanes are not reset, so a write-back must select
   // one that its own layer has normalized in every bank it writes

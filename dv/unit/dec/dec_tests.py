@@ -463,3 +463,35 @@ async def packs_full_width(dut):
     bench.submit_pack(blocks, 3)
     await bench.run_until_done()
     summary(dut, bench)
+
+
+@cocotb.test()
+async def packs_random(dut):
+    """Random packs: slot counts, fills, sizes, options, aborted slots and CRC and end stalls."""
+    rng = np.random.default_rng(37)
+    bench = PaddedBench(dut, seed=37, end_stall=0.3, crc_stall=0.3, crc_delay=(1, 200))
+    await bench.start()
+    lanes = settings()["lanes"]
+    victims = 0
+    for index in range(24):
+        slots_log = int(rng.integers(0, 4))
+        sizes = pack_sizes(lanes, slots_log)
+        bg2 = bool(rng.integers(0, 2))
+        blocks = []
+        for g in range(1 << slots_log):
+            if g > 0 and rng.random() < 0.2:
+                blocks.append(None)
+                continue
+            zc = int(rng.choice(sizes))
+            if rng.random() < 0.1:
+                block = codeword_block(rng, bg2, zc, 8, False, False, snr_db=0.5, name=f"random {index} victim {g}")
+                block.abort_after = int(rng.integers(10, 1000))
+                victims += 1
+            else:
+                block = mixed_block(rng, bg2, zc, f"random {index} slot {g}")
+            blocks.append(block)
+        bench.submit_pack(blocks, slots_log)
+    await bench.run_until_done()
+    summary(dut, bench)
+    if sum(1 for _, r in bench.results if r["aborted"]) != victims:
+        raise AssertionError("not every aborted slot was reported")

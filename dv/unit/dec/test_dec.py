@@ -64,6 +64,14 @@ SMALL_TESTS = [
     "packs_small_sizes",
     "packs_aborted_slot",
     "packs_clean_then_flip",
+    "packs_random",
+]
+
+PACK_TESTS = [
+    "packs_every_slot_count",
+    "packs_small_sizes",
+    "packs_clean_then_flip",
+    "packs_random",
 ]
 
 
@@ -78,6 +86,12 @@ def test_small(testcase):
 def test_full_size():
     """Zc = 384 on both base graphs; prints the cycles per layered iteration."""
     run("full_size", 384, testcase=["full_size"], expect_tests=1, settings={"full_size_all": False})
+
+
+# a core of 64 lanes gives slots of 8 to 64 lanes, so more lifting sizes share a pack than on 16
+@pytest.mark.parametrize("testcase", PACK_TESTS)
+def test_packs_64(testcase):
+    run(f"{testcase}_64", 64, testcase=[testcase], expect_tests=1)
 
 
 def test_packs_full_width():
