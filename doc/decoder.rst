@@ -104,9 +104,10 @@ datapath computes exactly what it did for one block.
    factor           ``i_alpha[bank][g]`` normalizes the layers of slot ``g``
    ================ ===========================================================================
 
-A read issues a write-back when any slot updates, and the write-back carries the same update
-mask. The write-to-read bypass works bank by bank, so a bank that a write-back leaves alone
-is read from the RAM. The unsatisfied-check count of a layer is summed over groups of eight
+Every read of an update pass is written back with the update mask of its layer. A layer in
+which no slot updates (every updating slot has stopped and only a check pass remains) still
+takes pool entries and write-backs, and its write-backs write nothing. The write-to-read
+bypass works bank by bank, so a bank that a write-back leaves alone is read from the RAM. The unsatisfied-check count of a layer is summed over groups of eight
 lanes, then over each bank and then over the banks of each slot, in the three stages of the
 single-block count. The sign-change flag of a write-back is the OR over a slot's lanes,
 cleared for a slot that does not update.
