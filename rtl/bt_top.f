@@ -2,6 +2,7 @@ rtl/pkg/bt_pkg.sv
 rtl/pkg/bt_bg_pkg.sv
 rtl/pkg/bt_order_pkg.sv
 rtl/dec/bt_dec_pkg.sv
+rtl/dec/bt_dsched_pkg.sv
 rtl/jobq/bt_jobq_pkg.sv
 rtl/ingest/bt_ingest_pkg.sv
 rtl/rrec/bt_rrec_pkg.sv
@@ -50,6 +51,8 @@ rtl/jobq/bt_jobq_segment.sv
 rtl/jobq/bt_jobq_sched.sv
 rtl/jobq/bt_jobq_emit.sv
 rtl/jobq/bt_jobq.sv
+rtl/disp/bt_disp_buf.sv
+rtl/disp/bt_disp_region.sv
 rtl/disp/bt_disp_done.sv
 rtl/disp/bt_disp.sv
 rtl/ingest/bt_ingest_issue.sv
@@ -72,19 +75,24 @@ rtl/out/bt_out_burst.sv
 rtl/out/bt_out_hdr.sv
 rtl/out/bt_out_wr.sv
 rtl/out/bt_out.sv
+rtl/common/bt_shift_mod.sv
 rtl/dec/bt_bg_rom.sv
 rtl/dec/bt_dsched_fill.sv
 rtl/dec/bt_dsched_front.sv
 rtl/dec/bt_dsched_issue.sv
+rtl/dec/bt_dsched_slot.sv
 rtl/dec/bt_dsched_ctrl.sv
 rtl/dec/bt_dsched.sv
 rtl/common/bt_dpath_shift.sv
+rtl/dec/bt_dpath_seg_shift.sv
 rtl/dec/bt_dpath_cnu.sv
 rtl/dec/bt_dpath.sv
 rtl/dec/bt_dec.sv
 rtl/core/bt_lane_shift.sv
 rtl/core/bt_col_unpack.sv
 rtl/core/bt_load.sv
+rtl/core/bt_chk_bank.sv
 rtl/core/bt_chk.sv
+rtl/core/bt_core_pack.sv
 rtl/core/bt_core.sv
 rtl/top/bt_top.sv

@@ -137,6 +137,11 @@ module bt_top
   logic                                                      out_blk_valid;
   logic                                                      out_blk_ready;
   logic                                                      out_blk_skip;
+  logic        [             NUM_CORES-1:0]                  core_close_valid;
+  logic        [             NUM_CORES-1:0]                  core_close_ready;
+  logic                                                      out_close_valid;
+  logic                                                      out_close_ready;
+  pack_close_t                                               close;
 
   // front-end streams
   logic                                                      llr_valid;
@@ -160,7 +165,7 @@ module bt_top
   // write-back
   logic                                                      wb_valid;
   logic                                                      wb_ready;
-  rob_t                                                      wb_rob;
+  blkid_t                                                    wb_blk;
   core_t                                                     wb_core;
   logic                                                      wb_buffer;
   logic                                                      wb_cancel;
@@ -168,6 +173,8 @@ module bt_top
   logic        [             NUM_CORES-1:0]                  wbrd_start_valid;
   logic        [             NUM_CORES-1:0]                  wbrd_start_ready;
   logic                                                      wbrd_start_buffer;
+  lane_slot_t                                                wbrd_start_slot;
+  pack_log_t                                                 wbrd_start_slots_log;
   logic        [               HBEAT_W-1:0]                  wbrd_start_beats;
   logic        [             NUM_CORES-1:0]                  wbrd_valid;
   logic        [             NUM_CORES-1:0]                  wbrd_ready;
@@ -188,10 +195,10 @@ module bt_top
   core_done_t  [             NUM_CORES-1:0]                  done;
   logic                                                      status_valid;
   logic                                                      status_ready;
-  rob_t                                                      status_rob;
+  blkid_t                                                    status_blk;
   cb_status_t                                                status;
   logic                                                      flags_valid;
-  rob_t                                                      flags_rob;
+  blkid_t                                                    flags_blk;
   blk_flags_t                                                flags;
   logic                                                      gen_valid;
   job_id_t                                                   gen_job;
@@ -243,6 +250,12 @@ module bt_top
   logic        [             NUM_CORES-1:0]                  core_cmd_valid;
   logic        [             NUM_CORES-1:0]                  core_cmd_ready;
   blk_t        [             NUM_CORES-1:0]                  core_cmd;
+  logic        [             NUM_CORES-1:0]                  core_close_cmd_valid;
+  logic        [             NUM_CORES-1:0]                  core_close_cmd_ready;
+  pack_close_t [             NUM_CORES-1:0]                  core_close_cmd;
+  logic                                                      out_close_cmd_valid;
+  logic                                                      out_close_cmd_ready;
+  pack_close_t                                               out_close_cmd;
   logic                                                      rrec_llr_valid;
   logic                                                      rrec_llr_ready;
   llr_beat_t                                                 rrec_llr;
@@ -262,6 +275,8 @@ module bt_top
   logic        [             NUM_CORES-1:0]                  core_start_valid;
   logic        [             NUM_CORES-1:0]                  core_start_ready;
   logic        [             NUM_CORES-1:0]                  core_start_buffer;
+  lane_slot_t  [             NUM_CORES-1:0]                  core_start_slot;
+  pack_log_t   [             NUM_CORES-1:0]                  core_start_slots_log;
   logic        [             NUM_CORES-1:0][    HBEAT_W-1:0] core_start_beats;
   logic        [             NUM_CORES-1:0]                  harq_wbrd_valid;
   logic        [             NUM_CORES-1:0]                  harq_wbrd_ready;
@@ -278,11 +293,11 @@ module bt_top
   core_done_t  [             NUM_CORES-1:0]                  disp_done;
   logic                                                      out_status_valid;
   logic                                                      out_status_ready;
-  rob_t                                                      out_status_rob;
+  blkid_t                                                    out_status_blk;
   cb_status_t                                                out_status;
   logic                                                      harq_wb_valid;
   logic                                                      harq_wb_ready;
-  rob_t                                                      harq_wb_rob;
+  blkid_t                                                    harq_wb_blk;
   core_t                                                     harq_wb_core;
   logic                                                      harq_wb_buffer;
   logic                                                      harq_wb_cancel;
@@ -293,7 +308,6 @@ module bt_top
   logic        [                      31:0]                  out_hwb_data;
   logic        [             NUM_CORES-1:0]                  rom_req_valid;
   logic        [             NUM_CORES-1:0]                  rom_req_bg2;
-  logic        [             NUM_CORES-1:0][      ILS_W-1:0] rom_req_ils;
   logic        [             NUM_CORES-1:0][ROM_INDEX_W-1:0] rom_req_index;
   logic        [             NUM_CORES-1:0]                  rom_req_ready;
   logic                                                      abort_lookup;
@@ -320,6 +334,11 @@ module bt_top
   logic        [             NUM_CORES-1:0]                  core_busy_r;
   logic        [             NUM_CORES-1:0]                  core_iter_pulse_r;
   logic        [             NUM_CORES-1:0]                  core_block_pulse_r;
+  logic        [             NUM_CORES-1:0]                  core_pack_start_r;
+  logic        [             NUM_CORES-1:0]                  core_pack_start_buffer_r;
+  work_t       [             NUM_CORES-1:0]                  core_work_left_r;
+  logic                                                      pack_enable_r;
+  pack_log_t                                                 pack_max_log_r;
 
   // harq slots
   slot_t                                                     slot_sel;
@@ -339,7 +358,11 @@ module bt_top
   logic        [             NUM_CORES-1:0]                  core_block_pulse;
   logic        [             NUM_CORES-1:0]                  rom_req;
   logic        [             NUM_CORES-1:0]                  rom_bg2;
-  logic        [             NUM_CORES-1:0][      ILS_W-1:0] rom_ils;
+  logic        [             NUM_CORES-1:0]                  core_pack_start;
+  logic        [             NUM_CORES-1:0]                  core_pack_start_buffer;
+  work_t       [             NUM_CORES-1:0]                  core_work_left;
+  logic                                                      pack_enable;
+  pack_log_t                                                 pack_max_log;
   logic        [             NUM_CORES-1:0][ROM_INDEX_W-1:0] rom_index;
   logic        [             NUM_CORES-1:0]                  rom_gnt;
   logic        [             NUM_CORES-1:0]                  rom_valid;
@@ -397,6 +420,9 @@ module bt_top
       .i_core_busy        (core_busy_r),
       .i_core_iter_pulse  (core_iter_pulse_r),
       .i_core_block_pulse (core_block_pulse_r),
+      .i_pack_start       (core_pack_start_r),
+      .o_pack_enable      (pack_enable),
+      .o_pack_max_log     (pack_max_log),
       .o_irq              (o_irq)
   );
 
@@ -444,6 +470,8 @@ module bt_top
   bt_disp u_disp (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_pack_enable     (pack_enable_r),
+      .i_pack_max_log    (pack_max_log_r),
       .i_task_valid      (disp_task_valid),
       .o_task_ready      (disp_task_ready),
       .i_task            (disp_task),
@@ -464,6 +492,15 @@ module bt_top
       .o_out_blk_valid   (out_blk_valid),
       .i_out_blk_ready   (out_blk_ready),
       .o_out_blk_skip    (out_blk_skip),
+      .o_core_close_valid(core_close_valid),
+      .i_core_close_ready(core_close_ready),
+      .o_out_close_valid (out_close_valid),
+      .i_out_close_ready (out_close_ready),
+      .o_close           (close),
+      .i_core_busy       (core_busy_r),
+      .i_core_work_left  (core_work_left_r),
+      .i_core_pack_start (core_pack_start_r),
+      .i_core_pack_start_buffer(core_pack_start_buffer_r),
       .i_rob_free_valid  (rob_free_valid_r),
       .i_release_valid   (release_valid),
       .i_release_core    (release_core),
@@ -473,11 +510,11 @@ module bt_top
       .i_done            (disp_done),
       .o_status_valid    (status_valid),
       .i_status_ready    (status_ready),
-      .o_status_rob      (status_rob),
+      .o_status_blk      (status_blk),
       .o_status          (status),
       .o_wb_valid        (wb_valid),
       .i_wb_ready        (wb_ready),
-      .o_wb_rob          (wb_rob),
+      .o_wb_blk          (wb_blk),
       .o_wb_core         (wb_core),
       .o_wb_buffer       (wb_buffer),
       .o_wb_cancel       (wb_cancel),
@@ -555,14 +592,14 @@ module bt_top
       .o_fill_data        (fill_data),
       .o_fill_last        (fill_last),
       .o_flags_valid      (flags_valid),
-      .o_flags_rob        (flags_rob),
+      .o_flags_blk        (flags_blk),
       .o_flags            (flags),
       .o_gen_valid        (gen_valid),
       .o_gen_job          (gen_job),
       .o_gen              (gen),
       .i_wb_valid         (harq_wb_valid),
       .o_wb_ready         (harq_wb_ready),
-      .i_wb_rob           (harq_wb_rob),
+      .i_wb_blk           (harq_wb_blk),
       .i_wb_core          (harq_wb_core),
       .i_wb_buffer        (harq_wb_buffer),
       .i_wb_cancel        (harq_wb_cancel),
@@ -570,6 +607,8 @@ module bt_top
       .o_wbrd_start_valid (wbrd_start_valid),
       .i_wbrd_start_ready (wbrd_start_ready),
       .o_wbrd_start_buffer(wbrd_start_buffer),
+      .o_wbrd_start_slot  (wbrd_start_slot),
+      .o_wbrd_start_slots_log(wbrd_start_slots_log),
       .o_wbrd_start_beats (wbrd_start_beats),
       .i_wbrd_valid       (harq_wbrd_valid),
       .o_wbrd_ready       (harq_wbrd_ready),
@@ -631,7 +670,6 @@ module bt_top
       .i_rst_n(i_rst_n),
       .i_req  (rom_req_valid),
       .i_bg2  (rom_req_bg2),
-      .i_ils  (rom_req_ils),
       .i_index(rom_req_index),
       .o_gnt  (rom_gnt),
       .o_valid(rom_valid),
@@ -647,6 +685,9 @@ module bt_top
         .i_blk_valid        (core_cmd_valid[core]),
         .o_blk_ready        (core_cmd_ready[core]),
         .i_blk              (core_cmd[core]),
+        .i_close_valid      (core_close_cmd_valid[core]),
+        .o_close_ready      (core_close_cmd_ready[core]),
+        .i_close            (core_close_cmd[core]),
         .i_fill_valid       (core_fill_valid && core_fill_core == core_t'(core)),
         .o_fill_ready       (core_fill_ready[core]),
         .i_fill_data        (core_fill_data),
@@ -654,6 +695,8 @@ module bt_top
         .i_wbrd_start_valid (core_start_valid[core]),
         .o_wbrd_start_ready (core_start_ready[core]),
         .i_wbrd_start_buffer(core_start_buffer[core]),
+        .i_wbrd_start_lane_slot(core_start_slot[core]),
+        .i_wbrd_start_slots_log(core_start_slots_log[core]),
         .i_wbrd_start_beats (core_start_beats[core]),
         .o_wbrd_valid       (wbrd_valid[core]),
         .i_wbrd_ready       (wbrd_ready[core]),
@@ -672,11 +715,13 @@ module bt_top
         .i_abort_mask       (abort_mask),
         .o_rom_req          (rom_req[core]),
         .o_rom_bg2          (rom_bg2[core]),
-        .o_rom_ils          (rom_ils[core]),
         .o_rom_index        (rom_index[core]),
         .i_rom_gnt          (rom_req_ready[core]),
         .i_rom_valid        (rom_valid[core]),
         .i_rom_data         (rom_data),
+        .o_pack_start       (core_pack_start[core]),
+        .o_pack_start_buffer(core_pack_start_buffer[core]),
+        .o_work_left        (core_work_left[core]),
         .o_busy             (core_busy[core]),
         .o_iter_pulse       (core_iter_pulse[core])
     );
@@ -691,6 +736,9 @@ module bt_top
       .o_blk_ready      (out_cmd_ready),
       .i_blk            (out_cmd),
       .i_blk_skip       (out_cmd_skip),
+      .i_close_valid    (out_close_cmd_valid),
+      .o_close_ready    (out_close_cmd_ready),
+      .i_close          (out_close_cmd),
       .i_rob_valid      (rob_valid),
       .o_rob_ready      (rob_ready),
       .i_rob_slot       (rob_slot),
@@ -698,10 +746,10 @@ module bt_top
       .i_rob_data       (rob_data),
       .i_status_valid   (out_status_valid),
       .o_status_ready   (out_status_ready),
-      .i_status_rob     (out_status_rob),
+      .i_status_blk     (out_status_blk),
       .i_status         (out_status),
       .i_flags_valid    (flags_valid),
-      .i_flags_rob      (flags_rob),
+      .i_flags_blk      (flags_blk),
       .i_flags          (flags),
       .i_gen_valid      (gen_valid),
       .i_gen_job        (gen_job),
@@ -857,7 +905,33 @@ module bt_top
         .i_ready(core_cmd_ready[core]),
         .o_data (core_cmd[core])
     );
+
+    bt_reg_slice #(
+        .WIDTH($bits(pack_close_t))
+    ) u_close_slice (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(core_close_valid[core]),
+        .o_ready(core_close_ready[core]),
+        .i_data (close),
+        .o_valid(core_close_cmd_valid[core]),
+        .i_ready(core_close_cmd_ready[core]),
+        .o_data (core_close_cmd[core])
+    );
   end
+
+  bt_reg_slice #(
+      .WIDTH($bits(pack_close_t))
+  ) u_out_close_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_close_valid),
+      .o_ready(out_close_ready),
+      .i_data (close),
+      .o_valid(out_close_cmd_valid),
+      .i_ready(out_close_cmd_ready),
+      .o_data (out_close_cmd)
+  );
 
   // front-end streams
   bt_reg_slice #(
@@ -905,16 +979,21 @@ module bt_top
   // write-back read-out and block completion, per core
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_link
     bt_reg_slice #(
-        .WIDTH(1 + HBEAT_W)
+        .WIDTH(1 + $bits(lane_slot_t) + $bits(pack_log_t) + HBEAT_W)
     ) u_start_slice (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(wbrd_start_valid[core]),
         .o_ready(wbrd_start_ready[core]),
-        .i_data ({wbrd_start_buffer, wbrd_start_beats}),
+        .i_data ({wbrd_start_buffer, wbrd_start_slot, wbrd_start_slots_log, wbrd_start_beats}),
         .o_valid(core_start_valid[core]),
         .i_ready(core_start_ready[core]),
-        .o_data ({core_start_buffer[core], core_start_beats[core]})
+        .o_data ({
+          core_start_buffer[core],
+          core_start_slot[core],
+          core_start_slots_log[core],
+          core_start_beats[core]
+        })
     );
 
     bt_reg_slice #(
@@ -961,44 +1040,44 @@ module bt_top
     );
 
     bt_reg_slice #(
-        .WIDTH(1 + ILS_W + ROM_INDEX_W)
+        .WIDTH(1 + ROM_INDEX_W)
     ) u_rom_slice (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(rom_req[core]),
         .o_ready(rom_req_ready[core]),
-        .i_data ({rom_bg2[core], rom_ils[core], rom_index[core]}),
+        .i_data ({rom_bg2[core], rom_index[core]}),
         .o_valid(rom_req_valid[core]),
         .i_ready(rom_gnt[core]),
-        .o_data ({rom_req_bg2[core], rom_req_ils[core], rom_req_index[core]})
+        .o_data ({rom_req_bg2[core], rom_req_index[core]})
     );
   end
 
   // completion routing out of dispatch
   bt_reg_slice #(
-      .WIDTH($bits(rob_t) + $bits(cb_status_t))
+      .WIDTH($bits(blkid_t) + $bits(cb_status_t))
   ) u_status_slice (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(status_valid),
       .o_ready(status_ready),
-      .i_data ({status_rob, status}),
+      .i_data ({status_blk, status}),
       .o_valid(out_status_valid),
       .i_ready(out_status_ready),
-      .o_data ({out_status_rob, out_status})
+      .o_data ({out_status_blk, out_status})
   );
 
   bt_reg_slice #(
-      .WIDTH($bits(rob_t) + $bits(core_t) + 3)
+      .WIDTH($bits(blkid_t) + $bits(core_t) + 3)
   ) u_wb_slice (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(wb_valid),
       .o_ready(wb_ready),
-      .i_data ({wb_rob, wb_core, wb_buffer, wb_cancel, wb_aborted}),
+      .i_data ({wb_blk, wb_core, wb_buffer, wb_cancel, wb_aborted}),
       .o_valid(harq_wb_valid),
       .i_ready(harq_wb_ready),
-      .o_data ({harq_wb_rob, harq_wb_core, harq_wb_buffer, harq_wb_cancel, harq_wb_aborted})
+      .o_data ({harq_wb_blk, harq_wb_core, harq_wb_buffer, harq_wb_cancel, harq_wb_aborted})
   );
 
   // ring head writes
@@ -1036,6 +1115,10 @@ module bt_top
       core_busy_r        <= '0;
       core_iter_pulse_r  <= '0;
       core_block_pulse_r <= '0;
+      core_pack_start_r  <= '0;
+      core_work_left_r   <= '0;
+      pack_enable_r      <= 1'b1;
+      pack_max_log_r     <= pack_log_t'(PACK_W);
     end else begin
       abort_valid_r      <= abort_valid;
       abort_rsp_valid_r  <= abort_rsp_valid;
@@ -1051,6 +1134,10 @@ module bt_top
       core_busy_r        <= core_busy;
       core_iter_pulse_r  <= core_iter_pulse;
       core_block_pulse_r <= core_block_pulse;
+      core_pack_start_r  <= core_pack_start;
+      core_work_left_r   <= core_work_left;
+      pack_enable_r      <= pack_enable;
+      pack_max_log_r     <= pack_max_log;
     end
   end
 
@@ -1063,6 +1150,7 @@ module bt_top
     job_done_r      <= job_done;
     hwb_done_err_r  <= hwb_done_err;
     wr_err_ring_r   <= wr_err_ring;
+    core_pack_start_buffer_r <= core_pack_start_buffer;
   end
 
   // no transfer is offered or accepted while the block is in reset
