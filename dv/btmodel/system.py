@@ -10,7 +10,8 @@ from .ratematch import combine, decoder_input, harq_region, rate_recover
 from .segment import segment
 
 HARQ_SLOTS = 256
-GEN_BITS = 5
+# one bit more than counts JOB_SLOTS (64) jobs in flight
+GEN_BITS = 7
 ADDR_MASK = (1 << 40) - 1
 HARQ_BEAT = 64
 HEADER_BYTES = 32
@@ -78,7 +79,7 @@ HEADER_LAYOUT = (
     ("ring", 0x08, 16, 2),
     ("iter_sum", 0x0C, 0, 32),
     ("harq_slot", 0x10, 0, 8),
-    ("generation", 0x10, 8, 5),
+    ("generation", 0x10, 8, GEN_BITS),
 )
 
 # header fields of a descriptor-error job, which has no segmentation or slot to report

@@ -93,7 +93,7 @@ class Testbench(RingBench):
         record = await self.read(regs.SLOT_RECORD)
         return {
             "state": info & 3,
-            "generation": info >> 8 & 0x1F,
+            "generation": info >> 8 & 0x7F,
             "record_valid": info >> 16 & 1,
             "record_c": record & 0xFF,
             "record_ncb": record >> 16 & 0x7FFF,
