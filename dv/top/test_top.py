@@ -45,19 +45,39 @@ TESTS = [
     "test_cores_finish_together",
 ]
 
+# code-block packing, in a module of their own
+PACK_TESTS = [
+    "test_pack_every_size",
+    "test_pack_slot_parameters",
+    "test_pack_harq_retransmissions",
+    "test_pack_long_slot",
+    "test_pack_small_and_large",
+    "test_pack_on_off",
+    "test_pack_ctrl",
+    "test_pack_abort",
+    "test_pack_read_errors",
+    "test_pack_reset",
+    "test_pack_small_jobs",
+]
+
 # long runs, kept out of `make test` and run by `make perf`
 PERF_TESTS = [
     "test_large_blocks",
     "test_throughput",
+    "test_pack_small_jobs_target",
 ]
 
 # tests that fail on the design as it stands, with the reason
 KNOWN_ISSUES = {}
 
 
+def module_of(name):
+    return "pack_tests" if name.startswith("test_pack_") else "top_tests"
+
+
 def cases():
     params = []
-    for name in TESTS + PERF_TESTS:
+    for name in TESTS + PACK_TESTS + PERF_TESTS:
         marks = [pytest.mark.perf] if name in PERF_TESTS else []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
@@ -108,7 +128,7 @@ def test_top(runner, name):
     seed = os.environ.get("BT_SEED")
     results = runner.test(
         hdl_toplevel="tb_top",
-        test_module="top_tests",
+        test_module=module_of(name),
         testcase=name,
         build_dir=BUILD,
         test_dir=BUILD / (f"{name}_seed_{seed}" if seed else name),

@@ -79,11 +79,14 @@ class Bench:
         return model.run_job(btmodel.Job(desc=desc))
 
 
-async def bring_up(dut, seed=1, **kwargs):
+async def bring_up(dut, seed=1, packing=True, **kwargs):
+    """Reset and identity check; packing=False keeps one block per core for tests that count on it."""
     tb = Testbench(dut, seed=seed, **kwargs)
     await tb.reset()
     assert await tb.read(regs.ID) == regs.ID_VALUE
     assert await tb.read(regs.VERSION) == regs.VERSION_VALUE
+    if not packing:
+        await tb.write(regs.PACK_CTRL, regs.pack_ctrl(False))
     return Bench(tb, seed)
 
 
@@ -495,7 +498,7 @@ async def test_harq_newdata_behind_retx(dut):
 @cocotb.test()
 async def test_abort_stages(dut):
     """Abort before fetch, while queued, in the front end, in a core and after completion."""
-    bench = await bring_up(dut, seed=91, watchdog=3_000_000)
+    bench = await bring_up(dut, seed=91, watchdog=3_000_000, packing=False)
     tb, sb = bench.tb, bench.sb
     await tb.start_ring(0)
     await tb.start_ring(1)
@@ -715,7 +718,7 @@ async def test_errors(dut):
 
     # unmapped addresses
     control = await tb.read(regs.CTRL)
-    for address in (0x03C, 0x040, 0x07C, 0x0C0, 0x12C, 0x200, 0x1000, 0xFFFC):
+    for address in (0x040, 0x07C, 0x0C0, 0x12C, 0x200, 0x1000, 0xFFFC):
         await tb.read(address, error=True)
         await tb.write(address, 0xFFFF_FFFF, error=True)
     assert await tb.read(regs.CTRL) == control
@@ -1087,7 +1090,7 @@ async def wait_cores_busy(tb, count=4, limit=50_000):
 @cocotb.test()
 async def test_core_counters(dut):
     """BUSY_CYCLES, ITERATIONS and BLOCKS per core and summed over cores, and CNT_CTRL in mid-traffic."""
-    bench = await bring_up(dut, seed=171, watchdog=1_500_000)
+    bench = await bring_up(dut, seed=171, watchdog=1_500_000, packing=False)
     tb, sb = bench.tb, bench.sb
     await tb.start_ring(0)
     await tb.write(regs.CNT_CTRL, 1)
@@ -1419,7 +1422,7 @@ async def test_abort_after_header(dut):
 @cocotb.test()
 async def test_requests_meet_registers(dut):
     """Doorbells against fetches, two ABORT writes back to back, overlapping output areas, and IRQ_STATUS clears."""
-    bench = await bring_up(dut, seed=221, watchdog=1_500_000)
+    bench = await bring_up(dut, seed=221, watchdog=1_500_000, packing=False)
     tb, sb = bench.tb, bench.sb
     await tb.start_ring(1)
 
@@ -2106,7 +2109,7 @@ async def watch_done_offers(tb, offers, waits):
 @cocotb.test()
 async def test_cores_finish_together(dut):
     """An aborted block and a decoded one offer their done in one cycle, and BLOCKS counts one block on each core."""
-    bench = await bring_up(dut, seed=261, watchdog=300_000, latency=40, stall=0.0)
+    bench = await bring_up(dut, seed=261, watchdog=300_000, latency=40, stall=0.0, packing=False)
     tb, sb = bench.tb, bench.sb
     await tb.start_ring(0)
     offers, waits = [], []
