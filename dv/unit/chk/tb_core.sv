@@ -21,6 +21,14 @@ module tb_core
     input  logic [              JOB_W-1:0] blk_job,
     input  logic [              ROB_W-1:0] blk_rob,
     input  logic                           blk_buffer,
+    input  logic                           blk_first,
+    input  logic [         PACK_LOG_W-1:0] blk_slots_log,
+    input  logic [             PACK_W-1:0] blk_lane_slot,
+    input  logic                           close_valid,
+    output logic                           close_ready,
+    input  logic [              ROB_W-1:0] close_rob,
+    input  logic                           close_buffer,
+    input  logic [       PACK_COUNT_W-1:0] close_count,
     input  logic                           fill_valid,
     output logic                           fill_ready,
     input  logic [     POS_PER_BEAT*8-1:0] fill_data,
@@ -29,6 +37,8 @@ module tb_core
     output logic                           wbrd_start_ready,
     input  logic                           wbrd_start_buffer,
     input  logic [            HBEAT_W-1:0] wbrd_start_beats,
+    input  logic [             PACK_W-1:0] wbrd_start_lane_slot,
+    input  logic [         PACK_LOG_W-1:0] wbrd_start_slots_log,
     output logic                           wbrd_valid,
     input  logic                           wbrd_ready,
     output logic [     POS_PER_BEAT*8-1:0] wbrd_data,
@@ -41,6 +51,7 @@ module tb_core
     output logic                           done_valid,
     input  logic                           done_ready,
     output logic [              ROB_W-1:0] done_rob,
+    output logic [             PACK_W-1:0] done_lane_slot,
     output logic [             CORE_W-1:0] done_core,
     output logic                           done_buffer,
     output logic [              JOB_W-1:0] done_job,
@@ -53,10 +64,14 @@ module tb_core
     input  logic                           abort_valid,
     input  logic [              JOB_W-1:0] abort_job,
     output logic                           busy,
-    output logic                           iter_pulse
+    output logic                           iter_pulse,
+    output logic                           pack_start,
+    output logic                           pack_start_buffer,
+    output logic [             WORK_W-1:0] work_left
 );
 
   blk_t blk;
+  pack_close_t close;
   core_done_t done;
   logic rom_req;
   logic rom_bg2;
@@ -84,9 +99,21 @@ module tb_core
     blk.rob = blk_rob;
     blk.core = '0;
     blk.buffer = blk_buffer;
+    blk.pack.first = blk_first;
+    blk.pack.slots_log = blk_slots_log;
+    blk.pack.lane_slot = blk_lane_slot;
+  end
+
+  always_comb begin
+    close = '0;
+    close.rob = close_rob;
+    close.core = '0;
+    close.buffer = close_buffer;
+    close.count = close_count;
   end
 
   assign done_rob = done.rob;
+  assign done_lane_slot = done.lane_slot;
   assign done_core = done.core;
   assign done_buffer = done.buffer;
   assign done_job = done.job;
@@ -100,43 +127,51 @@ module tb_core
   bt_core #(
       .CORE_ID(0)
   ) u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_blk_valid        (blk_valid),
-      .o_blk_ready        (blk_ready),
-      .i_blk              (blk),
-      .i_fill_valid       (fill_valid),
-      .o_fill_ready       (fill_ready),
-      .i_fill_data        (fill_data),
-      .i_fill_last        (fill_last),
-      .i_wbrd_start_valid (wbrd_start_valid),
-      .o_wbrd_start_ready (wbrd_start_ready),
-      .i_wbrd_start_buffer(wbrd_start_buffer),
-      .i_wbrd_start_beats (wbrd_start_beats),
-      .o_wbrd_valid       (wbrd_valid),
-      .i_wbrd_ready       (wbrd_ready),
-      .o_wbrd_data        (wbrd_data),
-      .o_wbrd_last        (wbrd_last),
-      .o_rob_valid        (rob_valid),
-      .i_rob_ready        (rob_ready),
-      .o_rob_slot         (rob_slot),
-      .o_rob_word         (rob_word),
-      .o_rob_data         (rob_data),
-      .o_done_valid       (done_valid),
-      .i_done_ready       (done_ready),
-      .o_done             (done),
-      .i_abort_valid      (abort_valid),
-      .i_abort_job        (abort_job),
-      .i_abort_mask       ('0),
-      .o_rom_req          (rom_req),
-      .o_rom_bg2          (rom_bg2),
-      .o_rom_ils          (rom_ils),
-      .o_rom_index        (rom_index),
-      .i_rom_gnt          (rom_gnt),
-      .i_rom_valid        (rom_valid),
-      .i_rom_data         (rom_data),
-      .o_busy             (busy),
-      .o_iter_pulse       (iter_pulse)
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_blk_valid           (blk_valid),
+      .o_blk_ready           (blk_ready),
+      .i_blk                 (blk),
+      .i_close_valid         (close_valid),
+      .o_close_ready         (close_ready),
+      .i_close               (close),
+      .i_fill_valid          (fill_valid),
+      .o_fill_ready          (fill_ready),
+      .i_fill_data           (fill_data),
+      .i_fill_last           (fill_last),
+      .i_wbrd_start_valid    (wbrd_start_valid),
+      .o_wbrd_start_ready    (wbrd_start_ready),
+      .i_wbrd_start_buffer   (wbrd_start_buffer),
+      .i_wbrd_start_beats    (wbrd_start_beats),
+      .i_wbrd_start_lane_slot(wbrd_start_lane_slot),
+      .i_wbrd_start_slots_log(wbrd_start_slots_log),
+      .o_wbrd_valid          (wbrd_valid),
+      .i_wbrd_ready          (wbrd_ready),
+      .o_wbrd_data           (wbrd_data),
+      .o_wbrd_last           (wbrd_last),
+      .o_rob_valid           (rob_valid),
+      .i_rob_ready           (rob_ready),
+      .o_rob_slot            (rob_slot),
+      .o_rob_word            (rob_word),
+      .o_rob_data            (rob_data),
+      .o_done_valid          (done_valid),
+      .i_done_ready          (done_ready),
+      .o_done                (done),
+      .i_abort_valid         (abort_valid),
+      .i_abort_job           (abort_job),
+      .i_abort_mask          ('0),
+      .o_rom_req             (rom_req),
+      .o_rom_bg2             (rom_bg2),
+      .o_rom_ils             (rom_ils),
+      .o_rom_index           (rom_index),
+      .i_rom_gnt             (rom_gnt),
+      .i_rom_valid           (rom_valid),
+      .i_rom_data            (rom_data),
+      .o_busy                (busy),
+      .o_iter_pulse          (iter_pulse),
+      .o_pack_start          (pack_start),
+      .o_pack_start_buffer   (pack_start_buffer),
+      .o_work_left           (work_left)
   );
 
   bt_bg_rom #(

@@ -18,6 +18,8 @@ from env.stimulus import build  # noqa: E402
 
 BEAT = 64
 WORD = 256
+ROB_WORDS = 40
+ITER_CYCLES = {False: 348, True: 232}
 WATCHDOG_CYCLES = 300_000
 NORM = [12, 12, 11, 11, 10, 10, 10, 10, 9, 9, 9, 9, 8, 8, 8, 8]
 
@@ -30,14 +32,18 @@ def from_bytes(value, lanes):
     return np.frombuffer(int(value).to_bytes(lanes, "little"), dtype=np.int8).astype(np.int16)
 
 
-def make_block(seed, a, bg2, g, qm, snr_db, iter_limit, et_en, adapt_en=False, job=0, rob=0, buffer=0):
-    """One single-block job: soft bits from py3gpp, combined values and decode from the model."""
+def make_block(seed, a, bg2, g, qm, snr_db, iter_limit, et_en, adapt_en=False, job=0, rob=0, buffer=0, lane_slot=0,
+               slots_log=0, norm=NORM):
+    """One single-block job: soft bits from py3gpp, combined values and decode from the model.
+
+    Block lane_slot of a pack of 2 ** slots_log blocks writes its words from lane_slot * 40 / S on.
+    """
     rng = np.random.default_rng(seed)
     seg = segment(a, bg2, g, qm, 1, 0, 0)
     assert seg.c == 1 and not seg.desc_error
     tb = build(a, bg2, g, qm, 1, 0, 0, rng, snr_db=snr_db)
     h = combine(None, rate_recover(tb.soft[0], seg, 0), seg)
-    result = decode_block(decoder_input(h, seg), bg2, seg.zc, seg.ils, iter_limit, et_en, adapt_en, NORM,
+    result = decode_block(decoder_input(h, seg), bg2, seg.zc, seg.ils, iter_limit, et_en, adapt_en, norm,
                           seg.cb_crc, seg.kp)
     bits = result.hard.ravel()[:seg.kp].astype(np.int64)
     words = -(-seg.kp // WORD)
@@ -47,9 +53,12 @@ def make_block(seed, a, bg2, g, qm, snr_db, iter_limit, et_en, adapt_en=False, j
     beats = -(-seg.ncb // BEAT)
     stream = np.zeros(beats * BEAT, dtype=np.int16)
     stream[:seg.ncb] = h
+    assert words <= ROB_WORDS >> slots_log, f"K' = {seg.kp} does not fit a slot of a pack of {1 << slots_log}"
     return SimpleNamespace(seg=seg, h=h, stream=stream, beats=beats, result=result, rob_words=rob_words,
                            iter_limit=iter_limit, et_en=et_en, adapt_en=adapt_en, job=job, rob=rob, buffer=buffer,
-                           done=Event(), done_fields=None, words=[], aborted=False, packed_abort=False)
+                           lane_slot=lane_slot, slots_log=slots_log, norm=list(norm),
+                           first_word=lane_slot * ROB_WORDS >> slots_log, done=Event(), done_fields=None, words=[],
+                           aborted=False, packed_abort=False)
 
 
 class CoreBench:
@@ -57,14 +66,18 @@ class CoreBench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
-        self.words = {}
         self.pending = {}
+        self.pack_log = {}
         self.hold_rob = False
         self.hold_done = False
+        self.pack_starts = []
+        self.work_faults = []
         cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
         cocotb.start_soon(self.watchdog())
         for name in ("blk_valid", "fill_valid", "fill_data", "fill_last", "wbrd_start_valid", "wbrd_start_buffer",
-                     "wbrd_start_beats", "wbrd_ready", "rob_ready", "done_ready", "abort_valid", "abort_job"):
+                     "wbrd_start_beats", "wbrd_start_lane_slot", "wbrd_start_slots_log", "wbrd_ready", "rob_ready",
+                     "done_ready", "abort_valid", "abort_job", "close_valid", "close_rob", "close_buffer",
+                     "close_count", "blk_first", "blk_slots_log", "blk_lane_slot"):
             getattr(dut, name).value = 0
 
     async def watchdog(self):
@@ -80,8 +93,10 @@ class CoreBench:
         self.dut.rst_n.value = 1
         cocotb.start_soon(self.rob_monitor())
         cocotb.start_soon(self.done_monitor())
+        cocotb.start_soon(self.pack_monitor())
 
-    async def dispatch(self, block, wait_edge=True):
+    async def dispatch(self, block, wait_edge=True, close=None):
+        """Offers a block until taken; a block alone in its pack is followed by the pack's close."""
         dut = self.dut
         seg = block.seg
         if wait_edge:
@@ -98,11 +113,15 @@ class CoreBench:
         dut.blk_iter_limit.value = block.iter_limit
         dut.blk_et_en.value = int(block.et_en)
         dut.blk_adapt_en.value = int(block.adapt_en)
-        dut.blk_norm.value = sum(factor << (5 * index) for index, factor in enumerate(NORM))
+        dut.blk_norm.value = sum(factor << (5 * index) for index, factor in enumerate(block.norm))
         dut.blk_job.value = block.job
         dut.blk_rob.value = block.rob
         dut.blk_buffer.value = block.buffer
-        self.pending[block.rob] = block
+        dut.blk_first.value = int(block.lane_slot == 0)
+        dut.blk_slots_log.value = block.slots_log
+        dut.blk_lane_slot.value = block.lane_slot
+        self.pending[(block.rob, block.lane_slot)] = block
+        self.pack_log[block.rob] = block.slots_log
         while True:
             await ReadOnly()
             accepted = int(dut.blk_ready.value)
@@ -110,6 +129,23 @@ class CoreBench:
             if accepted:
                 break
         dut.blk_valid.value = 0
+        alone = block.slots_log == 0 if close is None else close
+        if alone:
+            await self.close(block.rob, block.buffer, 1)
+
+    async def close(self, rob, buffer, count):
+        dut = self.dut
+        dut.close_valid.value = 1
+        dut.close_rob.value = rob
+        dut.close_buffer.value = buffer
+        dut.close_count.value = count
+        while True:
+            await ReadOnly()
+            accepted = int(dut.close_ready.value)
+            await RisingEdge(dut.clk)
+            if accepted:
+                break
+        dut.close_valid.value = 0
 
     async def fill(self, block, gap=0.2):
         dut = self.dut
@@ -135,25 +171,54 @@ class CoreBench:
             await ReadOnly()
             if ready and int(dut.rob_valid.value):
                 slot = int(dut.rob_slot.value)
-                block = self.pending[slot]
-                assert not block.done.is_set(), f"word for slot {slot} after its done"
-                block.words.append((int(dut.rob_word.value), int(dut.rob_data.value)))
+                word = int(dut.rob_word.value)
+                lane_slot = word // (ROB_WORDS >> self.pack_log[slot])
+                block = self.pending[(slot, lane_slot)]
+                assert not block.done.is_set(), f"word {word} for slot {slot} after its done"
+                block.words.append((word, int(dut.rob_data.value)))
             await RisingEdge(dut.clk)
 
     async def done_monitor(self):
         dut = self.dut
-        names = ("rob", "core", "buffer", "job", "iterations", "pass", "crc_ok", "syndrome_ok", "check_pass",
-                 "aborted")
+        names = ("rob", "lane_slot", "core", "buffer", "job", "iterations", "pass", "crc_ok", "syndrome_ok",
+                 "check_pass", "aborted")
         while True:
             ready = int(self.rng.random() >= 0.3 and not self.hold_done)
             dut.done_ready.value = ready
             await ReadOnly()
             if ready and int(dut.done_valid.value):
                 fields = {name: int(getattr(dut, "done_" + name).value) for name in names}
-                block = self.pending[fields["rob"]]
+                block = self.pending[(fields["rob"], fields["lane_slot"])]
+                assert not block.done.is_set(), f"second done for rob {fields['rob']} lane slot {fields['lane_slot']}"
                 block.done_fields = fields
                 block.done.set()
             await RisingEdge(dut.clk)
+
+    async def pack_monitor(self):
+        """Logs pack starts and checks work_left: zero once the core is idle, and never rising in a pack."""
+        dut = self.dut
+        idle = 0
+        previous = None
+        while True:
+            await ReadOnly()
+            busy = int(dut.busy.value)
+            work = int(dut.work_left.value)
+            if int(dut.pack_start.value):
+                self.pack_starts.append((self.cycle, int(dut.pack_start_buffer.value)))
+                previous = None
+            idle = 0 if busy else idle + 1
+            if idle >= 3 and work and len(self.work_faults) < 8:
+                self.work_faults.append(f"cycle {self.cycle}: work_left {work} with no pack decoding")
+            if busy and previous is not None and work > previous and len(self.work_faults) < 8:
+                self.work_faults.append(f"cycle {self.cycle}: work_left rose from {previous} to {work} in a pack")
+            previous = work if busy else None
+            await RisingEdge(dut.clk)
+
+    def check_work(self, blocks):
+        """work_left never exceeds the longest limit of a pack's blocks times the iteration time."""
+        assert not self.work_faults, "\n".join(self.work_faults)
+        bound = max(block.iter_limit * ITER_CYCLES[bool(block.seg.bg2)] for block in blocks)
+        assert int(self.dut.work_left.value) <= bound
 
     async def readout(self, block):
         dut = self.dut
@@ -161,6 +226,8 @@ class CoreBench:
         dut.wbrd_start_valid.value = 1
         dut.wbrd_start_buffer.value = block.buffer
         dut.wbrd_start_beats.value = block.beats
+        dut.wbrd_start_lane_slot.value = block.lane_slot
+        dut.wbrd_start_slots_log.value = block.slots_log
         while True:
             await ReadOnly()
             accepted = int(dut.wbrd_start_ready.value)
@@ -182,15 +249,17 @@ class CoreBench:
                 break
         dut.wbrd_ready.value = 0
         got = np.concatenate(received)
-        assert got.size == block.stream.size, f"read-out gave {got.size} positions, expected {block.stream.size}"
-        assert np.array_equal(got, block.stream), "read-out differs from the filled values"
+        label = f"rob {block.rob} lane slot {block.lane_slot}"
+        assert got.size == block.stream.size, f"{label}: read-out gave {got.size} positions, expected {block.stream.size}"
+        assert np.array_equal(got, block.stream), f"{label}: read-out differs from the filled values"
 
     def check(self, block):
         fields = block.done_fields
         result = block.result
-        label = f"rob {block.rob} (zc {block.seg.zc}, kp {block.seg.kp})"
+        label = f"rob {block.rob} lane slot {block.lane_slot} (zc {block.seg.zc}, kp {block.seg.kp})"
         assert fields["rob"] == block.rob and fields["job"] == block.job and fields["buffer"] == block.buffer
-        assert fields["core"] == 0
+        assert fields["lane_slot"] == block.lane_slot and fields["core"] == 0
+        indices = list(range(block.first_word, block.first_word + len(block.rob_words)))
         if block.aborted or block.packed_abort:
             assert fields["aborted"] == 1 and fields["pass"] == 0, f"{label}: done {fields}"
             if block.aborted:
@@ -202,8 +271,8 @@ class CoreBench:
                     "syndrome_ok": int(result.syndrome_ok), "check_pass": int(result.check_pass), "aborted": 0}
         got = {name: fields[name] for name in expected}
         assert got == expected, f"{label}: done {got}, model {expected}"
-        assert [index for index, _ in block.words] == list(range(len(block.rob_words))), (
-            f"{label}: word indices {[index for index, _ in block.words]}")
+        assert [index for index, _ in block.words] == indices, (
+            f"{label}: word indices {[index for index, _ in block.words]}, expected {indices}")
         for index, (_, data) in enumerate(block.words):
             assert data == block.rob_words[index], f"{label}: word {index} differs from the model's hard decisions"
 
@@ -375,6 +444,122 @@ async def test_abort_after_decode(dut):
     bench.hold_rob = False
     await second.done.wait()
     bench.check(second)
+
+
+def packed(specs, rob, buffer, slots_log, first_job):
+    """Blocks of one pack, one per spec (seed, a, bg2, g, qm, snr_db, iter_limit, et_en, adapt_en, norm)."""
+    blocks = []
+    for lane_slot, spec in enumerate(specs):
+        seed, a, bg2, g, qm, snr_db, iter_limit, et_en, adapt_en, norm = spec
+        blocks.append(make_block(seed, a, bg2, g, qm, snr_db, iter_limit, et_en, adapt_en=adapt_en,
+                                 job=first_job + lane_slot, rob=rob, buffer=buffer, lane_slot=lane_slot,
+                                 slots_log=slots_log, norm=norm))
+    return blocks
+
+
+async def run_pack(bench, blocks, close_first=False):
+    """Dispatches and fills a pack's blocks, closes it, and checks every block and its read-out."""
+    first = blocks[0]
+    if close_first:
+        await bench.dispatch(first, close=False)
+        await bench.close(first.rob, first.buffer, len(blocks))
+        for block in blocks[1:]:
+            await bench.dispatch(block, close=False)
+        for block in blocks:
+            await bench.fill(block)
+    else:
+        for block in blocks:
+            await bench.dispatch(block, close=False)
+            await bench.fill(block)
+        await bench.close(first.rob, first.buffer, len(blocks))
+    for block in blocks:
+        await block.done.wait()
+    for block in blocks:
+        bench.check(block)
+    bench.check_work(blocks)
+    for block in bench.rng.sample(blocks, len(blocks)):
+        await bench.readout(block)
+
+
+def log_blocks(dut, blocks):
+    for block in blocks:
+        dut._log.info("rob %d lane slot %d of %d: zc %d kp %d, model %d iterations, pass %d", block.rob,
+                      block.lane_slot, 1 << block.slots_log, block.seg.zc, block.seg.kp, block.result.iterations,
+                      block.result.passed)
+
+
+@cocotb.test()
+async def test_packed_small_lifting(dut):
+    """Packs of eight, four and two slots holding lifting sizes 2 to 6 beside wider blocks, each
+    block with its own limit, options and factors, against the model's decode of it alone."""
+    bench = CoreBench(dut, seed=35)
+    await bench.reset()
+    tables = [NORM, [16] * 16, [10] * 16, list(range(16, 0, -1)), [13, 12] * 8, [9] * 16, [15] * 16, [11] * 16]
+
+    # base graph 1: A = 24, 40, 64, 88 and 112 give Zc = 2 to 6
+    eight = packed([(40 + index, a, False, g, 2, snr, limit, et, adapt, tables[index])
+                    for index, (a, g, snr, limit, et, adapt) in enumerate((
+                        (960, 2400, 2.0, 8, True, False), (24, 120, 1.0, 6, True, False),
+                        (40, 160, 0.0, 10, False, True), (64, 200, 3.0, 4, True, True),
+                        (88, 300, -1.0, 12, True, False), (112, 360, 2.0, 2, False, False),
+                        (200, 500, 1.0, 9, True, True), (120, 300, 4.0, 1, True, False)))],
+                   rob=2, buffer=0, slots_log=3, first_job=1)
+    four = packed([(50 + index, a, False, g, 2, snr, limit, et, adapt, tables[7 - index])
+                   for index, (a, g, snr, limit, et, adapt) in enumerate((
+                       (2000, 4400, 2.0, 8, True, False), (24, 100, 2.0, 5, True, True),
+                       (64, 240, 0.5, 8, False, False), (112, 300, 1.0, 7, True, False)))],
+                  rob=3, buffer=1, slots_log=2, first_job=9)
+    two = packed([(60, 4000, False, 8400, 2, 2.5, 8, True, False, NORM),
+                  (61, 40, False, 140, 2, 1.0, 6, True, True, [12] * 16)],
+                 rob=4, buffer=0, slots_log=1, first_job=13)
+    log_blocks(dut, eight + four + two)
+    assert {block.seg.zc for block in eight + four} >= {2, 3, 4, 5, 6}
+    assert two[0].seg.crc == "24A" and two[1].seg.crc == "16"
+
+    # the pack of four is dispatched and closed while the pack of eight decodes
+    loading = cocotb.start_soon(run_pack(bench, four, close_first=True))
+    await run_pack(bench, eight)
+    await loading
+    await run_pack(bench, two)
+    assert [buffer for _, buffer in bench.pack_starts] == [0, 1, 0], f"pack starts {bench.pack_starts}"
+    outcomes = [block.result.passed for block in eight + four + two]
+    assert any(outcomes) and not all(outcomes), "every block passed or every block failed"
+
+
+def clean_then_flip(count, a=200, snr_db=1.5, rob=5, buffer=0, first_job=8):
+    """Blocks that are clean with a matching CRC after the same iteration count k, and whose hard
+    decisions change in iteration k + 1 when the factor there drops to 1, found with the model."""
+    by_count = {}
+    for seed in range(100, 300):
+        block = make_block(seed, a, True, 600, 2, snr_db, 12, True, norm=[16] * 16)
+        k = block.result.iterations
+        if not block.result.passed or not 3 <= k <= 7:
+            continue
+        table = [16] * k + [1] * (16 - k)
+        block = make_block(seed, a, True, 600, 2, snr_db, 12, True, norm=table)
+        values = decoder_input(block.h, block.seg)
+        further = decode_block(values, True, block.seg.zc, block.seg.ils, k + 1, False, False, table,
+                               block.seg.cb_crc, block.seg.kp)
+        if block.result.iterations != k or np.array_equal(further.hard, block.result.hard):
+            continue
+        by_count.setdefault(k, []).append(seed)
+        if len(by_count[k]) == count:
+            return k, [make_block(seed, a, True, 600, 2, snr_db, 12, True, job=first_job + index, rob=rob,
+                                  buffer=buffer, lane_slot=index, slots_log=3, norm=table)
+                       for index, seed in enumerate(by_count[k])]
+    raise AssertionError(f"no {count} blocks clean after one iteration count: {by_count}")
+
+
+@cocotb.test()
+async def test_packed_clean_then_flip(dut):
+    """A full pack whose slots are all clean after one iteration, with hard decisions that would
+    change in the next: every slot stops there with the bits of that iteration."""
+    bench = CoreBench(dut, seed=36)
+    await bench.reset()
+    k, blocks = clean_then_flip(8)
+    log_blocks(dut, blocks)
+    assert all(block.result.iterations == k and block.result.passed for block in blocks)
+    await run_pack(bench, blocks)
 
 
 # each cocotb test runs in a simulation of its own, so the four spread over the workers
