@@ -60,6 +60,12 @@ module tb_cover
     STOP_LIMIT_FAIL
   } stop_e;
 
+  typedef enum logic [1:0] {
+    SLOT_STOP_EARLY,
+    SLOT_STOP_LIMIT,
+    SLOT_STOP_ABORT
+  } slot_stop_e;
+
   // per-job facts kept from the parse, by job slot
   logic [ITER_W-1:0] job_limit[JOB_SLOTS];
   logic [1:0] job_rv[JOB_SLOTS];
@@ -121,6 +127,18 @@ module tb_cover
     x_stop_norm: cross cp_stop, cp_norm;
   endgroup
 
+  // a lane slot above 3 is only used in a pack of eight, above 1 in a pack of four or more
+  covergroup cg_pack_slot with function sample (
+      lane_slot_t lane_slot,
+      slot_stop_e slot_stop
+  );
+    cp_lane_slot: coverpoint lane_slot {bins slot[] = {[0 : PACK_SLOTS - 1]};}
+    cp_stop: coverpoint slot_stop {
+      bins early = {SLOT_STOP_EARLY}; bins limit = {SLOT_STOP_LIMIT}; bins aborted = {SLOT_STOP_ABORT};
+    }
+    x_slot_stop: cross cp_lane_slot, cp_stop;
+  endgroup
+
   covergroup cg_status with function sample (
       logic pass,
       logic combined,
@@ -161,6 +179,7 @@ module tb_cover
   cg_job job_cover = new;
   cg_block block_cover = new;
   cg_outcome outcome_cover = new;
+  cg_pack_slot pack_slot_cover = new;
   cg_status status_cover = new;
   cg_error error_cover = new;
   cg_abort abort_cover = new;
@@ -234,6 +253,9 @@ module tb_cover
     if (rst_n) begin
       for (int core = 0; core < NUM_CORES; core++) begin
         if (done_valid[core] && done_ready[core]) begin
+          pack_slot_cover.sample(done[core].lane_slot, done[core].aborted ? SLOT_STOP_ABORT :
+                                 done[core].iterations < job_limit[done[core].job] ? SLOT_STOP_EARLY :
+                                 SLOT_STOP_LIMIT);
           if (done[core].aborted) begin
             job_aborted_in_core[done[core].job] <= 1'b1;
             if (job_slot_invalid[done[core].job]) abort_invalid_cover.sample(1'b1);
