@@ -44,7 +44,7 @@ Bench                                Content                                    
 Top-level tests
 ---------------
 
-``make test`` runs every top-level test but the two long ones, which ``make perf`` runs.
+``make test`` runs every top-level test but the long ones marked perf, which ``make perf`` runs.
 ``make test-sim2`` runs every top-level test of ``make test`` on the second simulator.
 
 ========================================== ========================================================== ========
@@ -145,6 +145,107 @@ the abort in one-cycle steps across the end of the decode and the handover and c
 that an aborted block issues no write-back and a block handed over is written back, but
 the abort rule's own case, an abort while the block waits, is left to the dispatch
 unit's bench.
+
+Code-block packing
+------------------
+
+Packing is invisible in every output, so the packing tests compare every job with the
+model exactly as the other top-level tests do, and add the per-core counters. ``BLOCKS``
+must count every decoded block, ``PACKS`` at most as many, and ``ITERATIONS`` lies between
+the longest block's iterations and their sum, equal to the sum when every pack holds one
+block. Most tests first start four single-block jobs (``A`` = 2,000 on base graph 2, Zc =
+208) with a fixed iteration count, one per core. While they decode no core is free, so the
+packs behind them close only when they are full or the next task cannot join, and the
+number of packs started is known exactly.
+
+=================================== ================================================================
+Test                                Content
+=================================== ================================================================
+``test_pack_every_size``            groups of jobs that fill packs of eight, four, two and one
+                                    block on base graph 2 and of eight, four and two on base
+                                    graph 1, each opened by its widest block and joined by
+                                    narrower ones, some with HARQ, ``PACKS`` exact
+``test_pack_slot_parameters``       one pack of eight with a factor table, limit, early
+                                    termination and normalization mode of its own per slot; a
+                                    pack of two on base graph 1 with a CRC24A block (``A`` =
+                                    3,840, Zc = 176) and a CRC16 block; a pack of eight whose
+                                    slots are all clean with a matching CRC after the same
+                                    iteration and whose factor drops to 1 in the next, so that
+                                    hard decisions change if the decode goes on
+``test_pack_harq_retransmissions``  failing new-data jobs packed, their retransmissions
+                                    combining in a pack, and new data followed by its own
+                                    retransmission, whose read must close the open pack and
+                                    wait for the write-back
+``test_pack_long_slot``             a never-converging slot with a limit of 31 on one core
+                                    while small packs run on the others, with the budget below
+``test_pack_small_and_large``       small blocks interleaved with blocks of Zc 208 and above and
+                                    a two-block job, on two rings
+``test_pack_on_off``                twelve random small jobs with packing on and then off, every
+                                    output byte, block word, header and HARQ buffer the same,
+                                    and ``PACKS`` equal to ``BLOCKS`` with packing off
+``test_pack_ctrl``                  ``PACK_CTRL`` reset value and fields, ``MAX_SLOTS`` of 1, 2,
+                                    4 and 8 with ``PACKS`` exact, and writes in mid-traffic
+``test_pack_abort``                 aborts of a job whose block is in the open pack, in a closed
+                                    pack that still loads, and in a decoding pack: that slot
+                                    aborted with no write-back and its slot INVALID, the other
+                                    slots as decoded alone
+``test_pack_read_errors``           a HARQ read error on one retransmission and a soft-bit read
+                                    error on one new-data block of a pack
+``test_pack_reset``                 reset while four packs decode and others form, ``PACK_CTRL``
+                                    read in the first cycle after it, counters and slots at
+                                    their reset values, a doorbell in the first cycle after a
+                                    second reset, then packed traffic and retransmissions that
+                                    restart
+``test_pack_small_jobs``            the small-jobs targets below, scaled to 32 jobs
+``test_pack_small_jobs_target``     the small-jobs targets at 64 jobs (perf)
+(perf)
+=================================== ================================================================
+
+The long-slot budget follows from the iteration time. A block placed behind the long slot
+can start only when the long pack ends, and then decodes for its own eight iterations, at
+least 8 x 232 = 1,856 cycles on base graph 2, so its job completes at least that long after
+the long job. The test therefore requires every younger job to complete within 1,856 cycles
+of the long job's completion (header write response). The in-order drain of the eight
+younger jobs, which were decoded on the other cores, takes far less.
+
+The small-jobs targets are run as the requirement states them: 64 one-block jobs on base
+graph 2 with ``A`` = 200, QPSK, ``G`` = 1,200, eight fixed iterations, new data and HARQ
+enabled, at 3 dB, submitted together behind one doorbell, with 300-cycle memory latency and
+10% random stalls on every AXI channel. They must complete, up to the write response of the
+last ring head write, within 64 x 150 + 4,000 = 13,600 cycles of the doorbell, and the four
+``BUSY_CYCLES`` counters summed over the run must be at most a third of 64 times the busy
+cycles of one such block decoded alone, measured in the same test. ``test_pack_small_jobs``
+applies the same two rules to 32 jobs (8,800 cycles and 32/3 single-block decodes) and
+``make test`` runs it. Each run writes its figures to ``small_jobs.txt`` in its test folder.
+
+The core bench drives ``bt_core`` at its ports with blocks, their fill and the pack close,
+and checks every done, every reorder-buffer word at its place (block g of a pack of S
+writes from word g x 40 / S on) and every write-back read-out of a block's own lanes against
+the model's decode of the block alone.
+
+=================================== ================================================================
+Core bench test                     Content
+=================================== ================================================================
+``test_packed_small_lifting``       a pack of eight on base graph 1 with Zc = 2 to 7, 10 and 48,
+                                    a pack of four with Zc = 96 and 2 to 6 dispatched and closed
+                                    while the first decodes, with the close before its blocks,
+                                    and a pack of two with a CRC24A block of Zc = 192, each
+                                    block with its own limit, options and factor table;
+                                    ``pack_start`` once per pack with its buffer, and
+                                    ``work_left`` zero while idle and never rising in a pack
+``test_packed_clean_then_flip``     a full pack of eight base graph 2 blocks, all clean with a
+                                    matching CRC after the same iteration, with the factor at 1
+                                    in the next so that hard decisions change there; every slot
+                                    must stop with the bits and iteration count of the block
+                                    decoded alone
+=================================== ================================================================
+
+Cover points for the pack size S, the four close reasons and the slot stop reasons at the
+scheduler need signals inside ``bt_disp`` and ``bt_dsched``, which the packing tests do not
+reach from the ports. ``cg_pack_slot`` covers the lane slot of every done against its stop,
+which shows packs of two, four and eight only through the lane slots they use. The gap
+between a pack's input-buffer load and its first read, which the shift-table fill may
+lengthen, is not measured by any test.
 
 Random regression
 -----------------
@@ -312,6 +413,8 @@ Covergroup                       Sampled and binned
 ``cg_outcome``                   every core result (``done``): early stop with a pass, a
                                  pass or a failure at the iteration limit, each crossed with
                                  table and adaptive normalization, and aborted blocks
+``cg_pack_slot``                 every core result (``done``): its lane slot 0 to 7 crossed
+                                 with the slot's stop, early, at its limit or aborted
 ``cg_status``                    every block status that is not aborted: pass and fail
                                  crossed with plain, combined and restarted
 ``cg_error``                     every error kind: descriptor field, descriptor
