@@ -23,14 +23,6 @@ ITER_CYCLES = {0: 348, 1: 232}
 PRIMER_A = 2000
 
 
-def pack_size(zc, enable=True, max_slots=8):
-    """Blocks in a pack that a block of this lifting size opens."""
-    if not enable:
-        return 1
-    size = 8 if zc <= 48 else 4 if zc <= 96 else 2 if zc <= 192 else 1
-    return min(size, max_slots)
-
-
 async def set_packing(tb, enable=True, max_slots=8):
     value = regs.pack_ctrl(enable, max_slots)
     await tb.write(regs.PACK_CTRL, value)
@@ -56,8 +48,10 @@ def decoded_iterations(jobs):
 def check_counters(before, after, jobs, packs=None, exact_iterations=False):
     """BLOCKS counts every decoded block, PACKS the packs and ITERATIONS the passes of packs.
 
-    A pack runs until its last slot stops, so its iterations lie between those of its longest
-    block and the sum over its blocks, and equal the sum when every pack holds one block.
+    packs, where the test fixes them, lists the jobs of every pack, and the model's pack
+    counters give PACKS and ITERATIONS exactly. Otherwise a pack's iterations lie between those
+    of its longest block and the sum over its blocks, and equal the sum when every pack holds
+    one block.
     """
     iterations = decoded_iterations(jobs)
     blocks = moved(before, after, "blocks")
@@ -66,8 +60,12 @@ def check_counters(before, after, jobs, packs=None, exact_iterations=False):
     assert blocks == len(iterations), f"BLOCKS moved by {blocks}, {len(iterations)} blocks decoded"
     assert 0 < started_packs <= blocks, f"PACKS moved by {started_packs} for {blocks} blocks"
     if packs is not None:
-        assert started_packs == packs, f"PACKS moved by {started_packs}, expected {packs}"
-    if exact_iterations:
+        expected = btmodel.pack_counters(decoded_iterations(pack) for pack in packs)
+        assert expected["blocks"] == blocks
+        assert started_packs == expected["packs"], f"PACKS moved by {started_packs}, expected {expected['packs']}"
+        assert passes == expected["iterations"], \
+            f"ITERATIONS moved by {passes}, expected {expected['iterations']} for packs of {len(packs)}"
+    elif exact_iterations:
         assert passes == sum(iterations), f"ITERATIONS moved by {passes}, blocks ran {sum(iterations)}"
     else:
         assert max(iterations) <= passes <= sum(iterations), \
@@ -76,6 +74,10 @@ def check_counters(before, after, jobs, packs=None, exact_iterations=False):
         counts = [after[name][core] - before[name][core] for name in ("blocks", "packs")]
         assert counts[1] <= counts[0], f"core {core}: {counts[1]} packs for {counts[0]} blocks"
     return started_packs
+
+
+def singles(jobs):
+    return [[job] for job in jobs]
 
 
 async def primers(bench, ring, iterations, count=4):
@@ -87,7 +89,7 @@ async def primers(bench, ring, iterations, count=4):
     jobs = []
     for _ in range(count):
         desc, transport = bench.prepare(PRIMER_A, 1, rate=0.5, snr_db=6.0, iter_limit=iterations, et_en=0)
-        assert pack_size(segment_of(desc).zc) == 1
+        assert btmodel.pack_slots(segment_of(desc).zc) == 1
         jobs.append(await bench.submit(ring, desc, transport, doorbell=False))
     await bench.tb.doorbell(ring)
     return jobs
@@ -154,7 +156,7 @@ async def test_pack_every_size(dut):
 
     # Each group opens with its widest block, so that the narrower ones behind it join. That block
     # runs twelve iterations, so its core stays busy until the next group's pack is full.
-    specs, packs = [], 0
+    specs, counts = [], []
     for bg2, size, count in ((1, 8, 8), (1, 4, 4), (1, 2, 2), (1, 1, 1), (0, 8, 8), (0, 4, 4), (0, 2, 2)):
         sizes = SIZES[bg2][size]
         group = [small_spec(rng, sizes, a=max(sizes), bg2=bg2, iter_limit=12, et_en=0)]
@@ -163,15 +165,18 @@ async def test_pack_every_size(dut):
             spec["bg2"] = bg2
             if rng.random() < 0.3:
                 spec.update(harq_en=1, harq_slot=len(specs))
+        assert btmodel.pack_slots(btmodel.segment(group[0]["a"], bg2, 0, 2, 1, 0, 0).zc) == size
         specs += group
-        packs += 1
+        counts.append(count)
     jobs = await submit_all(bench, 0, specs)
     await tb.wait_jobs(held + jobs, limit=300_000)
     await bench.sb.check(held + jobs)
     after = await counters(tb)
     zcs = [segment_of(job.desc).zc for job in jobs]
     LOG.info("lifting sizes %s", zcs)
-    check_counters(before, after, held + jobs, packs=len(held) + packs)
+    starts = np.cumsum([0] + counts)
+    groups = [jobs[start:end] for start, end in zip(starts[:-1], starts[1:])]
+    check_counters(before, after, held + jobs, packs=singles(held) + groups)
 
 
 @cocotb.test()
@@ -212,7 +217,7 @@ async def test_pack_slot_parameters(dut):
     after = await counters(tb)
     crcs = [segment_of(job.desc).crc for job in jobs]
     assert "24A" in crcs and "16" in crcs, f"CRC kinds {crcs}"
-    check_counters(before, after, held + jobs + clean, packs=len(held) + 3)
+    check_counters(before, after, held + jobs + clean, packs=singles(held) + [jobs[:8], jobs[8:], clean])
 
 
 def clean_then_flip_specs(bench, count, a=200, snr_db=1.5, low=3, high=7):
@@ -406,8 +411,7 @@ async def test_pack_on_off(dut):
         await tb.wait_jobs(jobs, limit=300_000)
         await bench.sb.check(jobs)
         after = await counters(tb)
-        check_counters(before, after, jobs, packs=None if enable else len(decoded_iterations(jobs)),
-                       exact_iterations=not enable)
+        check_counters(before, after, jobs, packs=None if enable else singles(jobs))
         waves.append(jobs)
 
     for packed, alone in zip(*waves):
@@ -439,8 +443,8 @@ async def test_pack_ctrl(dut):
         await tb.wait_jobs(held + jobs, limit=300_000)
         await bench.sb.check(held + jobs)
         after = await counters(tb)
-        check_counters(before, after, held + jobs, packs=len(held) + 8 // max_slots,
-                       exact_iterations=max_slots == 1)
+        packs = [jobs[start:start + max_slots] for start in range(0, 8, max_slots)]
+        check_counters(before, after, held + jobs, packs=singles(held) + packs)
 
     # writes while packs form and decode; every block still decodes as alone
     await set_packing(tb, True, 8)
