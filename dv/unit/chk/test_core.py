@@ -457,8 +457,8 @@ def packed(specs, rob, buffer, slots_log, first_job):
     return blocks
 
 
-async def run_pack(bench, blocks, close_first=False):
-    """Dispatches and fills a pack's blocks, closes it, and checks every block and its read-out."""
+async def feed_pack(bench, blocks, close_first=False):
+    """Dispatches and fills a pack's blocks and closes it, the close after its first block or its last."""
     first = blocks[0]
     if close_first:
         await bench.dispatch(first, close=False)
@@ -472,6 +472,10 @@ async def run_pack(bench, blocks, close_first=False):
             await bench.dispatch(block, close=False)
             await bench.fill(block)
         await bench.close(first.rob, first.buffer, len(blocks))
+
+
+async def finish_pack(bench, blocks):
+    """Checks every block of a pack against the model and reads each one's lanes back, in random order."""
     for block in blocks:
         await block.done.wait()
     for block in blocks:
@@ -517,10 +521,12 @@ async def test_packed_small_lifting(dut):
     assert two[0].seg.crc == "24A" and two[1].seg.crc == "16"
 
     # the pack of four is dispatched and closed while the pack of eight decodes
-    loading = cocotb.start_soon(run_pack(bench, four, close_first=True))
-    await run_pack(bench, eight)
-    await loading
-    await run_pack(bench, two)
+    await feed_pack(bench, eight)
+    await feed_pack(bench, four, close_first=True)
+    await finish_pack(bench, eight)
+    await finish_pack(bench, four)
+    await feed_pack(bench, two)
+    await finish_pack(bench, two)
     assert [buffer for _, buffer in bench.pack_starts] == [0, 1, 0], f"pack starts {bench.pack_starts}"
     outcomes = [block.result.passed for block in eight + four + two]
     assert any(outcomes) and not all(outcomes), "every block passed or every block failed"
@@ -559,7 +565,39 @@ async def test_packed_clean_then_flip(dut):
     k, blocks = clean_then_flip(8)
     log_blocks(dut, blocks)
     assert all(block.result.iterations == k and block.result.passed for block in blocks)
-    await run_pack(bench, blocks)
+    await feed_pack(bench, blocks)
+    await finish_pack(bench, blocks)
+    assert len(bench.pack_starts) == 1, f"pack starts {bench.pack_starts}"
+
+
+@cocotb.test()
+async def test_packed_abort_slot(dut):
+    """A job aborted while its slot decodes in a pack of four: that slot reports aborted and
+    writes no words, and the other slots end as decoded alone."""
+    bench = CoreBench(dut, seed=37)
+    await bench.reset()
+    blocks = packed([(70, 200, True, 600, 2, 2.0, 8, True, False, NORM),
+                     (71, 400, True, 1200, 2, -4.0, 31, False, False, NORM),
+                     (72, 120, True, 400, 2, 1.0, 10, True, True, [14] * 16),
+                     (73, 480, True, 1400, 2, -1.0, 6, False, False, [10] * 16)],
+                    rob=6, buffer=1, slots_log=2, first_job=3)
+    log_blocks(dut, blocks)
+    blocks[1].aborted = True
+    await feed_pack(bench, blocks)
+    while not bench.pack_starts:
+        await RisingEdge(dut.clk)
+    for _ in range(4 * ITER_CYCLES[True]):
+        await RisingEdge(dut.clk)
+    assert not blocks[1].done.is_set(), "the long slot ended before its abort"
+    await RisingEdge(dut.clk)
+    dut.abort_valid.value = 1
+    dut.abort_job.value = blocks[1].job
+    await RisingEdge(dut.clk)
+    dut.abort_valid.value = 0
+    await blocks[1].done.wait()
+    assert blocks[1].done_fields["iterations"] < 31
+    await finish_pack(bench, [block for block in blocks if block is not blocks[1]])
+    bench.check(blocks[1])
 
 
 # each cocotb test runs in a simulation of its own, so the four spread over the workers
