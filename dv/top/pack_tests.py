@@ -209,18 +209,21 @@ async def test_pack_slot_parameters(dut):
               dict(a=2400, bg2=0, rate=0.6, snr_db=1.0, iter_limit=9, et_en=1, adapt_en=1)]
     jobs = await submit_all(bench, 0, specs)
 
-    # a pack of eight whose slots are all clean after one iteration count, with the factor
-    # dropping to 1 in the next, so that a hard decision flips if the decode went on
-    clean = await submit_all(bench, 0, clean_then_flip_specs(bench, 8))
-    await tb.wait_jobs(held + jobs + clean, limit=300_000)
-    await bench.sb.check(held + jobs + clean)
+    # packs of eight, four and two whose slots are all clean after one iteration count, with
+    # the factor dropping to 1 in the next, so that hard decisions flip if the decode went on
+    clean = [await submit_all(bench, 0, clean_then_flip_specs(bench, count, a=a, g=3 * a))
+             for count, a in ((8, 200), (4, 480), (2, 1200))]
+    assert [btmodel.pack_slots(segment_of(group[0].desc).zc) for group in clean] == [8, 4, 2]
+    await tb.wait_jobs(held + jobs + clean[-1], limit=300_000)
+    clean_jobs = [job for group in clean for job in group]
+    await bench.sb.check(held + jobs + clean_jobs)
     after = await counters(tb)
     crcs = [segment_of(job.desc).crc for job in jobs]
     assert "24A" in crcs and "16" in crcs, f"CRC kinds {crcs}"
-    check_counters(before, after, held + jobs + clean, packs=singles(held) + [jobs[:8], jobs[8:], clean])
+    check_counters(before, after, held + jobs + clean_jobs, packs=singles(held) + [jobs[:8], jobs[8:]] + clean)
 
 
-def clean_then_flip_specs(bench, count, a=200, snr_db=1.5, low=3, high=7):
+def clean_then_flip_specs(bench, count, a=200, g=600, snr_db=1.5, low=3, high=7):
     """Jobs whose block is clean with a matching CRC after the same iteration count k, and whose
     hard decisions change in iteration k + 1 when the factor there drops to 1.
 
@@ -228,7 +231,7 @@ def clean_then_flip_specs(bench, count, a=200, snr_db=1.5, low=3, high=7):
     """
     by_count = {}
     for _ in range(60):
-        desc, transport = bench.prepare(a, 1, g=600, snr_db=snr_db, norm=[16] * 16, iter_limit=12, et_en=1)
+        desc, transport = bench.prepare(a, 1, g=g, snr_db=snr_db, norm=[16] * 16, iter_limit=12, et_en=1)
         seg = segment_of(desc)
         h = btmodel.combine(None, btmodel.rate_recover(transport.soft[0], seg, 0), seg)
         values = btmodel.decoder_input(h, seg)
