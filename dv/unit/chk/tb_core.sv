@@ -75,7 +75,6 @@ module tb_core
   core_done_t done;
   logic rom_req;
   logic rom_bg2;
-  logic [ILS_W-1:0] rom_ils;
   logic [ROM_INDEX_W-1:0] rom_index;
   logic rom_gnt;
   logic rom_valid;
@@ -162,7 +161,6 @@ module tb_core
       .i_abort_mask          ('0),
       .o_rom_req             (rom_req),
       .o_rom_bg2             (rom_bg2),
-      .o_rom_ils             (rom_ils),
       .o_rom_index           (rom_index),
       .i_rom_gnt             (rom_gnt),
       .i_rom_valid           (rom_valid),
@@ -181,7 +179,6 @@ module tb_core
       .i_rst_n(rst_n),
       .i_req  (rom_req),
       .i_bg2  (rom_bg2),
-      .i_ils  (rom_ils),
       .i_index(rom_index),
       .o_gnt  (rom_gnt),
       .o_valid(rom_valid),
