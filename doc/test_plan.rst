@@ -197,8 +197,11 @@ Test                                Content
                                     second reset, then packed traffic and retransmissions that
                                     restart
 ``test_pack_small_jobs``            the small-jobs targets below, scaled to 32 jobs
-``test_pack_small_jobs_target``     the small-jobs targets at 64 jobs (perf)
+``test_pack_small_jobs_target``     the small-jobs targets at 64 jobs
 (perf)
+``test_pack_random`` (perf)         four waves of 24 random small jobs on four rings, each wave
+                                    under a random ``PACK_CTRL``, with retransmissions of the
+                                    previous wave's HARQ jobs
 =================================== ================================================================
 
 The long-slot budget follows from the iteration time. A block placed behind the long slot

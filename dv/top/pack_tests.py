@@ -359,17 +359,25 @@ async def test_pack_small_and_large(dut):
 
 
 def random_small(rng, slots):
-    fields = dict(a=int(rng.choice(SIZES[1][8] + SIZES[1][4] + SIZES[1][2])), bg2=1,
-                  rate=float(rng.uniform(0.3, 0.8)), qm=int(rng.choice((1, 2, 4, 6, 8))),
-                  snr_db=float(rng.uniform(0.0, 6.0)), iter_limit=int(rng.integers(1, 13)),
-                  et_en=int(rng.random() < 0.8), adapt_en=int(rng.random() < 0.3))
-    if rng.random() < 0.2:
-        fields.update(a=int(rng.choice(SIZES[0][8] + SIZES[0][4])), bg2=0)
-    if rng.random() < 0.5:
-        fields["norm"] = [int(v) for v in rng.integers(6, 17, 16)]
-    if rng.random() < 0.4:
-        fields.update(harq_en=1, harq_slot=next(slots))
-    return fields
+    """A random one-block job small enough to share a core, which the block must accept."""
+    while True:
+        fields = dict(a=int(rng.choice(SIZES[1][8] + SIZES[1][4] + SIZES[1][2])), bg2=1,
+                      qm=int(rng.choice((1, 2, 4, 6, 8))), snr_db=float(rng.uniform(0.0, 6.0)),
+                      iter_limit=int(rng.integers(1, 13)), et_en=int(rng.random() < 0.8),
+                      adapt_en=int(rng.random() < 0.3))
+        if rng.random() < 0.2:
+            fields.update(a=int(rng.choice(SIZES[0][8] + SIZES[0][4])), bg2=0)
+        if rng.random() < 0.5:
+            fields["norm"] = [int(v) for v in rng.integers(6, 17, 16)]
+        seg = btmodel.segment(fields["a"], fields["bg2"], 0, fields["qm"], 1, 0, 0)
+        step = fields["qm"]
+        fields["g"] = step * max(seg.c, int(round(fields["a"] / rng.uniform(0.3, 0.8) / step)))
+        if btmodel.segment(fields["a"], fields["bg2"], fields["g"], fields["qm"], 1, 0, 0,
+                           fields["iter_limit"]).desc_error:
+            continue
+        if rng.random() < 0.4:
+            fields.update(harq_en=1, harq_slot=next(slots))
+        return fields
 
 
 @cocotb.test()
@@ -379,17 +387,7 @@ async def test_pack_on_off(dut):
     tb, rng = bench.tb, bench.rng
     await tb.start_ring(0)
     slots = iter(range(1, 256))
-    specs = []
-    while len(specs) < 12:
-        fields = random_small(rng, slots)
-        g = fields.pop("g", None)
-        seg = btmodel.segment(fields["a"], fields["bg2"], 0, fields["qm"], 1, 0, 0)
-        step = fields["qm"]
-        fields["g"] = g or step * max(seg.c, int(round(fields["a"] / fields.pop("rate") / step)))
-        if btmodel.segment(fields["a"], fields["bg2"], fields["g"], fields["qm"], 1, 0, 0,
-                           fields["iter_limit"]).desc_error:
-            continue
-        specs.append(fields)
+    specs = [random_small(rng, slots) for _ in range(12)]
 
     waves = []
     for enable in (True, False):
@@ -674,3 +672,38 @@ async def test_pack_small_jobs_target(dut):
     """The small-jobs targets at 64 jobs, as the requirement states them."""
     bench = await bring_up(dut, seed=401, watchdog=600_000)
     await small_jobs_run(bench, 64)
+
+
+@cocotb.test()
+async def test_pack_random(dut):
+    """Waves of random small jobs on four rings under random PACK_CTRL settings, with
+    retransmissions of the HARQ jobs, every job against the model."""
+    bench = await bring_up(dut, seed=run_seed(411), watchdog=3_000_000)
+    tb, rng = bench.tb, bench.rng
+    for ring in range(4):
+        await tb.start_ring(ring)
+    slots = iter(range(1, 256))
+    previous = []
+    for wave in range(4):
+        enable, max_slots = bool(rng.random() < 0.8), int(rng.choice((1, 2, 4, 8)))
+        await set_packing(tb, enable, max_slots)
+        LOG.info("wave %d: packing %s, at most %d slots", wave, enable, max_slots)
+        specs = [retx_spec(job, snr_db=float(rng.uniform(0.0, 4.0))) for job in previous
+                 if job.desc.harq_en and rng.random() < 0.7]
+        while len(specs) < 24:
+            fields = random_small(rng, slots)
+            if fields.get("harq_en"):
+                fields.update(snr_db=float(rng.uniform(-2.0, 2.0)))
+            specs.append(fields)
+        order = rng.permutation(len(specs))
+        jobs = []
+        for index in order:
+            spec = dict(specs[index])
+            a, bg2 = spec.pop("a"), spec.pop("bg2")
+            desc, transport = bench.prepare(a, bg2, **spec)
+            jobs.append(await bench.submit(int(rng.integers(0, 4)), desc, transport, doorbell=False))
+        for ring in range(4):
+            await tb.doorbell(ring)
+        await tb.wait_jobs(jobs, limit=1_000_000)
+        await bench.sb.check(jobs)
+        previous = [job for job in jobs if job.desc.new_data]

@@ -65,6 +65,7 @@ PERF_TESTS = [
     "test_large_blocks",
     "test_throughput",
     "test_pack_small_jobs_target",
+    "test_pack_random",
 ]
 
 # tests that fail on the design as it stands, with the reason
