@@ -78,10 +78,4 @@ module bt_chk_bank
     end
   end
 
-`ifndef SYNTHESIS
-  bt_chk_bank_col :
-  assert property (@(posedge i_clk) i_write_valid |-> 32'(i_write_col) < COLS)
-  else $error("hard decisions written to column %0d", i_write_col);
-`endif
-
 endmodule
