@@ -33,14 +33,14 @@ module bt_enc_ldpc_pack
   logic                  last_column;
   logic                  take;
   logic                  place_valid_r;
-  logic [    PACK_W-1:0] place_data_r;
+  logic [    PLACE_W-1:0] place_data_r;
   logic [  WRITES_W-1:0] place_writes_r;
 
   // words
   logic                  emit_ready;
-  logic [    PACK_W-1:0] buffer_r;
+  logic [    PLACE_W-1:0] buffer_r;
   logic [  WRITES_W-1:0] pending_r;
-  logic [    PACK_W-1:0] merged;
+  logic [    PLACE_W-1:0] merged;
   logic                  we;
   logic [ CB_ADDR_W-1:0] waddr_r;
 
@@ -73,7 +73,7 @@ module bt_enc_ldpc_pack
   // a column completes up to two words, and the last column also writes the partial word
   always_ff @(posedge i_clk) begin
     if (take) begin
-      place_data_r <= PACK_W'(i_column) << offset_r;
+      place_data_r <= PLACE_W'(i_column) << offset_r;
       place_writes_r <= filled[FILL_W-1:OFFSET_W] +
           WRITES_W'(last_column && filled[OFFSET_W-1:0] != '0);
     end

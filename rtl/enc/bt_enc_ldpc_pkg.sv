@@ -20,7 +20,7 @@ package bt_enc_ldpc_pkg;
   localparam int unsigned CREDIT_W = $clog2(COLUMN_QUEUE + 1);
 
   // repacking window, one partial word and one column
-  localparam int unsigned PACK_W = bt_enc_pkg::CB_WORD_W + bt_pkg::LANES;
+  localparam int unsigned PLACE_W = bt_enc_pkg::CB_WORD_W + bt_pkg::LANES;
   localparam int unsigned OFFSET_W = $clog2(bt_enc_pkg::CB_WORD_W);
 
   typedef enum logic [1:0] {
