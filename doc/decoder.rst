@@ -94,23 +94,24 @@ datapath computes exactly what it did for one block.
    ================ ===========================================================================
    Control          Effect in the slot's banks
    ================ ===========================================================================
-   ``update`` clear no min search, and no write of the row-message, sign and APP banks, so the
-                    slot's APP values and messages stay as they were; its parity still counts,
-                    so its layer count is that of a check pass
-   ``hard`` clear   its lanes carry no hard decision (``o_hd_mask`` bit clear)
-   ``bank``         hard-decision bank of its lanes, and the parity that selects its factor
-   Zc               lanes at and above Zc are loaded as zero and cleared by both shifters,
-                    so they hold zero and add nothing to a count; an unused slot has Zc = 0
-   factor           ``i_alpha[bank][g]`` normalizes the layers of slot ``g``
+   ``update`` clear No min search and no write of the row-message, sign and APP banks, so the
+                    slot's APP values and messages stay as they were. Its parity still counts,
+                    which makes its layer count that of a check pass.
+   ``hard`` clear   Its lanes carry no hard decision (``o_hd_mask`` bit clear).
+   ``bank``         Hard-decision bank of its lanes, and the parity that selects its factor.
+   Zc               Lanes at and above Zc are loaded as zero and cleared by both shifters, so
+                    they hold zero and add nothing to a count. An unused slot has Zc = 0.
+   factor           ``i_alpha[bank][g]`` normalizes the layers of slot ``g``.
    ================ ===========================================================================
 
 Every read of an update pass is written back with the update mask of its layer. A layer in
 which no slot updates (every updating slot has stopped and only a check pass remains) still
 takes pool entries and write-backs, and its write-backs write nothing. The write-to-read
-bypass works bank by bank, so a bank that a write-back leaves alone is read from the RAM. The unsatisfied-check count of a layer is summed over groups of eight
-lanes, then over each bank and then over the banks of each slot, in the three stages of the
-single-block count. The sign-change flag of a write-back is the OR over a slot's lanes,
-cleared for a slot that does not update.
+bypass works bank by bank, so a bank that a write-back leaves alone is read from the RAM.
+The unsatisfied-check count of a layer is summed over groups of eight lanes, then over each
+bank and then over the banks of each slot, in the three stages of the single-block count.
+The sign-change flag of a write-back is the OR over a slot's lanes, cleared for a slot that
+does not update.
 
 .. table:: bt_dpath ports (parameter LANES, default ``bt_pkg::LANES``; COUNT_W = clog2(LANES + 1))
 
