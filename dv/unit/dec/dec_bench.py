@@ -475,6 +475,8 @@ class Bench:
             self.in_flight.popleft()
             self.buffer_busy[pack_.buffer] = False
             self.ended = set()
+            # the next pack must write every column it is checked on
+            self.banks = [[dict(), dict()] for _ in range(SLOTS)]
             self.previous_end = self.cycle
 
     def _check_block(self, block, slot, record):
