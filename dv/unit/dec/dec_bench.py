@@ -166,9 +166,6 @@ KB_W = 5
 K_W = 14
 ITER_W = 5
 NORM_W = 5
-JOB_W = 4
-ROB_W = 4
-JOBS = 1 << JOB_W
 CRC_KIND = {"24A": 0, "24B": 1, "16": 2}
 
 
@@ -217,6 +214,10 @@ class Bench:
                  watchdog=200_000):
         self.dut = dut
         self.lanes = len(dut.o_hd_bits)
+        # job and reorder widths follow the build's package
+        self.job_w = len(dut.i_abort_job)
+        self.rob_w = len(dut.i_rob) // SLOTS
+        self.jobs = 1 << self.job_w
         self.rng = random.Random(seed)
         self.end_stall = end_stall
         self.crc_stall = crc_stall
@@ -265,7 +266,7 @@ class Bench:
 
     def _name(self, block):
         if block.job is None:
-            block.job = self.submitted % JOBS
+            block.job = self.submitted % self.jobs
         self.submitted += 1
 
     def submit(self, block):
@@ -331,8 +332,8 @@ class Bench:
             dut.i_adapt_en.value = field(lambda b: int(b.adapt_en), 1)
             dut.i_aborted.value = 0
             dut.i_norm.value = field(lambda b: pack_fields(b.norm, NORM_W), 16 * NORM_W)
-            dut.i_job.value = field(lambda b: b.job, JOB_W)
-            dut.i_rob.value = field(lambda b: len(self.started) % 16, ROB_W)
+            dut.i_job.value = field(lambda b: b.job, self.job_w)
+            dut.i_rob.value = field(lambda b: len(self.started) % (1 << self.rob_w), self.rob_w)
         dut.i_start_valid.value = int(self.presented is not None)
 
     def _crc_of_bank(self, block, slot, bank):
@@ -372,7 +373,7 @@ class Bench:
             dut.i_crc_ok.value = int(self.rng.random() < 0.5)
         abort = [a for a in self.aborts if a[0] == self.cycle]
         dut.i_abort_valid.value = int(bool(abort))
-        dut.i_abort_job.value = abort[0][1] if abort else self.rng.randrange(JOBS)
+        dut.i_abort_job.value = abort[0][1] if abort else self.rng.randrange(self.jobs)
         dut.i_other_req.value = int(self.rng.random() < self.rom_load)
         dut.i_other_index.value = self.rng.randrange(40)
 
