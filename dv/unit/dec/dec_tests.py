@@ -468,8 +468,9 @@ async def packs_full_width(dut):
 @cocotb.test()
 async def packs_random(dut):
     """Random packs: slot counts, fills, sizes, options, aborted slots and CRC and end stalls."""
-    rng = np.random.default_rng(37)
-    bench = PaddedBench(dut, seed=37, end_stall=0.3, crc_stall=0.3, crc_delay=(1, 200))
+    seed = settings().get("seed", 37)
+    rng = np.random.default_rng(seed)
+    bench = PaddedBench(dut, seed=seed, end_stall=0.3, crc_stall=0.3, crc_delay=(1, 200))
     await bench.start()
     lanes = settings()["lanes"]
     victims = 0

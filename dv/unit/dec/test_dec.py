@@ -94,6 +94,13 @@ def test_packs_64(testcase):
     run(f"{testcase}_64", 64, testcase=[testcase], expect_tests=1)
 
 
+@pytest.mark.perf
+@pytest.mark.parametrize("seed", range(1, 9))
+def test_packs_random_seeds(seed):
+    """packs_random on 64 lanes over eight more seeds."""
+    run(f"packs_random_seed{seed}", 64, testcase=["packs_random"], expect_tests=1, settings={"seed": seed})
+
+
 def test_packs_full_width():
     """Packs of every S on a full-size core, with lifting sizes up to each slot's width."""
     run("packs_full_width", 384, testcase=["packs_full_width"], expect_tests=1)
