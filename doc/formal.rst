@@ -141,7 +141,7 @@ other at that rate, with their blocks decoded in time, fill the write queues by 
 job until the queues hold the drain back, and from then on the drain runs at the rate of the
 port. An earlier form of ``rob_drain`` assumed room for six beats in every cycle. That
 assumption is false for such a stream, and ``make -C formal extra`` still runs its bounded
-check (``rob_room``, ``abc bmc3`` to depth 36, 51 s, and ``rob_room_cover``, 205 s), which
+check (``rob_room``, ``abc bmc3`` to depth 36, 116 s, and ``rob_room_cover``, 607 s), which
 cannot reach the stream and on which no proof relies.
 
 Write path
