@@ -233,15 +233,26 @@ Core bench test                     Content
                                     a pack of four with Zc = 96 and 2 to 6 dispatched and closed
                                     while the first decodes, with the close before its blocks,
                                     and a pack of two with a CRC24A block of Zc = 192, each
-                                    block with its own limit, options and factor table;
-                                    ``pack_start`` once per pack with its buffer, and
-                                    ``work_left`` zero while idle and never rising in a pack
+                                    block with its own limit, options and factor table, and
+                                    ``pack_start`` once per pack with its buffer
 ``test_packed_clean_then_flip``     a full pack of eight base graph 2 blocks, all clean with a
                                     matching CRC after the same iteration, with the factor at 1
                                     in the next so that hard decisions change there; every slot
                                     must stop with the bits and iteration count of the block
                                     decoded alone
+``test_packed_abort_slot``          a job aborted while its slot decodes in a pack of four: that
+                                    slot reports aborted and writes no words, the others end as
+                                    decoded alone
 =================================== ================================================================
+
+In every packed case the bench also checks ``work_left`` and the iteration time. The
+iteration pulses of a pack are those of its longest block, and packs decode in the order
+they start. Between two pulses, from eight cycles after the first, with i iterations done,
+``work_left`` must lie between the limit less i + 1 of the slots that the model has still
+running and the longest limit less i, times the iteration time (232 or 348), and it must be
+zero three cycles after the core goes idle. Every interval between two pulses of a pack
+must be within the iteration-time target (236 cycles on base graph 2, 379 on base graph 1),
+except the one in which a slot is aborted.
 
 Cover points for the pack size S, the four close reasons and the slot stop reasons at the
 scheduler need signals inside ``bt_disp`` and ``bt_dsched``, which the packing tests do not

@@ -488,6 +488,10 @@ async def test_pack_abort(dut):
     specs = [dict(a=200, bg2=1, rate=0.5, snr_db=-4.0, iter_limit=31, et_en=0, harq_en=1, harq_slot=40)]
     specs += [small_spec(rng, SIZES[1][8], harq_en=int(index % 2), harq_slot=41 + index) for index in range(7)]
     decoding = await submit_all(bench, 0, specs)
+
+    # A core may take its next pack before the running one ends, so PACKS alone does not show
+    # that the pack decodes. Every primer has completed once both packs run.
+    await tb.wait_jobs(held)
     await cores_decoding(tb, 6)
     await ClockCycles(tb.dut.clk, 3 * ITER_CYCLES[1])
     assert await abort_job(tb, decoding[0]), "the abort of a decoding slot found nothing"

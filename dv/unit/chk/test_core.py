@@ -1,3 +1,4 @@
+import os
 import random
 import sys
 from pathlib import Path
@@ -20,6 +21,9 @@ BEAT = 64
 WORD = 256
 ROB_WORDS = 40
 ITER_CYCLES = {False: 348, True: 232}
+# iteration time target of a pack at every S: that of one block at Zc = 384
+ITER_TARGET = {False: 379, True: 236}
+SETTLE = 8
 WATCHDOG_CYCLES = 300_000
 NORM = [12, 12, 11, 11, 10, 10, 10, 10, 9, 9, 9, 9, 8, 8, 8, 8]
 
@@ -71,6 +75,10 @@ class CoreBench:
         self.hold_rob = False
         self.hold_done = False
         self.pack_starts = []
+        self.pulses = []
+        self.pulses_used = 0
+        self.work_samples = {}
+        self.checked_packs = 0
         self.work_faults = []
         cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
         cocotb.start_soon(self.watchdog())
@@ -195,30 +203,64 @@ class CoreBench:
             await RisingEdge(dut.clk)
 
     async def pack_monitor(self):
-        """Logs pack starts and checks work_left: zero once the core is idle, and never rising in a pack."""
+        """Logs pack starts, iteration pulses and work_left in every busy cycle, and checks that
+        work_left is zero once the core has been idle for three cycles."""
         dut = self.dut
         idle = 0
-        previous = None
         while True:
             await ReadOnly()
             busy = int(dut.busy.value)
             work = int(dut.work_left.value)
             if int(dut.pack_start.value):
                 self.pack_starts.append((self.cycle, int(dut.pack_start_buffer.value)))
-                previous = None
+            if busy:
+                self.work_samples[self.cycle] = work
+            if int(dut.iter_pulse.value):
+                self.pulses.append(self.cycle)
             idle = 0 if busy else idle + 1
             if idle >= 3 and work and len(self.work_faults) < 8:
                 self.work_faults.append(f"cycle {self.cycle}: work_left {work} with no pack decoding")
-            if busy and previous is not None and work > previous and len(self.work_faults) < 8:
-                self.work_faults.append(f"cycle {self.cycle}: work_left rose from {previous} to {work} in a pack")
-            previous = work if busy else None
             await RisingEdge(dut.clk)
 
-    def check_work(self, blocks):
-        """work_left never exceeds the longest limit of a pack's blocks times the iteration time."""
+    def check_work(self, blocks, abort_cycle=None):
+        """work_left follows the remaining limits of a pack's running slots, and the pack's
+        iterations keep to the iteration-time target.
+
+        Packs are checked in the order they decode, and each takes as many iteration pulses as
+        its longest block runs. Between two pulses of a pack, from SETTLE cycles after the first
+        since the output is registered, with i iterations done, work_left is at most the longest
+        limit less i and at least the limit less i + 1 of every slot that the model has still
+        running after iteration i + 1, both times the iteration time. An iteration in which a
+        slot is aborted is left out of the iteration time.
+        """
         assert not self.work_faults, "\n".join(self.work_faults)
-        bound = max(block.iter_limit * ITER_CYCLES[bool(block.seg.bg2)] for block in blocks)
-        assert int(self.dut.work_left.value) <= bound
+        index = self.checked_packs
+        self.checked_packs += 1
+        assert index < len(self.pack_starts), f"pack {index} never started"
+        bg2 = bool(blocks[0].seg.bg2)
+        cycles = ITER_CYCLES[bg2]
+        count = max(block.done_fields["iterations"] for block in blocks)
+        pulses = self.pulses[self.pulses_used:self.pulses_used + count]
+        self.pulses_used += count
+        assert len(pulses) == count, f"pack {index}: {len(pulses)} iteration pulses, its blocks ran {count}"
+        faults = []
+        for done, (first, second) in enumerate(zip(pulses, pulses[1:]), start=1):
+            high = max(block.iter_limit for block in blocks) - done
+            running = [block.iter_limit - done - 1 for block in blocks
+                       if not (block.aborted or block.packed_abort) and block.result.iterations >= done + 2]
+            low = max(running, default=0)
+            for cycle in range(first + SETTLE, second):
+                work = self.work_samples.get(cycle)
+                if work is not None and not low * cycles <= work <= high * cycles and len(faults) < 4:
+                    faults.append(f"cycle {cycle}, {done} iterations done: work_left {work}, "
+                                  f"expected {low * cycles} to {high * cycles}")
+        assert not faults, f"pack {index}: " + "; ".join(faults)
+        gaps = [second - first for first, second in zip(pulses, pulses[1:])
+                if abort_cycle is None or not first <= abort_cycle < second]
+        target = ITER_TARGET[bg2]
+        self.dut._log.info("pack %d of %d slots: iteration pulses at %s, abort at %s", index,
+                           1 << blocks[0].slots_log, pulses, abort_cycle)
+        assert max(gaps, default=0) <= target, f"pack {index}: iterations {sorted(set(gaps))} cycles, target {target}"
 
     async def readout(self, block):
         dut = self.dut
@@ -474,13 +516,16 @@ async def feed_pack(bench, blocks, close_first=False):
         await bench.close(first.rob, first.buffer, len(blocks))
 
 
-async def finish_pack(bench, blocks):
-    """Checks every block of a pack against the model and reads each one's lanes back, in random order."""
+async def finish_pack(bench, blocks, pack=None, abort_cycle=None):
+    """Checks every block of a pack against the model and reads each one's lanes back, in random order.
+
+    pack names every block of the pack where blocks leave one out.
+    """
     for block in blocks:
         await block.done.wait()
     for block in blocks:
         bench.check(block)
-    bench.check_work(blocks)
+    bench.check_work(pack or blocks, abort_cycle)
     for block in bench.rng.sample(blocks, len(blocks)):
         await bench.readout(block)
 
@@ -592,12 +637,14 @@ async def test_packed_abort_slot(dut):
     await RisingEdge(dut.clk)
     dut.abort_valid.value = 1
     dut.abort_job.value = blocks[1].job
+    aborted_at = bench.cycle
     await RisingEdge(dut.clk)
     dut.abort_valid.value = 0
     await blocks[1].done.wait()
     assert blocks[1].done_fields["iterations"] < 31
-    await finish_pack(bench, [block for block in blocks if block is not blocks[1]])
     bench.check(blocks[1])
+    await finish_pack(bench, [block for block in blocks if block is not blocks[1]], pack=blocks,
+                      abort_cycle=aborted_at)
 
 
 # each cocotb test runs in a simulation of its own, so the four spread over the workers
@@ -611,15 +658,15 @@ def build_core():
     from env.flist import read_file_list, shared_build
 
     sources = [ROOT / "rtl/pkg/bt_pkg.sv"]
-    sources += [ROOT / "rtl/common" / f"{name}.sv" for name in ("bt_fifo", "bt_reg_slice", "bt_ram_1rw",
-                                                                "bt_ram_1r1w", "bt_crc")]
-    for path in read_file_list("rtl/dec/dec.f") + read_file_list("rtl/core/core.f"):
+    for path in read_file_list("rtl/common/common.f") + read_file_list("rtl/dec/dec.f") + read_file_list(
+            "rtl/core/core.f"):
         if path not in sources:
             sources.append(path)
     sources.append(ROOT / "dv/unit/chk/tb_core.sv")
-    # the four tests wait on this build, so it takes four jobs
-    return shared_build(get_runner("verilator"), CORE_BUILD, 4, sources=sources, hdl_toplevel="tb_core",
-                        build_args=["--assert", "-Wno-fatal", "-j", "4", "-O1"], timescale=("1ns", "1ps"))
+    # the tests wait on this build, so it takes four jobs unless BT_BUILD_JOBS says otherwise
+    jobs = os.environ.get("BT_BUILD_JOBS", "4")
+    return shared_build(get_runner("verilator"), CORE_BUILD, int(jobs), sources=sources, hdl_toplevel="tb_core",
+                        build_args=["--assert", "-Wno-fatal", "-j", jobs, "-O1"], timescale=("1ns", "1ps"))
 
 
 @pytest.mark.parametrize("name", CORE_TESTS)
