@@ -54,6 +54,8 @@ def check_counters(before, after, jobs, packs=None, exact_iterations=False):
     one block.
     """
     iterations = decoded_iterations(jobs)
+    LOG.info("per core: %s", {name: [after[name][core] - before[name][core] for core in range(4)]
+                              for name in ("blocks", "packs", "iterations", "busy")})
     blocks = moved(before, after, "blocks")
     started_packs = moved(before, after, "packs")
     passes = moved(before, after, "iterations")
@@ -84,14 +86,20 @@ async def primers(bench, ring, iterations, count=4):
     """Single-block jobs too wide to share a core, which hold every core for a fixed decode.
 
     While they decode, no core is free, so the packs behind them close only when they are full
-    or the next task cannot join.
+    or the next task cannot join. Returns once all of them decode.
     """
+    tb = bench.tb
     jobs = []
+    started_before = sum([await tb.read(regs.core_counter(core, "packs")) for core in range(4)])
     for _ in range(count):
         desc, transport = bench.prepare(PRIMER_A, 1, rate=0.5, snr_db=6.0, iter_limit=iterations, et_en=0)
         assert btmodel.pack_slots(segment_of(desc).zc) == 1
         jobs.append(await bench.submit(ring, desc, transport, doorbell=False))
-    await bench.tb.doorbell(ring)
+    await tb.doorbell(ring)
+
+    # A pack also closes while its own core has no pack decoding, which holds while the
+    # core's next pack still loads, so the jobs behind wait until every primer decodes.
+    await cores_decoding(tb, started_before + count)
     return jobs
 
 
@@ -304,7 +312,7 @@ async def test_pack_harq_retransmissions(dut):
 @cocotb.test()
 async def test_pack_long_slot(dut):
     """A slot that never converges, with the longest limit, on one core while small packs run on
-    the others; the younger blocks must not wait behind it.
+    the others; the younger blocks, dispatched once all four decode, must not wait behind it.
 
     Budget: a block placed behind the long slot starts only when the long pack ends and then
     decodes for at least its own eight iterations (8 x 232 = 1,856 cycles on base graph 2), so its
@@ -323,7 +331,9 @@ async def test_pack_long_slot(dut):
     lead = [small_spec(rng, SIZES[1][8], iter_limit=8, et_en=0) for _ in range(3)]
     long_spec = dict(a=200, bg2=1, rate=0.5, snr_db=-4.0, iter_limit=31, et_en=1, adapt_en=1)
     younger = [small_spec(rng, SIZES[1][8], iter_limit=8, et_en=0) for _ in range(8)]
-    jobs = await submit_all(bench, 0, lead + [long_spec] + younger)
+    jobs = await submit_all(bench, 0, lead + [long_spec])
+    await cores_decoding(tb, 4)
+    jobs += await submit_all(bench, 0, younger)
     await tb.wait_jobs(jobs, limit=300_000)
     await bench.sb.check(jobs)
     after = await counters(tb)
@@ -467,7 +477,6 @@ async def test_pack_abort(dut):
     await tb.start_ring(0)
     await tb.write(regs.CNT_CTRL, 1)
     held = await primers(bench, 0, 20)
-    await cores_decoding(tb, 4)
 
     # open pack: three of eight slots filled while every core decodes
     specs = [small_spec(rng, SIZES[1][8], harq_en=1, harq_slot=30 + index, snr_db=-1.0, iter_limit=4, et_en=0)
