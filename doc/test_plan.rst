@@ -154,9 +154,11 @@ model exactly as the other top-level tests do, and add the per-core counters. ``
 must count every decoded block, ``PACKS`` at most as many, and ``ITERATIONS`` lies between
 the longest block's iterations and their sum, equal to the sum when every pack holds one
 block. Most tests first start four single-block jobs (``A`` = 2,000 on base graph 2, Zc =
-208) with a fixed iteration count, one per core. While they decode no core is free, so the
-packs behind them close only when they are full or the next task cannot join, and the
-number of packs started is known exactly.
+208) with a fixed iteration count, one per core, and submit the jobs behind them once
+``PACKS`` shows that all four decode. A pack also closes while its own core has no pack
+decoding, which holds while that core's next pack still loads. While the four decode no
+core is free, so the packs behind them close only when they are full or the next task
+cannot join, and the number of packs started is known exactly.
 
 =================================== ================================================================
 Test                                Content
@@ -177,7 +179,8 @@ Test                                Content
                                     retransmission, whose read must close the open pack and
                                     wait for the write-back
 ``test_pack_long_slot``             a never-converging slot with a limit of 31 on one core
-                                    while small packs run on the others, with the budget below
+                                    while small packs run on the others, the younger jobs
+                                    submitted once all four cores decode, with the budget below
 ``test_pack_small_and_large``       small blocks interleaved with blocks of Zc 208 and above and
                                     a two-block job, on two rings
 ``test_pack_on_off``                twelve random small jobs with packing on and then off, every
