@@ -154,9 +154,11 @@ model exactly as the other top-level tests do, and add the per-core counters. ``
 must count every decoded block, ``PACKS`` at most as many, and ``ITERATIONS`` lies between
 the longest block's iterations and their sum, equal to the sum when every pack holds one
 block. Most tests first start four single-block jobs (``A`` = 2,000 on base graph 2, Zc =
-208) with a fixed iteration count, one per core. While they decode no core is free, so the
-packs behind them close only when they are full or the next task cannot join, and the
-number of packs started is known exactly.
+208) with a fixed iteration count, one per core, and submit the jobs behind them once
+``PACKS`` shows that all four decode. A pack also closes while its own core has no pack
+decoding, which holds while that core's next pack still loads. While the four decode no
+core is free, so the packs behind them close only when they are full or the next task
+cannot join, and the number of packs started is known exactly.
 
 =================================== ================================================================
 Test                                Content
@@ -177,7 +179,8 @@ Test                                Content
                                     retransmission, whose read must close the open pack and
                                     wait for the write-back
 ``test_pack_long_slot``             a never-converging slot with a limit of 31 on one core
-                                    while small packs run on the others, with the budget below
+                                    while small packs run on the others, the younger jobs
+                                    submitted once all four cores decode, with the budget below
 ``test_pack_small_and_large``       small blocks interleaved with blocks of Zc 208 and above and
                                     a two-block job, on two rings
 ``test_pack_on_off``                twelve random small jobs with packing on and then off, every
@@ -233,15 +236,26 @@ Core bench test                     Content
                                     a pack of four with Zc = 96 and 2 to 6 dispatched and closed
                                     while the first decodes, with the close before its blocks,
                                     and a pack of two with a CRC24A block of Zc = 192, each
-                                    block with its own limit, options and factor table;
-                                    ``pack_start`` once per pack with its buffer, and
-                                    ``work_left`` zero while idle and never rising in a pack
+                                    block with its own limit, options and factor table, and
+                                    ``pack_start`` once per pack with its buffer
 ``test_packed_clean_then_flip``     a full pack of eight base graph 2 blocks, all clean with a
                                     matching CRC after the same iteration, with the factor at 1
                                     in the next so that hard decisions change there; every slot
                                     must stop with the bits and iteration count of the block
                                     decoded alone
+``test_packed_abort_slot``          a job aborted while its slot decodes in a pack of four: that
+                                    slot reports aborted and writes no words, the others end as
+                                    decoded alone
 =================================== ================================================================
+
+In every packed case the bench also checks ``work_left`` and the iteration time. The
+iteration pulses of a pack are those of its longest block, and packs decode in the order
+they start. Between two pulses, from eight cycles after the first, with i iterations done,
+``work_left`` must lie between the limit less i + 1 of the slots that the model has still
+running and the longest limit less i, times the iteration time (232 or 348), and it must be
+zero three cycles after the core goes idle. Every interval between two pulses of a pack
+must be within the iteration-time target (236 cycles on base graph 2, 379 on base graph 1),
+except the one in which a slot is aborted.
 
 Cover points for the pack size S, the four close reasons and the slot stop reasons at the
 scheduler need signals inside ``bt_disp`` and ``bt_dsched``, which the packing tests do not
