@@ -154,6 +154,7 @@ class ChkBench:
         dut = self.dut
         await RisingEdge(dut.clk)
         zc = kp = kind = job = rob = used = 0
+        job_w = len(dut.abort_job)
         for index, block in enumerate(slots):
             if block is None:
                 continue
@@ -161,7 +162,7 @@ class ChkBench:
             zc |= block.zc << (9 * index)
             kp |= block.kp << (14 * index)
             kind |= KIND_CODE[block.kind] << (2 * index)
-            job |= block.job << (4 * index)
+            job |= block.job << (job_w * index)
             rob |= block.rob << (4 * index)
         dut.start_valid.value = 1
         dut.start_slots_log.value = slots_log

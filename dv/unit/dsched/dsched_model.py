@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 SLOTS = 8
 ZC_W = 9
-JOB_W = 4
+JOB_W = 6
 ROB_W = 4
 ILS_W = 3
 KB_W = 5
