@@ -207,3 +207,64 @@ written. Encoder tests are named by their folder in ``dv/unit`` or by their name
        the blocks of an aborted job after it, so later stages drop them too.
      - segmentation bench ``test_drops_and_aborts``, top-level ``test_abort_stages`` and
        ``test_random_aborts``, each checking the next job bit for bit
+
+Code-block packing
+------------------
+
+The packing plan was reviewed in the same way, by a reviewer who read the requirements,
+the decoder's plan and the packing plan. The budgets were worked again and hold:
+descriptor fetch limits one-block jobs to about one every 76 cycles, 64 small jobs end
+near cycle 9,100 against 13,600, and the cores' summed busy cycles come to about 24,000 to
+29,000 against a limit of about 41,800. Segmentation gives ``Zc`` of at least 208 whenever
+a job has two or more blocks, so a pack of more than one slot holds one-block jobs only.
+The three faults below were fixed in the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Eight BG2 blocks (``A = 200``, ``Zc = 28``) in one pack all become clean after
+       iteration 3. One CRC engine serves the slots in turn during iteration 4, which
+       rewrites every slot's information columns within its first 50 cycles, so slot 7's
+       CRC and its output mix iterations 3 and 4. A hard decision can still change after a
+       clean iteration, so the slot either runs on or reports a pass for bits that were
+       never checked.
+     - data corruption
+     - The hard-decision buffer is kept twice, by iteration parity, in per-slot banks. The
+       CRC and the copy into the reorder buffer read the bank of the slot's clean or last
+       iteration, and a stopped slot's banks are no longer written. A pass starts only
+       when no slot's bank that it would write is still waiting for the CRC engine.
+     - decoder bench ``packs_clean_then_flip``, core bench
+       ``test_packed_clean_then_flip``, check-unit bench packed cases, scheduler bench
+       ``all_clean_together`` and ``slow_crc``, and the top-level bit-exactness tests
+       ``test_pack_every_size`` and ``test_pack_on_off``
+   * - P2
+     - The open pack sits on core 0 behind a slot with a 24-iteration limit that does not
+       converge. Core 1 frees and closes the pack, but its five loaded blocks wait about
+       3,500 cycles on core 0 while core 1 idles, and every younger block waits behind
+       them in the reorder buffer. The close rule also fired for a core whose closed pack
+       was still loading, which turned later packs into single blocks.
+     - performance
+     - The open pack goes to the core with the least work left (the largest remaining
+       iteration limit of its running slots times the iteration time). The close rule
+       counts only another core with a free buffer, no pack decoding and no closed pack
+       assigned, or the pack's own core being free.
+     - top-level ``test_pack_long_slot`` with a cycle budget for the younger blocks,
+       dispatch bench least-work and close-reason tests, and the dispatch unit's cover
+       properties for each close reason
+   * - P3 (minor)
+     - The shift table is filled only after the pack closes. When the close comes as the
+       core frees, the core idles about 250 cycles (BG1) or 145 (BG2) after its APP load,
+       8 to 9 % of an eight-iteration decode, twice that when two cores fill at once from
+       the shared ROM.
+     - performance
+     - The fill runs in schedule order, and the first pass may follow the fill pointer
+       one circulant behind.
+     - scheduler bench ``fill_follow`` and ``rom_contention``, and the core-time figure of
+       ``test_pack_small_jobs_target``
