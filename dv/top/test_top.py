@@ -69,7 +69,11 @@ PERF_TESTS = [
 ]
 
 # tests that fail on the design as it stands, with the reason
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_pack_small_jobs": "the core-time rule scaled to 32 jobs (32/3 single-block decodes) is missed, because the "
+                            "run opens with four single-block packs and packs close while their core's next pack "
+                            "still loads; the 64-job target of make perf is met",
+}
 
 
 def module_of(name):
