@@ -258,7 +258,8 @@ they start. Between two pulses, from eight cycles after the first, with i iterat
 running and the longest limit less i, times the iteration time (232 or 348), and it must be
 zero three cycles after the core goes idle. Every interval between two pulses of a pack
 must be within the iteration-time target (236 cycles on base graph 2, 379 on base graph 1),
-except the one in which a slot is aborted.
+except the one in which a slot is aborted. ``test_packed_abort_slot`` is a known issue: the
+pass after a slot of that pack stops at its iteration limit takes 246 cycles.
 
 Cover points for the pack size S, the four close reasons and the slot stop reasons at the
 scheduler need signals inside ``bt_disp`` and ``bt_dsched``, which the packing tests do not
