@@ -227,7 +227,7 @@ bt_disp, bt_core,    close_*           ``pack_close_t`` (reorder slot, core, buf
 bt_out                                 count), once per pack after its last block's
                                        dispatch, valid raised when both are ready; a
                                        receiver may see the close before the pack's blocks
-bt_core, bt_disp     pack_start        pulse when the core's decoder takes a pack, with its
+bt_core, bt_disp     pack_start        pulse when the core's decoder accepts a pack, with its
                                        buffer
 bt_core, bt_disp     busy              level, a pack decoding (the same signal as the
                                        counter input)
@@ -300,5 +300,6 @@ of a slot at or above its Zc hold zero and take no part in any count.
 A slot stops after a clean iteration whose CRC matched, with early termination enabled,
 after the check pass at its own iteration limit, or at the next layer boundary after an
 abort of its job. Its end record is offered once its last hard decisions are written and
-its bank is no longer written. The decoder takes the next pack after the last end record
-of the running one.
+its bank is no longer written. The decoder accepts the next pack while the running one
+decodes, so that the next pack's shift table is filled in time, and starts it after the last
+end record of the running pack. ``pack_start`` marks the acceptance.
