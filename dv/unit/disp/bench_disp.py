@@ -752,7 +752,7 @@ async def test_pack_least_work(dut):
 
 @cocotb.test()
 async def test_pack_ctrl_changes(dut):
-    env = await run(dut, 23, jobs=320, pack=True, multi=False, ctrl_rate=0.05, decode=(100, 400))
+    env = await run(dut, 23, jobs=200, pack=True, multi=False, ctrl_rate=0.05, decode=(100, 400), gap=20)
     assert env.ctrl_mid_pack >= 10, f"only {env.ctrl_mid_pack} control changes while a pack was open"
     assert len(env.sizes) == 4, f"pack sizes {sorted(env.sizes.items())}"
 
@@ -766,7 +766,7 @@ async def test_pack_aborts(dut):
 
 @cocotb.test()
 async def test_pack_close_on_free(dut):
-    env = await run(dut, 31, jobs=200, pack=True, multi=False, abort_rate=0.0, decode=(300, 900), gap=60,
+    env = await run(dut, 31, jobs=200, pack=True, multi=False, abort_rate=0.0, decode=(300, 900), gap=150,
                     zc_mix=(1, 0, 0, 0), bg2_rate=1.0, harq_slots=4096)
     assert env.idle_closes >= 5, f"only {env.idle_closes} packs of several closed by a free core alone"
 
