@@ -128,7 +128,7 @@ does not update.
    i_clk, i_rst_n    in    logic                    clock, synchronous active-low reset
    i_zc              in    slot_shift_t             lifting size of each slot, 0 when unused
    i_slots_log       in    pack_log_t               log2 S
-   i_alpha           in    alpha_t [PACK_SLOTS] [2] factor of each slot, by pass parity
+   i_alpha           in    alpha_t [PACK_SLOTS] [2] factor of each slot, by iteration parity
    i_block_start     in    logic                    start of a pack (testbench checks only)
    i_read_valid      in    logic                    circulant read
    i_read            in    read_op_t                per-slot shifts, update, hard and bank masks
@@ -274,8 +274,9 @@ Iteration control
 
 Every slot runs the iteration control of a block decoded alone, with its own iteration
 limit, early-termination and adaptive options and factor table. The slots of a pack start
-together, so pass ``p`` of the pack is iteration ``p`` of every slot that updates in it, and
-the bank of every slot's hard decisions is the parity of ``p``.
+together, and each slot counts the passes that it takes. A slot that has taken ``i`` passes
+runs its iteration ``i`` in the next one it takes, or its check pass when ``i`` equals its
+limit, and the parity of ``i`` selects both its hard-decision bank and its factor.
 
 The normalization factor of iteration ``i + 1`` is computed one cycle after the
 unsatisfied-check count ``u_i`` of the slot is complete. It is ``table[min(i + 1, 15)]`` of
@@ -289,21 +290,29 @@ An iteration of a slot is clean when its unsatisfied-check count is zero and no 
 changed the sign of an APP value in the slot's lanes. With early termination, or in the last
 iteration, a clean iteration requests a CRC check of the slot's bank. A matching CRC with early
 termination, or the end of the last iteration, stops the slot. When the last iteration is not
-clean, the slot takes a check pass, and the CRC of the check pass's bank is requested.
+clean, the CRC of the check pass's bank is requested once the check pass has ended.
 
-The pass at index ``p`` starts only when every running slot allows it:
+Every running slot chooses its role when a pass starts, at the pass's first read:
 
-* a slot with ``p`` below its limit updates in the pass once its iterations up to ``p - 2``
-  are resolved, so that the bank under a CRC check is never written,
-* a slot at its limit waits until its last iteration has decided, and then either takes the
-  pass as its check pass or, with its CRC requested, has no part in it,
-* a slot past its limit has no part in the pass.
+* below its limit, it updates in the pass once its iterations up to ``i - 2`` are resolved,
+  so that a bank under a CRC check is never written,
+* at its limit, it takes the pass as its check pass under the same condition, without
+  waiting for the decision of its last iteration,
+* otherwise it sits the pass out, with its update and hard-decision bits clear, so its
+  lanes, messages and banks stay as they were.
+
+A pass starts as soon as some slot has a role in it, so a slot that waits for a CRC or for
+its last iteration's result delays only itself and never stretches the pass of another. A
+pack of one slot waits for its CRC as before, because no pass starts while its only slot has
+no role. When the last iteration turns out clean, that iteration's own bank is checked and the
+check pass is left unused.
 
 A pass in which some slot updates issues write-backs for every layer, and the slots without
 an update bit leave their lanes unchanged. A pass in which the slots only check reads every
 layer without write-backs. The results of a slot are taken from the layer ends and the last
-write-back of its update passes in order, and the counts of its first pass without an update
-bit are those of its check pass. Counts of later passes are ignored.
+write-back of its update passes in order, and its check counts from the layer ends of the pass
+that it took as its check pass, which the scheduler finds by its pass index. The counts of
+passes that it sat out are ignored.
 
 The CRC requests of the slots share one engine in ``bt_chk``. The requests are offered in
 round-robin order, one at a time, each with its lane slot and bank, and the next iteration
@@ -367,7 +376,7 @@ Ports
    o_in_rd_col             out   [COL_W]            input-buffer column (base-graph column minus 2)
    i_in_rd_data            in    llr_t [LANES]      data exactly 2 cycles after the request
    o_hd_valid              out   logic              hard decisions of one column as read
-   o_hd_bank               out   slot_mask_t        bank of each slot (pass parity)
+   o_hd_bank               out   slot_mask_t        bank of each slot (its iteration's parity)
    o_hd_mask               out   slot_mask_t        slots whose lanes are to be written
    o_hd_col                out   [COL_W]            base-graph column
    o_hd_bits               out   [LANES]            lane ``z`` = sign of APP value ``z``, zero at and above a slot's Zc
@@ -426,7 +435,7 @@ in the lowest bits.
    o_block_start      out   logic                      pack start, one cycle before the APP load
    o_zc               out   slot_shift_t               lifting size of each slot, 0 for an unused slot
    o_slots_log        out   pack_log_t                 log2 S
-   o_alpha            out   alpha_t [8], two           factor of each slot, by pass parity
+   o_alpha            out   alpha_t [8], two           factor of each slot, by iteration parity
    o_read_valid       out   logic                      circulant read
    o_read             out   read_op_t                  with per-slot shifts and update, hard and bank bits
    o_write_valid      out   logic                      column write-back

@@ -91,10 +91,13 @@ module bt_dsched
   logic buffer;
   logic half;
   slot_mask_t running;
-  logic [PACK_SLOTS-1:0][PASS_W-1:0] limit;
-  logic [PACK_SLOTS-1:0][PASS_W-1:0] allowed;
-  slot_mask_t final_event;
-  slot_mask_t check_go;
+  slot_mask_t want_update;
+  slot_mask_t want_check;
+  slot_mask_t read_bank;
+  logic pass_start;
+  slot_mask_t pass_update;
+  slot_mask_t pass_check;
+  logic [PASS_W-1:0] pass_index;
   logic quiet;
   slot_mask_t slot_quiet;
 
@@ -134,10 +137,13 @@ module bt_dsched
       .o_half                 (half),
       .o_alpha                (o_alpha),
       .o_running              (running),
-      .o_limit                (limit),
-      .o_allowed              (allowed),
-      .o_final                (final_event),
-      .o_check_go             (check_go),
+      .o_want_update          (want_update),
+      .o_want_check           (want_check),
+      .o_read_bank            (read_bank),
+      .i_pass_start           (pass_start),
+      .i_pass_update          (pass_update),
+      .i_pass_check           (pass_check),
+      .i_pass_index           (pass_index),
       .i_quiet                (quiet),
       .i_slot_quiet           (slot_quiet),
       .i_dpath_busy           (i_dpath_busy),
@@ -237,10 +243,13 @@ module bt_dsched
       .i_kb          (kb),
       .i_buffer      (buffer),
       .i_running     (running),
-      .i_limit       (limit),
-      .i_allowed     (allowed),
-      .i_final       (final_event),
-      .i_check_go    (check_go),
+      .i_want_update (want_update),
+      .i_want_check  (want_check),
+      .i_read_bank   (read_bank),
+      .o_pass_start  (pass_start),
+      .o_pass_update (pass_update),
+      .o_pass_check  (pass_check),
+      .o_pass_index  (pass_index),
       .o_quiet       (quiet),
       .o_slot_quiet  (slot_quiet),
       .i_cand_valid  (cand_valid),

@@ -63,14 +63,17 @@ module bt_dsched_ctrl
     output alpha_t      [PACK_SLOTS-1:0]           o_alpha      [2],
 
     // pass control of every slot
-    output slot_mask_t                              o_running,
-    output logic       [PACK_SLOTS-1:0][PASS_W-1:0] o_limit,
-    output logic       [PACK_SLOTS-1:0][PASS_W-1:0] o_allowed,
-    output slot_mask_t                              o_final,
-    output slot_mask_t                              o_check_go,
-    input  logic                                    i_quiet,
-    input  slot_mask_t                              i_slot_quiet,
-    input  logic                                    i_dpath_busy,
+    output slot_mask_t              o_running,
+    output slot_mask_t              o_want_update,
+    output slot_mask_t              o_want_check,
+    output slot_mask_t              o_read_bank,
+    input  logic                    i_pass_start,
+    input  slot_mask_t              i_pass_update,
+    input  slot_mask_t              i_pass_check,
+    input  logic       [PASS_W-1:0] i_pass_index,
+    input  logic                    i_quiet,
+    input  slot_mask_t              i_slot_quiet,
+    input  logic                    i_dpath_busy,
 
     // write-backs as issued, for the update mask of each pass's last one
     input logic       i_issue_write_valid,
@@ -283,6 +286,17 @@ module bt_dsched_ctrl
     end
   end
 
+  // passes whose layer counts have all arrived
+  logic [PASS_W-1:0] layer_pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || promote) begin
+      layer_pass_r <= '0;
+    end else if (i_layer_valid && i_layer_pass_last) begin
+      layer_pass_r <= layer_pass_r + 1'b1;
+    end
+  end
+
   // slots
   slot_mask_t slot_abort;
   slot_mask_t ended;
@@ -335,16 +349,20 @@ module bt_dsched_ctrl
         .i_write_pass_last(i_write_pass_last),
         .i_write_changed  (i_write_changed[slot]),
         .i_write_update   (pass_update_r[0][slot]),
+        .i_layer_pass     (layer_pass_r),
+        .i_pass_start     (i_pass_start),
+        .i_pass_update    (i_pass_update[slot]),
+        .i_pass_check     (i_pass_check[slot]),
+        .i_pass_index     (i_pass_index),
         .o_crc_want       (crc_want[slot]),
         .o_crc_bank       (crc_bank[slot]),
         .i_crc_taken      (crc_taken[slot]),
         .i_crc_done       (crc_done[slot]),
         .i_crc_ok         (i_crc_ok),
         .o_running        (o_running[slot]),
-        .o_limit          (o_limit[slot]),
-        .o_allowed        (o_allowed[slot]),
-        .o_final          (o_final[slot]),
-        .o_check_go       (o_check_go[slot]),
+        .o_want_update    (o_want_update[slot]),
+        .o_want_check     (o_want_check[slot]),
+        .o_read_bank      (o_read_bank[slot]),
         .o_alpha          (slot_alpha[slot]),
         .o_event          (slot_event[slot]),
         .o_event_pass     (event_pass[slot]),

@@ -17,13 +17,16 @@ module bt_dsched_issue
     input logic                                   i_buffer,
 
     // pass control of every slot
-    input  slot_mask_t                              i_running,
-    input  logic       [PACK_SLOTS-1:0][PASS_W-1:0] i_limit,
-    input  logic       [PACK_SLOTS-1:0][PASS_W-1:0] i_allowed,
-    input  slot_mask_t                              i_final,
-    input  slot_mask_t                              i_check_go,
-    output logic                                    o_quiet,
-    output slot_mask_t                              o_slot_quiet,
+    input  slot_mask_t              i_running,
+    input  slot_mask_t              i_want_update,
+    input  slot_mask_t              i_want_check,
+    input  slot_mask_t              i_read_bank,
+    output logic                    o_pass_start,
+    output slot_mask_t              o_pass_update,
+    output slot_mask_t              o_pass_check,
+    output logic       [PASS_W-1:0] o_pass_index,
+    output logic                    o_quiet,
+    output slot_mask_t              o_slot_quiet,
 
     // candidates in read order
     input  logic       i_cand_valid,
@@ -84,8 +87,10 @@ module bt_dsched_issue
   logic [POOL_W-1:0] write_slot_r;
   logic pass_active_r;
   logic pass_update_r;
+  logic pass_first_r;
   slot_mask_t pass_roles_r;
   slot_mask_t pass_update_roles_r;
+  slot_mask_t pass_bank_r;
   slot_mask_t layer_active_r;
   slot_mask_t context_update_r[CONTEXTS];
   logic [HARD_DRAIN-1:0][PACK_SLOTS-1:0] hard_pipe_r;
@@ -117,31 +122,13 @@ module bt_dsched_issue
 
   assign free_any = free_r != '0;
 
-  // Roles of the slots in the pass at pass_r. A slot updates in the passes below its limit and
-  // runs its check pass at its limit. It holds every slot back from a pass that would write the
-  // hard-decision bank of its own unresolved iteration, and from the pass at its limit until its
-  // last iteration has decided between the check pass and the crc.
+  // Roles of the slots in the next pass, as each slot wants it when the pass starts. A slot
+  // that wants neither sits the pass out, and the pass waits only while no slot wants a role.
   slot_mask_t start_update;
   slot_mask_t start_check;
-  slot_mask_t start_ok;
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
-      logic below;
-      logic at;
-      below = pass_r < i_limit[slot];
-      at = pass_r == i_limit[slot];
-      start_update[slot] = i_running[slot] && below;
-      start_check[slot] = i_running[slot] && at && i_check_go[slot];
-      if (!i_running[slot]) begin
-        start_ok[slot] = 1'b1;
-      end else if (below) begin
-        start_ok[slot] = pass_r < i_allowed[slot];
-      end else begin
-        start_ok[slot] = !at || i_final[slot];
-      end
-    end
-  end
+  assign start_update = i_running & i_want_update;
+  assign start_check  = i_running & i_want_check;
 
   // read issue
   logic mode_ok;
@@ -164,10 +151,10 @@ module bt_dsched_issue
     if (pass_active_r) begin
       mode_ok = 1'b1;
       mode_update = pass_update_r;
-    end else if (start_ok == '1 && start_update != '0) begin
+    end else if (start_update != '0) begin
       mode_ok = 1'b1;
       mode_update = 1'b1;
-    end else if (start_ok == '1 && start_check != '0) begin
+    end else if (start_check != '0) begin
       mode_ok = 1'b1;
     end
   end
@@ -232,9 +219,9 @@ module bt_dsched_issue
       o_read.first <= i_cand.first;
       o_read.last <= i_cand.last;
       o_read.update <= read_update;
-      o_read.fresh <= pass_r == '0;
+      o_read.fresh <= pass_first_r;
       o_read.hard <= read_hard;
-      o_read.bank <= {PACK_SLOTS{pass_r[0]}};
+      o_read.bank <= pass_active_r ? pass_bank_r : i_read_bank;
       o_read.slot <= free_slot;
       o_read.context_slot <= read_context;
       o_read.pass_last <= i_cand.pass_last;
@@ -246,8 +233,10 @@ module bt_dsched_issue
     if (!i_rst_n || i_block_start) begin
       pass_active_r <= 1'b0;
       pass_update_r <= 1'b0;
+      pass_first_r <= 1'b1;
       pass_roles_r <= '0;
       pass_update_roles_r <= '0;
+      pass_bank_r <= '0;
       layer_active_r <= '0;
       layer_open_r <= 1'b0;
       pass_r <= '0;
@@ -263,6 +252,7 @@ module bt_dsched_issue
         layer_active_r <= read_active;
         if (i_cand.pass_last) begin
           pass_active_r <= 1'b0;
+          pass_first_r <= 1'b0;
           pass_r <= pass_r + 1'b1;
           if (mode_update) begin
             gap_r <= '0;
@@ -272,6 +262,7 @@ module bt_dsched_issue
           pass_update_r <= mode_update;
           pass_roles_r <= roles;
           pass_update_roles_r <= update_roles;
+          pass_bank_r <= i_read_bank;
         end
       end
       if (issue_update && i_cand.first) begin
@@ -280,6 +271,12 @@ module bt_dsched_issue
       end
     end
   end
+
+  // roles taken at the first read of a pass
+  assign o_pass_start  = issue && !pass_active_r;
+  assign o_pass_update = start_update;
+  assign o_pass_check  = start_check;
+  assign o_pass_index  = pass_r;
 
   // pool entries and their columns
   // the inverse rotation of a slot (down by zc - v, or none for v = 0) is formed at the read

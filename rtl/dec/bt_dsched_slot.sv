@@ -35,6 +35,13 @@ module bt_dsched_slot
     input logic               i_write_pass_last,
     input logic               i_write_changed,
     input logic               i_write_update,
+    input logic [ PASS_W-1:0] i_layer_pass,
+
+    // role taken at a pass start
+    input logic              i_pass_start,
+    input logic              i_pass_update,
+    input logic              i_pass_check,
+    input logic [PASS_W-1:0] i_pass_index,
 
     // crc check of the slot's bank
     output logic o_crc_want,
@@ -45,11 +52,10 @@ module bt_dsched_slot
 
     // pass control
     output logic                o_running,
-    output logic   [PASS_W-1:0] o_limit,
-    output logic   [PASS_W-1:0] o_allowed,
-    output logic                o_final,
-    output logic                o_check_go,
-    output alpha_t              o_alpha     [2],
+    output logic                o_want_update,
+    output logic                o_want_check,
+    output logic                o_read_bank,
+    output alpha_t              o_alpha      [2],
     output logic                o_event,
     output logic   [PASS_W-1:0] o_event_pass,
     output logic   [ITER_W-1:0] o_remaining,
@@ -97,21 +103,27 @@ module bt_dsched_slot
   logic changed_ready_r;
   unsat_t check_acc_r;
   logic check_ready_r;
-  logic check_seen_r;
   logic check_syndrome_ok_r;
+  logic check_layer;
+
+  // passes taken so far, update passes and then the check pass
+  logic [PASS_W-1:0] taken_r;
+  logic [PASS_W-1:0] check_index_r;
 
   assign unsat_sum = (i_layer_update ? unsat_acc_r : check_acc_r) + UNSAT_W'(i_layer_unsat);
-  assign o_alpha   = alpha_r;
+  assign o_alpha = alpha_r;
 
-  // Only the first pass in which the slot reads without updating is its check pass. Later such
-  // passes, run for the other slots, leave its lanes unchanged and are not counted.
+  // Only the layers of the pass that the slot took as its check pass are counted for it. The
+  // passes that it sits out, waiting for a crc, also read its lanes without updating them.
+  assign check_layer = i_layer_valid && !i_layer_update && taken_r > limit &&
+      i_layer_pass == check_index_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_promote) begin
       unsat_acc_r <= '0;
       unsat_ready_r <= 1'b0;
       check_acc_r <= '0;
       check_ready_r <= 1'b0;
-      check_seen_r <= 1'b0;
       changed_acc_r <= 1'b0;
       changed_ready_r <= 1'b0;
       alpha_step_r <= 1'b0;
@@ -124,11 +136,10 @@ module bt_dsched_slot
           alpha_step_r  <= 1'b1;
         end
       end
-      if (i_layer_valid && !i_layer_update && !check_seen_r) begin
+      if (check_layer) begin
         check_acc_r <= i_layer_pass_last ? '0 : unsat_sum;
         if (i_layer_pass_last) begin
           check_ready_r <= 1'b1;
-          check_seen_r  <= 1'b1;
         end
       end
       if (i_write_valid) begin
@@ -156,7 +167,7 @@ module bt_dsched_slot
       if (i_layer_valid && i_layer_pass_last) begin
         if (i_layer_update) begin
           unsat_r <= unsat_sum;
-        end else if (!check_seen_r) begin
+        end else if (check_layer) begin
           check_syndrome_ok_r <= unsat_sum == '0;
         end
       end
@@ -228,14 +239,18 @@ module bt_dsched_slot
   assign last_iteration = event_pass_r == limit - 1'b1;
   assign iteration_event = (state_r == S_RUN) && unsat_ready_r && changed_ready_r && !crc_req_r &&
       !crc_wait_r;
-  assign check_event = (state_r == S_RUN) && check_ready_r && !crc_req_r && !crc_wait_r;
+  assign check_event = (state_r == S_RUN) && check_ready_r && check_go_r && !crc_req_r &&
+      !crc_wait_r;
   assign abort = i_abort && (state_r == S_RUN || state_r == S_STOP);
 
+  // A pass writes the bank of the slot's iteration two before it, so the slot takes a pass only
+  // once that iteration is resolved, and otherwise sits the pass out rather than hold the pack.
+  // The check pass does not wait for the last iteration's decision. When that iteration turns
+  // out clean, its own bank is checked and the check pass is left unused.
   assign o_running = state_r == S_RUN;
-  assign o_limit = limit;
-  assign o_allowed = (resolved_r + PASS_W'(2) < limit) ? resolved_r + PASS_W'(2) : limit;
-  assign o_final = event_pass_r == limit;
-  assign o_check_go = check_go_r;
+  assign o_want_update = (state_r == S_RUN) && taken_r < limit && taken_r < resolved_r + PASS_W'(2);
+  assign o_want_check = (state_r == S_RUN) && taken_r == limit && limit < resolved_r + PASS_W'(2);
+  assign o_read_bank = taken_r[0];
   assign o_event = iteration_event;
   assign o_event_pass = event_pass_r;
   assign o_crc_want = crc_req_r;
@@ -256,6 +271,8 @@ module bt_dsched_slot
       check_go_r <= 1'b0;
       resolved_r <= '0;
       event_pass_r <= '0;
+      taken_r <= '0;
+      check_index_r <= '0;
       result_aborted_r <= 1'b0;
     end else if (i_promote) begin
       // a slot aborted before its pack starts never decodes
@@ -269,8 +286,16 @@ module bt_dsched_slot
       check_go_r <= 1'b0;
       resolved_r <= '0;
       event_pass_r <= '0;
+      taken_r <= '0;
+      check_index_r <= '0;
       result_aborted_r <= i_promote_used && i_promote_aborted;
     end else begin
+      if (i_pass_start && (i_pass_update || i_pass_check)) begin
+        taken_r <= taken_r + 1'b1;
+      end
+      if (i_pass_start && i_pass_check) begin
+        check_index_r <= i_pass_index;
+      end
       if (iteration_event) begin
         event_pass_r <= event_pass_r + 1'b1;
         if (clean && (i_et_en || last_iteration)) begin
@@ -392,6 +417,17 @@ module bt_dsched_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_block_start && state_r == S_RUN |-> limit != '0)
   else $error("iteration limit of zero");
+
+  role_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pass_start |-> (!i_pass_update || o_want_update) && (!i_pass_check || o_want_check))
+  else $error("pass role taken while the slot does not want it");
+
+  bank_free_of_crc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pass_start && (i_pass_update || i_pass_check) && (crc_req_r || crc_wait_r) |->
+      o_read_bank != crc_pass_r[0])
+  else $error("pass taken into the bank of a crc in progress");
 
   ended_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ended |-> state_r == S_STOP)

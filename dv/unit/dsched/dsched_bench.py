@@ -99,6 +99,8 @@ class Bench:
         self.layer_reads = []
         self.layer_parts = {}
         self.write_iteration = [0] * SLOTS
+        self.read_iteration = [0] * SLOTS
+        self.updated = 0
         self.changed_done = [set() for _ in range(SLOTS)]
         self.circulants = {}
         self.bank_writer = {}
@@ -144,15 +146,17 @@ class Bench:
             self.layer_parts[key] = parts
         return self.layer_parts[key]
 
+    # A pass that does not update a slot after its last update counts as its check pass, because
+    # its lanes no longer change. Passes that a slot sits out before then give other counts.
     def _layer_counts(self, update, layer_number):
         pack = self.decoding
         counts = [0] * SLOTS
         for g, job in pack.slots.items():
-            p = self.pass_index
+            i = self.read_iteration[g]
             if update >> g & 1:
-                total = job.unsat[p] if p < len(job.unsat) else 5
+                total = job.unsat[i] if i < len(job.unsat) else 5
                 kind = "update"
-            elif p == job.iter_limit:
+            elif i == job.iter_limit:
                 total, kind = job.check_unsat, "check"
             else:
                 total, kind = self.rng.randint(0, 9), "other"
@@ -186,20 +190,27 @@ class Bench:
                            f"expected {value % job.zc} of zc {job.zc}")
             hard = op["hard"] >> g & 1
             bank = op["bank"] >> g & 1
-            if g in pack.records and (hard or op["update"] >> g & 1):
+            update = op["update"] >> g & 1
+            iteration = self.read_iteration[g]
+            if g in pack.records and (hard or update):
                 self.error(f"slot {g} read with a mask bit after its end record")
+            if update:
+                self.updated |= 1 << g
+                if iteration >= job.iter_limit:
+                    self.error(f"slot {g} updates in pass {self.pass_index} after {iteration} iterations")
             if hard:
                 if column >= job.kb:
                     self.error(f"slot {g} hard decisions of column {column} beyond kb {job.kb}")
                 if self.crc_job is not None and self.crc_job[0] == g and self.crc_job[1] == bank:
                     self.error(f"slot {g} bank {bank} written while its crc is in progress")
+                # the bank holds iteration i, or the check pass as i = limit
                 key = (g, bank)
-                if self.bank_writer.get(key) != self.pass_index:
-                    self.bank_writer[key] = self.pass_index
+                if self.bank_writer.get(key) != (self.pass_index, iteration):
+                    self.bank_writer[key] = (self.pass_index, iteration)
                     self.bank_columns[key] = set()
                 self.bank_columns[key].add(column)
-            if bank != (self.pass_index & 1):
-                self.error(f"slot {g} bank {bank} in pass {self.pass_index}")
+            if (hard or update) and bank != (iteration & 1):
+                self.error(f"slot {g} bank {bank} in its iteration {iteration}, pass {self.pass_index}")
         if op["first"]:
             self.layer_reads = []
         elif self.layer_reads and (op["update"] != self.layer_reads[0]["update"]):
@@ -209,10 +220,13 @@ class Bench:
             first = self.layer_reads[0]
             self._layer_end(first["update"], op["pass_last"])
             if first["update"]:
-                self.alpha_queue.append((self.cycle + ALPHA_SAMPLE, first["update"], self.pass_index))
+                self.alpha_queue.append((self.cycle + ALPHA_SAMPLE, first["update"], list(self.read_iteration)))
         if op["pass_last"]:
             self.pass_index += 1
             self.layers_in_pass = 0
+            for g in range(SLOTS):
+                self.read_iteration[g] += self.updated >> g & 1
+            self.updated = 0
 
     def _layer_end(self, update, pass_last):
         number = getattr(self, "layers_in_pass", 0)
@@ -254,9 +268,9 @@ class Bench:
     def _crc_result(self, slot, bank):
         pack = self.decoding
         job = pack.slots[slot]
-        writer = self.bank_writer.get((slot, bank))
+        writer = self.bank_writer.get((slot, bank), (None, None))[1]
         if writer is None or writer > job.iter_limit:
-            self.error(f"slot {slot} crc of bank {bank} written by pass {writer}")
+            self.error(f"slot {slot} crc of bank {bank} written in iteration {writer}")
             return False
         missing = set(range(job.kb)) - self.bank_columns[(slot, bank)]
         if missing:
@@ -358,6 +372,8 @@ class Bench:
         self.layers_in_pass = 0
         self.layer_parts = {}
         self.write_iteration = [0] * SLOTS
+        self.read_iteration = [0] * SLOTS
+        self.updated = 0
         self.changed_done = [set() for _ in range(SLOTS)]
         self.bank_writer = {}
         self.bank_columns = {}
@@ -374,15 +390,16 @@ class Bench:
         if int(self.dut.o_slots_log.value) != pack.slots_log:
             self.error("slot count to the datapath differs from the pack's")
 
-    def _check_alpha(self, update, pass_index):
+    def _check_alpha(self, update, iterations):
         pack = self.decoding
-        values = split(self.dut.o_alpha_odd.value.to_unsigned() if pass_index & 1
-                       else self.dut.o_alpha_even.value.to_unsigned(), SLOTS, ALPHA_W)
         for g, job in pack.slots.items():
-            if update >> g & 1 and pass_index < job.iter_limit:
-                want = decode_alone(job).alpha[pass_index]
+            iteration = iterations[g]
+            if update >> g & 1 and iteration < job.iter_limit:
+                values = split(self.dut.o_alpha_odd.value.to_unsigned() if iteration & 1
+                               else self.dut.o_alpha_even.value.to_unsigned(), SLOTS, ALPHA_W)
+                want = decode_alone(job).alpha[iteration]
                 if values[g] != want:
-                    self.error(f"slot {g} factor {values[g]} in iteration {pass_index}, expected {want}")
+                    self.error(f"slot {g} factor {values[g]} in iteration {iteration}, expected {want}")
 
     def _on_end(self, record):
         if not self.accepted:
@@ -398,6 +415,7 @@ class Bench:
         if record["buffer"] != pack.buffer:
             self.error(f"end record names buffer {record['buffer']}")
         record["cycle"] = self.cycle
+        record["content"] = self.bank_writer.get((slot, record["bank"]), (None, None))[1]
         pack.records[slot] = record
         done = len(pack.records) == len(pack.slots)
         if bool(record["pack_last"]) != done:
@@ -433,6 +451,10 @@ class Bench:
             for key, value in wanted.items():
                 if record[key] != value:
                     self.error(f"{label}: {key} {record[key]}, model {value}")
+            content = job.iter_limit if expect.check_pass else expect.iterations - 1
+            if record["content"] != content:
+                self.error(f"{label}: bank {record['bank']} holds iteration {record['content']}, "
+                           f"the result is that of {content}")
 
     async def run_until_done(self, extra_cycles=20):
         while self.pending or self.presented is not None or self.accepted:

@@ -283,3 +283,39 @@ async def long_limits(dut):
         bench.submit(pack)
     await bench.run_until_done()
     bench.check_work_left()
+
+
+@cocotb.test()
+async def uneven_limits(dut):
+    """Slots that reach their limits or wait for slow crcs leave the other slots' passes at one
+    block's iteration time."""
+    bench = Bench(dut, seed=24, crc_delay=(300, 700), crc_stall=0.0, end_stall=0.0)
+    await bench.start()
+    rng = random.Random(24)
+    packs = []
+    for number, limits in enumerate(((4, 31, 10, 6), (4, 16, 10, 8))):
+        pack = random_pack(rng, True, 2, next_job=number * 4)
+        for g, limit in enumerate(limits):
+            pack.slots[g] = random_job(rng, True, pack.slots[g].zc, pack.slots[g].job, limit=limit,
+                                       converge=limit + 2, et_en=False)
+        packs.append(pack)
+    # clean from its second iteration on with every crc failing, so it waits for a crc each time
+    job = packs[1].slots[0]
+    job.et_en = True
+    job.unsat = [9] + [0] * (job.iter_limit + 1)
+    job.changed = [True] + [False] * (job.iter_limit + 1)
+    job.crc = [False] * (job.iter_limit + 2)
+    label(packs)
+    for pack in packs:
+        bench.submit(pack)
+        first = len(bench.iter_pulses)
+        await bench.run_until_done(extra_cycles=2)
+        pulses = bench.iter_pulses[first:]
+        gaps = [b - a for a, b in zip(pulses, pulses[1:])]
+        dut._log.info(f"pack {pack.name}: {len(pulses)} iterations, gaps {sorted(set(gaps))}")
+        longest = max(job.iter_limit for job in pack.slots.values())
+        if len(pulses) != longest:
+            raise AssertionError(f"pack {pack.name}: {len(pulses)} iteration pulses, longest limit {longest}")
+        if max(gaps) > ITER_TARGET[True]:
+            raise AssertionError(f"pack {pack.name}: {max(gaps)} cycles per iteration, "
+                                 f"target {ITER_TARGET[True]}")

@@ -51,6 +51,7 @@ TESTS = [
     "slow_crc",
     "abort_at_end_load",
     "long_limits",
+    "uneven_limits",
 ]
 
 
