@@ -274,7 +274,7 @@ bt_core, bt_dsched,  start_*           ``pack_t``, valid/ready; bt_chk takes it 
 bt_chk                                 the decoder accepts it
 bt_dsched, bt_dpath  zc, alpha,        per slot: ``shift_t [PACK_SLOTS]`` lifting sizes (0
                      slots_log         for an unused slot), ``alpha_t [PACK_SLOTS]`` factors
-                                       by pass parity, and S
+                                       by each slot's iteration parity, and S
 bt_dsched, bt_dpath  read_*, write_*   ``read_op_t`` and ``write_op_t`` with per-slot
                                        ``down`` and ``up`` shifts and per-slot ``update``,
                                        ``hard`` and ``bank`` masks

@@ -670,10 +670,7 @@ def build_core():
 
 
 # tests that fail on the design as it stands, with the reason
-KNOWN_ISSUES = {
-    "test_packed_abort_slot": "the base graph 2 pass after a slot stops at its limit takes 246 cycles, above the "
-                              "236-cycle iteration-time target",
-}
+KNOWN_ISSUES = {}
 
 
 def core_cases():
