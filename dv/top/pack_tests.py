@@ -516,6 +516,33 @@ async def test_pack_abort(dut):
 
 
 @cocotb.test()
+async def test_pack_abort_every_slot(dut):
+    """A full pack of eight long blocks whose jobs are aborted one after another while it
+    decodes, so that every lane slot stops aborted in turn while the others run on."""
+    bench = await bring_up(dut, seed=373, watchdog=600_000)
+    tb, sb, rng = bench.tb, bench.sb, bench.rng
+    await tb.start_ring(0)
+    await tb.write(regs.CNT_CTRL, 1)
+    held = await primers(bench, 0, 20)
+    specs = [small_spec(rng, SIZES[1][8], snr_db=-4.0, iter_limit=31, et_en=0, harq_en=1, harq_slot=60 + index)
+             for index in range(8)]
+    packed = await submit_all(bench, 0, specs)
+    await tb.wait_jobs(held)
+    await cores_decoding(tb, 5)
+    for job in packed:
+        await ClockCycles(tb.dut.clk, ITER_CYCLES[1] + ITER_CYCLES[1] // 2)
+        assert await abort_job(tb, job), f"tag {job.desc.tag:#x}: the abort of a decoding slot found nothing"
+
+    jobs = held + packed
+    await tb.wait_jobs(jobs, limit=300_000)
+    await sb.check(jobs)
+    for job in packed:
+        assert tb.block_status(job, 0)["aborted"] == 1 and tb.header(job)["aborted"] == 1
+        assert not harq_writes_to(tb, *harq_span(job.desc)), f"tag {job.desc.tag:#x}: an aborted slot wrote back"
+        assert (await tb.slot_info(job.desc.harq_slot))["state"] == regs.SLOT_INVALID
+
+
+@cocotb.test()
 async def test_pack_read_errors(dut):
     """A HARQ read error and a soft-bit read error each on one block of a pack."""
     bench = await bring_up(dut, seed=381, watchdog=600_000)

@@ -19,11 +19,11 @@ module tb_cover
 
     input logic       status_valid,
     input logic       status_ready,
-    input rob_t       status_rob,
+    input blkid_t     status_blk,
     input cb_status_t status,
 
     input logic       flags_valid,
-    input rob_t       flags_rob,
+    input blkid_t     flags_blk,
     input blk_flags_t flags,
 
     input logic desc_rd_err_valid,
@@ -74,7 +74,7 @@ module tb_cover
   logic job_slot_invalid[JOB_SLOTS];
 
   // front-end flags of each reorder slot, gathered until its status
-  blk_flags_t rob_flags[ROB_SLOTS];
+  blk_flags_t blk_flags[ROB_SLOTS*PACK_SLOTS];
 
   covergroup cg_job with function sample (
       logic bg2,
@@ -279,19 +279,19 @@ module tb_cover
       || u_csr.g_ring[2].ring_regs.write_tail && u_csr.g_ring[2].ring_regs.tail_bad
       || u_csr.g_ring[3].ring_regs.write_tail && u_csr.g_ring[3].ring_regs.tail_bad;
 
-  assign status_flags = rob_flags[status_rob] | (flags_valid && flags_rob == status_rob ? flags : '0);
+  assign status_flags = blk_flags[status_blk] | (flags_valid && flags_blk == status_blk ? flags : '0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int slot = 0; slot < ROB_SLOTS; slot++) rob_flags[slot] <= '0;
+      for (int block = 0; block < ROB_SLOTS * PACK_SLOTS; block++) blk_flags[block] <= '0;
     end else begin
       if (flags_valid) begin
-        rob_flags[flags_rob] <= rob_flags[flags_rob] | flags;
+        blk_flags[flags_blk] <= blk_flags[flags_blk] | flags;
         if (flags.bus_err) error_cover.sample(ERR_SOFT_READ);
         if (flags.harq_rd_err) error_cover.sample(ERR_HARQ_READ);
       end
       if (status_valid && status_ready) begin
-        rob_flags[status_rob] <= '0;
+        blk_flags[status_blk] <= '0;
         if (!status.aborted) status_cover.sample(status.pass, status_flags.combined, status_flags.restarted);
       end
       if (desc_rd_err_valid) error_cover.sample(ERR_DESC_READ);
@@ -346,10 +346,10 @@ bind bt_top tb_cover u_cover (
     .done(done),
     .status_valid(status_valid),
     .status_ready(status_ready),
-    .status_rob(status_rob),
+    .status_blk(status_blk),
     .status(status),
     .flags_valid(flags_valid),
-    .flags_rob(flags_rob),
+    .flags_blk(flags_blk),
     .flags(flags),
     .desc_rd_err_valid(desc_rd_err_valid),
     .wr_err_valid(wr_err_valid),

@@ -55,6 +55,7 @@ PACK_TESTS = [
     "test_pack_on_off",
     "test_pack_ctrl",
     "test_pack_abort",
+    "test_pack_abort_every_slot",
     "test_pack_read_errors",
     "test_pack_reset",
     "test_pack_small_jobs",
