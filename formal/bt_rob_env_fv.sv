@@ -235,7 +235,8 @@ module bt_rob_env_fv
       .i_drain_start(u_out.drain.start),
       .i_drain_status(u_out.head_status),
       .i_drain_held(u_out.drain.state_r != 2'd0 && !u_out.drain.space_ok),
-      .i_free_valid(rob_free_valid)
+      .i_free_valid(rob_free_valid),
+      .i_unseen(2'd0)
   );
 
   // job stream: blocks of one job in order, identifiers unique while in flight

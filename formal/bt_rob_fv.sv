@@ -28,7 +28,11 @@ module bt_rob_fv
     input logic       i_drain_start,
     input cb_status_t i_drain_status,
     input logic       i_drain_held,
-    input logic       i_free_valid
+    input logic       i_free_valid,
+
+    // slots that the dispatch unit still counts as used while they cross registers on their
+    // way to or from the output unit
+    input logic [1:0] i_unseen
 );
 
   localparam int unsigned COUNT_W = $clog2(ROB_SLOTS + 1);
@@ -67,8 +71,10 @@ module bt_rob_fv
 
   logic oldest_complete;
   logic slot_open;
+  logic offer_open;
 
   assign slot_open = 32'(count_r) < ROB_SLOTS;
+  assign offer_open = 32'(count_r) + 32'(i_unseen) < ROB_SLOTS;
   assign oldest_complete = count_r != '0 && (status_r[oldest_r] || skip_r[oldest_r]);
 
   // reference slot ring
@@ -126,7 +132,7 @@ module bt_rob_fv
       assert (!i_drain_start || i_head_skip || keep(i_drain_status) == posted_r[i_head_rob]);
       f_free_order : assert (!i_free_valid || (i_head_valid && i_head_rob == oldest_r));
       f_free_complete : assert (!i_free_valid || oldest_complete);
-      f_slot_offered : assert (!(i_task_valid && i_task_desc_err && slot_open) || i_task_ready);
+      f_slot_offered : assert (!(i_task_valid && i_task_desc_err && offer_open) || i_task_ready);
     end
   end
 
@@ -174,7 +180,7 @@ module bt_rob_fv
   a_free_complete :
   assert property (i_free_valid |-> oldest_complete);
   a_slot_offered :
-  assert property (i_task_valid && i_task_desc_err && slot_open |-> i_task_ready);
+  assert property (i_task_valid && i_task_desc_err && offer_open |-> i_task_ready);
   c_full :
   cover property (!slot_open);
   c_turnover :
