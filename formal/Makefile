@@ -28,7 +28,7 @@ PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addpre
           $(addprefix enc_pack_,$(ENC_PACK_TASKS))
 EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix wr_,$(WR_EXTRA)) $(addprefix enc_pack_,$(ENC_PACK_EXTRA))
 
-.PHONY: all extra lint sim sim-second clean $(PROOFS) $(EXTRA)
+.PHONY: all extra lint sim sim-second sim-second-enc clean $(PROOFS) $(EXTRA)
 
 all: $(PROOFS)
 
@@ -115,15 +115,32 @@ sim:
 
 # the top-level tests with the checkers bound in, on the second simulator
 SECOND_TESTS ?= test_smoke test_random_jobs test_harq_retx_behind_writeback test_harq_slot_reuse
+SECOND_JOBS ?= $(shell nproc)
 sim-second: $(BUILD)/bound_top.f
-	cd $(ROOT) && tools/cocotb_sim.sh -f $(BUILD)/bound_top.f -s dv/top/tb_top.sv -t tb_top \
-	  -m top_tests -o $(BUILD)/second -p $(ROOT)/dv:$(ROOT)/dv/top $(SECOND_TESTS)
+	cd $(ROOT) && SIM_JOBS=$(SECOND_JOBS) tools/cocotb_sim.sh -f $(BUILD)/bound_top.f -s dv/top/tb_top.sv -t tb_top \
+	  -m top_tests -o $(BUILD)/second -p $(ROOT)/dv:$(ROOT)/dv/top -j $(SECOND_JOBS) $(SECOND_TESTS)
 
 $(BUILD)/bound_top.f: Makefile $(ROOT)/rtl/bt_top.f
 	@mkdir -p $(BUILD)
 	@printf '%s\n' -DBT_SVA $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/bt_top.f)) \
 	  $(addprefix $(CURDIR)/,bt_rob_fv.sv bt_rob_bind_fv.sv bt_haz_fv.sv bt_haz_bind_fv.sv \
 	  bt_slot_fv.sv bt_slot_bind_fv.sv) > $@
+
+# the encoder's top-level tests with the hand-over checkers bound in, on the second simulator
+ENC_SECOND_TESTS ?= $(shell cd $(ROOT) && python3 -c 'import sys; sys.path[:0] = ["dv", "dv/enc"]; \
+  import test_enc_top; print(*test_enc_top.TESTS)')
+sim-second-enc: $(BUILD)/bound_enc.f
+	@test -n "$(ENC_SECOND_TESTS)" || { echo "sim-second-enc: no encoder tests listed"; exit 1; }
+	cd $(ROOT) && SIM_JOBS=$(SECOND_JOBS) tools/cocotb_sim.sh -f $(BUILD)/bound_enc.f -s dv/enc/tb_enc_top.sv \
+	  -t tb_enc_top -m enc_tests -o $(BUILD)/second_enc -p $(ROOT)/dv:$(ROOT)/dv/enc:$(ROOT)/dv/top -j $(SECOND_JOBS) \
+	  $(ENC_SECOND_TESTS)
+
+# the encoder's list names other lists, which are expanded here
+$(BUILD)/bound_enc.f: Makefile $(ROOT)/rtl/bt_enc_top.f
+	@mkdir -p $(BUILD)
+	@{ echo -DBT_SVA; cd $(ROOT) && python3 -c 'import sys; sys.path[:0] = ["dv"]; \
+	  from env.flist import read_file_list; print(*read_file_list("rtl/bt_enc_top.f"), sep="\n")'; \
+	  printf '%s\n' $(addprefix $(CURDIR)/,bt_enc_hand_fv.sv bt_enc_hand_bind_fv.sv); } > $@
 
 clean:
 	rm -rf $(BUILD)
