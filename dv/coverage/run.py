@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL over the unit benches and the top-level tests."""
+"""Line and branch coverage of the RTL over the unit benches and the top-level tests of make test."""
 
 import argparse
 import json
@@ -9,12 +9,15 @@ import shutil
 import signal
 import subprocess
 import sys
-import xml.etree.ElementTree as ElementTree
 from collections import defaultdict
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
+sys.path.insert(0, str(ROOT / "dv"))
+
+from env.flist import source_digest  # noqa: E402
+
 OUTPUT = Path(os.environ.get("BT_COVERAGE_DIR", ROOT / "build" / "coverage")).resolve()
 TOP_FILE_LISTS = ["rtl/bt_top.f", "rtl/bt_enc_top.f"]
 TEST_PLANS = [ROOT / "doc" / "test_plan.rst", ROOT / "doc" / "enc_test_plan.rst"]
@@ -24,8 +27,8 @@ TIMEOUT_SECONDS = 120 * 60
 # folders under dv/unit that simulate no RTL
 NOT_BENCHES = {"model", "bg_pkg", "order", "regs"}
 
-# the top level and the core bench already build the full-width decoder, and the round trip
-# builds the decoder's top a second time for a run that the encoder's other tests contain
+# a second pass leaves out the full-width decoder bench, whose logic the top level and the core
+# bench build, and the round trip, whose encoder half the encoder's other tests contain
 DESELECTED = ["dv/unit/dec/test_dec.py::test_full_size", "dv/enc/test_enc_top.py::test_enc_round_trip"]
 
 BRANCH_ARMS = {"if", "else", "cond_then", "cond_else"}
@@ -149,18 +152,15 @@ def run_benches(jobs, targets, problems):
     selection = targets
     for folder in ("data", "benches"):
         shutil.rmtree(OUTPUT / folder, ignore_errors=True)
-    for name in ("manifest.jsonl", "junit.xml"):
-        (OUTPUT / name).unlink(missing_ok=True)
     OUTPUT.mkdir(parents=True, exist_ok=True)
 
     # the top level goes first, so its long build overlaps the unit benches, and its tests
     # spread over the workers once the build is done
-    command = [sys.executable, "-m", "pytest", "-q", "-rfE", "-p", "coverage_plugin", "-p", "no:cacheprovider",
-               f"--junitxml={OUTPUT / 'junit.xml'}"]
+    command = [sys.executable, "-m", "pytest", "-q", "-rfE", "-p", "coverage_plugin", "-p", "no:cacheprovider"]
     if jobs > 1:
         command += ["-n", str(jobs), "--dist", "load", "--maxschedchunk", "1"]
     command += [f"--deselect={test}" for test in DESELECTED] + selection
-    environment = dict(os.environ, BT_COVERAGE_DIR=str(OUTPUT), BT_COVERAGE_MAKE_JOBS="1",
+    environment = dict(os.environ, BT_COVERAGE_DIR=str(OUTPUT), BT_COVERAGE_RELOCATE="1", BT_COVERAGE_MAKE_JOBS="1",
                        BT_COVERAGE_TOP_JOBS=str(max(1, jobs)), BT_BUILD_JOBS=str(max(1, jobs)))
 
     # -O1 on the model's fast path compiles the full-width top several times faster than the
@@ -188,21 +188,22 @@ def run_benches(jobs, targets, problems):
 
 
 def bench_results(targets, problems):
-    """Pytest outcomes and data files, by bench folder."""
+    """Pytest outcomes and data files, by bench folder, from the outcomes that the plugin recorded."""
     runs = {target: {"passed": 0, "failed": 0, "skipped": 0, "data": 0} for target in targets}
-    junit = OUTPUT / "junit.xml"
-    if not junit.exists():
-        problems.append("pytest wrote no results file")
+    record_file = OUTPUT / "tests.json"
+    if not record_file.exists():
+        problems.append(f"no test outcomes in {record_file.relative_to(ROOT)}: make test has not run with coverage")
         return runs
-    for case in ElementTree.parse(junit).iter("testcase"):
-        folder = folder_of(case.get("classname", ""), targets)
-        run = runs.setdefault(folder, {"passed": 0, "failed": 0, "skipped": 0, "data": 0})
-        if case.find("failure") is not None or case.find("error") is not None:
-            run["failed"] += 1
-        elif case.find("skipped") is not None:
-            run["skipped"] += 1
-        else:
-            run["passed"] += 1
+    record = json.loads(record_file.read_text())
+    if record.get("sources") != source_digest():
+        problems.append("rtl/ or dv/ changed after the run that wrote the data")
+    if record.get("exit") != 0:
+        problems.append(f"pytest exited with {record.get('exit')}: a test failed or did not run")
+    for nodeid, outcome in record.get("tests", {}).items():
+        folder = folder_of(nodeid, targets)
+        if folder not in runs:
+            continue
+        runs[folder][{"passed": "passed", "failed": "failed"}.get(outcome, "skipped")] += 1
     manifest = OUTPUT / "manifest.jsonl"
     records = [json.loads(line) for line in manifest.read_text().splitlines()] if manifest.exists() else []
     for record in records:
@@ -390,7 +391,8 @@ def module_figure(figure):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--report-only", action="store_true", help="measure the data of the last run again")
+    parser.add_argument("--run", action="store_true",
+                        help="run the benches again in folders of their own instead of measuring make test's data")
     parser.add_argument("--only", action="append", metavar="FOLDER",
                         help="run only this bench folder (dv/top or a folder under dv/unit), may be repeated")
     arguments = parser.parse_args()
@@ -415,9 +417,7 @@ def main():
     exclusions = read_exclusions(problems)
 
     report_problems = []
-    if arguments.report_only:
-        report_problems.append("measured again from the data of an earlier run")
-    else:
+    if arguments.run or arguments.only:
         run_benches(arguments.jobs, targets, problems)
 
     # the figures of a partial run say nothing about the requirement

@@ -1,6 +1,8 @@
+import hashlib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+SOURCE_SUFFIXES = {".sv", ".svh", ".v", ".vh", ".f", ".vlt", ".py", ".csv", ".sby", ".eqy", ".txt"}
 
 
 def read_file_list(path):
@@ -39,3 +41,18 @@ def shared_build(runner, build_dir, jobs=None, **arguments):
             cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
         runner.build(build_dir=build_dir, **arguments)
     return runner
+
+
+def source_digest():
+    """One digest of the sources under rtl/ and dv/, to tell whether test results still match the tree.
+
+    The mutant table and its scripts are left out, because no test reads them.
+    """
+    digest = hashlib.sha1()
+    for folder in ("rtl", "dv"):
+        for path in sorted((ROOT / folder).rglob("*")):
+            if path.is_relative_to(ROOT / "dv" / "mutants"):
+                continue
+            if path.is_file() and (path.suffix in SOURCE_SUFFIXES or path.name == "exclusions"):
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
