@@ -25,7 +25,7 @@ include tools/synth.mk
 include tools/equiv.mk
 include tools/gate.mk
 
-.PHONY: lint test perf regress elab model accuracy coverage formal mutants synth pnr
+.PHONY: lint test perf regress elab model accuracy coverage formal test-sim2-checkers mutants synth pnr
 
 # a build must name its files and tops, and every file it names must exist
 define check_build
@@ -46,8 +46,11 @@ lint:
 # tests go out one or two at a time, longest first (dv/conftest.py), so the long ones spread over the workers
 PYTEST_SPREAD = -n $(JOBS) --dist load --maxschedchunk 1
 
+# every model is built with coverage, and each simulation writes its data for make coverage
+COVERAGE_PLUGIN = PYTHONPATH=$(CURDIR)/dv/coverage:$(PYTHONPATH) BT_COVERAGE_DIR=$(CURDIR)/build/coverage
+
 test:
-	python3 -m pytest -q $(PYTEST_SPREAD) --durations 30 --junitxml build/test.xml dv
+	$(COVERAGE_PLUGIN) python3 -m pytest -q -p coverage_plugin $(PYTEST_SPREAD) --durations 30 --junitxml build/test.xml dv
 
 # the tests marked perf: long top-level runs and the long counts of shortened unit cases
 perf:
@@ -91,5 +94,11 @@ pnr: pnr-units
 formal:
 	$(MAKE) -C formal -j$(JOBS)
 
+# CI's share of the second simulator: top-level tests of both blocks with the proofs' checkers
+# bound in; every top-level test on it runs before a release (make test-sim2)
+test-sim2-checkers:
+	$(MAKE) -C formal sim-second sim-second-enc SECOND_JOBS=$(JOBS)
+
+# the data of the last make test, which must have run on the same sources
 coverage:
-	python3 dv/coverage/run.py --jobs $(JOBS)
+	python3 dv/coverage/run.py
