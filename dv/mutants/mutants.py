@@ -15,12 +15,14 @@ A test column may start with NAME=VALUE settings for the bench, such as BT_COCOT
 prove: checks with eqy that a row changes nothing, from the row's proof script in eqy/, which
 reads the original module as gold and the mutated copy as gate. A row whose change only shows in
 states the design never reaches has an sby script in sby/ instead, which proves on the original
-RTL the invariant that hides the change. A script names the macro models as {macros}.
+RTL the invariant that hides the change. A status may name several scripts, all of which must
+pass. A script names the macro models as {macros}.
 """
 
 import argparse
 import csv
 import hashlib
+import json
 import os
 import re
 import resource
@@ -35,11 +37,17 @@ from xml.etree import ElementTree
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
+sys.path.insert(0, str(REPO / "dv"))
+
+from env.flist import source_digest  # noqa: E402
+
+# outcomes of the last make test, with the digest of the sources it ran on
+TEST_OUTCOMES = REPO / "build" / "coverage" / "tests.json"
 TABLE = HERE / "mutants.csv"
 RANDOM_SOURCE = HERE / "random_source.txt"
 PROOFS = HERE / "eqy"
 INVARIANTS = HERE / "sby"
-# a proof script named in a row's status, such as the cell-for-cell merge that several rows share
+# the proof scripts named in a row's status, such as the cell-for-cell merge that several rows share
 PROOF_NAME = re.compile(r"dv/mutants/(?:eqy|sby)/[\w.]+\.(?:eqy|sby)")
 MACRO_MODELS = sorted((REPO / "rtl" / "macros").glob("*.sv"))
 NOTE = (
@@ -486,21 +494,28 @@ def judge_test(args, work, row):
     return result
 
 
-def proof_script(row):
-    """The script that the row's status names, else eqy/<id>.eqy or sby/<id>.sby."""
-    named = PROOF_NAME.search(row["status"])
+def proof_scripts(row):
+    """The scripts that the row's status names, all of which must pass, else eqy/<id>.eqy or sby/<id>.sby."""
+    named = list(dict.fromkeys(PROOF_NAME.findall(row["status"])))
     if named:
-        return [REPO / named.group(0)]
-    return [PROOFS / f"{row['id']}.eqy", INVARIANTS / f"{row['id']}.sby"]
+        return [[REPO / name] for name in named]
+    return [[PROOFS / f"{row['id']}.eqy", INVARIANTS / f"{row['id']}.sby"]]
 
 
 def prove_row(row, work, jobs, timeout):
-    """Runs the row's eqy or sby script; returns whether it passed and what was found."""
-    key = row["id"]
-    candidates = proof_script(row)
-    source = next((path for path in candidates if path.is_file()), None)
-    if source is None:
-        return False, " nor ".join(str(path.relative_to(REPO)) for path in candidates) + " does not exist"
+    """Runs every proof script of the row; returns whether all passed and what was found."""
+    for candidates in proof_scripts(row):
+        source = next((path for path in candidates if path.is_file()), None)
+        if source is None:
+            return False, " nor ".join(str(path.relative_to(REPO)) for path in candidates) + " does not exist"
+        proved, verdict = prove_script(row, source, work, jobs, timeout)
+        if not proved:
+            return False, f"{source.name}: {verdict}"
+    return True, "equivalent"
+
+
+def prove_script(row, source, work, jobs, timeout):
+    key = row["id"] if source.stem in (row["id"], "merge") else source.stem
     folder = work / f"eqy_{key}"
     if folder.exists():
         shutil.rmtree(folder)
@@ -564,12 +579,19 @@ def baseline_checks(args, baseline, selected, unusable):
         finally:
             done[check].set()
 
-    # tests of one bench run one after another, because they share its build folders, and
-    # single tests go first, so that their rows can start
+    # A test that the last make test passed on the same sources is not run again. Only a plain
+    # pytest node or folder counts, because a narrowed test runs alone here and within its bench there.
+    passed = passed_in_make_test()
     groups = {}
     for row in simulated:
-        groups.setdefault(bench(row["test"]), set()).add(row["test"])
         done[row["test"]] = threading.Event()
+        if row["test"] in passed:
+            done[row["test"]].set()
+            continue
+        groups.setdefault(bench(row["test"]), set()).add(row["test"])
+    if passed:
+        print(f"mutants: {len({row['test'] for row in simulated} & passed)} tests passed in make test on these sources "
+              "and are not run again without a mutant", flush=True)
 
     def run_bench(tests):
         for test in sorted(tests, key=lambda test: (test_cost(test), test)):
@@ -585,13 +607,34 @@ def baseline_checks(args, baseline, selected, unusable):
     ordered = sorted(groups.values(), key=lambda tests: -sum(map(test_cost, tests)))
     tasks = [lambda tests=tests: run_bench(tests) for tests in ordered]
     tasks += [lambda check=check: lint(check) for check in checks]
-    return tasks, done
+    return tasks, done, set(groups)
+
+
+def passed_in_make_test():
+    """Test columns whose every pytest node passed in the last make test, if it ran on these sources."""
+    if not TEST_OUTCOMES.is_file():
+        return set()
+    record = json.loads(TEST_OUTCOMES.read_text())
+    if record.get("sources") != source_digest():
+        return set()
+    outcomes = record.get("tests", {})
+    passed = set()
+    for row in read_table(TABLE):
+        settings, node = test_command(row["test"])
+        if settings:
+            continue
+        nodes = [name for name in outcomes if name == node or name.startswith(node + "[")
+                 or name.startswith(node.rstrip("/") + "/") or (name.startswith(node + "::") and "::" not in node)]
+        if nodes and all(outcomes[name] == "passed" for name in nodes):
+            passed.add(row["test"])
+    return passed
 
 
 def default_jobs():
-    """Rows judged at once: two cores and four GiB each, because a row builds and simulates on two cores."""
+    """Rows judged at once: one a core and four GiB each, because a row whose model the compiler cache
+    serves spends its time in one simulator process."""
     memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") / 2**30
-    return max(1, min(len(os.sched_getaffinity(0)) // 2, int(memory // 4)))
+    return max(1, min(len(os.sched_getaffinity(0)), int(memory // 4)))
 
 
 def cpu_seconds():
@@ -621,7 +664,7 @@ def run(args):
     baseline = work / "baseline"
     copy_tree(baseline)
     unusable = {}
-    checks, checked = baseline_checks(args, baseline, selected, unusable)
+    checks, checked, built = baseline_checks(args, baseline, selected, unusable)
 
     results = {}
     lock = threading.Lock()
@@ -664,8 +707,22 @@ def run(args):
     queue = sorted(selected, key=lambda row: (not heavy(row), cost(row)))
     heavy_free = threading.Semaphore(1)
 
+    # The first row of a bench that the baseline did not build runs alone, so that it fills the
+    # compiler cache for the others instead of each of them compiling the whole model.
+    first_started, first_done = set(), set()
+
     def ready(row):
-        return all(checked[key].is_set() for key in row_checks(args, row) if key in checked)
+        if not all(checked[key].is_set() for key in row_checks(args, row) if key in checked):
+            return False
+        if expectation(row["status"]) not in ("killed", "survived"):
+            return True
+        name = bench(row["test"])
+        return name in built or name in first_done or name not in first_started
+
+    def started(row):
+        if expectation(row["status"]) in ("killed", "survived"):
+            first_started.add(bench(row["test"]))
+        return row
 
     # the baseline goes first, then rows whose checks are done; a worker with nothing to take waits
     def take():
@@ -676,11 +733,11 @@ def run(args):
                 if not queue:
                     return None
                 if heavy(queue[0]) and ready(queue[0]) and heavy_free.acquire(blocking=False):
-                    return queue.pop(0)
+                    return started(queue.pop(0))
                 light = next((row for row in queue if not heavy(row) and ready(row)), None)
                 if light:
                     queue.remove(light)
-                    return light
+                    return started(light)
             time.sleep(2)
 
     def worker():
@@ -695,6 +752,9 @@ def run(args):
                     results[row["id"]] = ("failure", f"runner error: {error!r}")
                 print(f"{row['id']} runner error: {error!r}", flush=True)
             finally:
+                with lock:
+                    if expectation(row["status"]) in ("killed", "survived"):
+                        first_done.add(bench(row["test"]))
                 if heavy(row):
                     heavy_free.release()
 
