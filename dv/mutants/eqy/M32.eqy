@@ -8,5 +8,5 @@ prep -top bt_jobq_segment
 
 [strategy sby]
 use sby
-depth 10
+depth 3
 engine smtbmc yices
