@@ -113,6 +113,8 @@ COST = {
 DEFAULT_COST = 300
 WHOLE_BENCH = 3
 PROOF_COST = 120
+# proofs that take much longer than the others, in seconds on one core
+PROOF_COSTS = {"M32": 360, "M138": 300}
 
 CONTROL_NAMES = re.compile(
     r"valid|ready|state|count|ptr|pointer|_en\b|enable|last|first|done|busy|full|empty|req|grant"
@@ -382,8 +384,10 @@ def heavy(row):
 
 
 def cost(row):
-    """Measured seconds of a row, so that the cheap ones go first."""
-    return PROOF_COST if expectation(row["status"]) == "equivalent" else test_cost(row["test"])
+    """Measured seconds of a row, so that the long ones go first."""
+    if expectation(row["status"]) == "equivalent":
+        return PROOF_COSTS.get(row["id"], PROOF_COST)
+    return test_cost(row["test"])
 
 
 def test_cost(test):
@@ -703,8 +707,9 @@ def run(args):
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{': ' + note if note else ''} "
               f"({time.monotonic() - begun:.0f} s)", flush=True)
 
-    # one worker at a time takes a row of the top-level bench, whose build alone needs several GiB
-    queue = sorted(selected, key=lambda row: (not heavy(row), cost(row)))
+    # One worker at a time takes a row of the top-level bench, whose build alone needs several GiB.
+    # The other rows go longest first, so that no long row is left to run alone at the end.
+    queue = sorted(selected, key=lambda row: (not heavy(row), -cost(row)))
     heavy_free = threading.Semaphore(1)
 
     # The first row of a bench that the baseline did not build runs alone, so that it fills the
@@ -719,7 +724,7 @@ def run(args):
         name = bench(row["test"])
         return name in built or name in first_done or name not in first_started
 
-    def started(row):
+    def mark_started(row):
         if expectation(row["status"]) in ("killed", "survived"):
             first_started.add(bench(row["test"]))
         return row
@@ -733,11 +738,11 @@ def run(args):
                 if not queue:
                     return None
                 if heavy(queue[0]) and ready(queue[0]) and heavy_free.acquire(blocking=False):
-                    return started(queue.pop(0))
+                    return mark_started(queue.pop(0))
                 light = next((row for row in queue if not heavy(row) and ready(row)), None)
                 if light:
                     queue.remove(light)
-                    return started(light)
+                    return mark_started(light)
             time.sleep(2)
 
     def worker():
