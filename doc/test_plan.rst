@@ -223,6 +223,9 @@ last ring head write, within 64 x 150 + 4,000 = 13,600 cycles of the doorbell, a
 cycles of one such block decoded alone, measured in the same test. ``test_pack_small_jobs``
 applies the same two rules to 32 jobs (8,800 cycles and 32/3 single-block decodes) and
 ``make test`` runs it. Each run writes its figures to ``small_jobs.txt`` in its test folder.
+The scaled core-time rule is a known issue: the run opens with four single-block packs, one
+per idle core, and a pack also closes while its own core's next pack still loads, which
+weighs more in 32 jobs than in 64.
 
 The core bench drives ``bt_core`` at its ports with blocks, their fill and the pack close,
 and checks every done, every reorder-buffer word at its place (block g of a pack of S
@@ -255,7 +258,8 @@ they start. Between two pulses, from eight cycles after the first, with i iterat
 running and the longest limit less i, times the iteration time (232 or 348), and it must be
 zero three cycles after the core goes idle. Every interval between two pulses of a pack
 must be within the iteration-time target (236 cycles on base graph 2, 379 on base graph 1),
-except the one in which a slot is aborted.
+except the one in which a slot is aborted. ``test_packed_abort_slot`` is a known issue: the
+pass after a slot of that pack stops at its iteration limit takes 246 cycles.
 
 Cover points for the pack size S, the four close reasons and the slot stop reasons at the
 scheduler need signals inside ``bt_disp`` and ``bt_dsched``, which the packing tests do not
