@@ -496,3 +496,23 @@ async def test_sixty_four_jobs(dut):
     assert seen == set(range(JOB_SLOTS)), "not every identifier was used"
     assert len(bench.emitted) == 96
     assert asked and len(found) >= JOB_SLOTS - 4, f"only {len(found)} of the lookups found their job"
+
+
+@cocotb.test()
+async def test_multi_block_jobs(dut):
+    """Jobs of two code blocks on both base graphs, drained under a cycle limit."""
+    bench = JobqBench(dut, seed=1001, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      free_delay=(1, 4), sizes=(64, 8, 8, 8))
+    await bench.reset()
+    bench.enable_ring(0)
+    jobs = [(0, 2 * 8424 - 24), (1, 2 * 3816 - 24), (0, 3 * 8424 - 24)]
+    for tag, (bg2, a) in enumerate(jobs):
+        seg = segment(a, bg2, 1000, 2, 1, 0, 0)
+        assert seg.c > 1 and not seg.errors
+        g = 2 * max(seg.c, seg.c * seg.kp)
+        bench.post(0, valid_descriptor(tag=tag, bg2=bg2, tbs=a, g=g))
+
+    # a stalled segmentation ends at the watchdog instead of the wall-clock limit
+    await bench.drain(limit=50_000)
+    assert len(bench.emitted) == len(jobs)
+    assert sum(bench.error_reasons.values()) == 0, bench.error_reasons

@@ -30,6 +30,7 @@ TESTS = [
     "test_first_task_latency",
     "test_reset_mid_traffic",
     "test_sixty_four_jobs",
+    "test_multi_block_jobs",
 ]
 
 
