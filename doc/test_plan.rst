@@ -516,7 +516,9 @@ workers in 31 minutes and 135 CPU-minutes: 128 killed, 19 proved equivalent, 2 w
 known survivor (M41) and no failure. The longest rows were the proofs of M138 (566 s) and
 M32 (270 s) and the six top-level rows (about three minutes each). The aim of 15 minutes on
 eight cores and 60 CPU-minutes is not met, and the target has not been timed on an idle
-machine.
+machine. After code blocks were packed, only the repointed and the new rows were judged,
+with ``--id`` on three or four workers beside other jobs, and the whole table has not been run or
+timed on the packed RTL.
 
 The row's lint elaborates the mutated module alone, with its default parameters, rather
 than the whole top, whose lint takes about 80 CPU-seconds. The unmutated top is linted
@@ -540,8 +542,8 @@ A row that no test can observe is proved equivalent with
 ``python3 dv/mutants/mutants.py prove --id M..``, which ``make mutants`` runs for every
 row whose status is ``equivalent``. There are three kinds of script.
 
-A row whose extra loop pass only writes past the top of a vector (M16, M29, M43, M67, M143
-and M151) is proved by one sby script, ``dv/mutants/sby/merge.sby``, which its status
+A row whose extra loop pass only writes past the top of a vector (M16, M43, M67, M143 and
+M151) is proved by one sby script, ``dv/mutants/sby/merge.sby``, which its status
 names and which the proof fills in with the row's module. It reads the original and the
 mutated module, keeps the
 unchanged submodules as shared black boxes, turns every undefined value into a free input,
@@ -550,8 +552,8 @@ the vector is dropped at elaboration, so every pair merges cell for cell and no 
 is left for sby to prove. A pair that does not merge becomes an assertion, which abc's PDR
 must prove. For each row a copy whose extra pass writes a real element instead (lane 0,
 as the simulator does, for M16 and M67) or whose loop skips the first element fails the same
-script, which shows that the script can fail. This script replaces the eqy proofs of M29,
-M43 and M151 and the unfinished proofs of M16, M67 and M143. A row's proof is the script
+script, which shows that the script can fail. This script replaces the eqy proofs of M43 and
+M151 and the unfinished proofs of M16, M67 and M143. A row's proof is the script
 its status names, or else ``eqy/<id>.eqy`` or ``sby/<id>.sby``.
 
 M32 and M99 keep scripts in ``dv/mutants/eqy``, which have eqy read the original module as
@@ -563,10 +565,9 @@ strategy fails that pair, and every proof was run again with it.
 Some rows change behaviour only in states that the design never reaches. For these a
 script in ``dv/mutants/sby`` has sby prove the invariant that hides the change on the
 original RTL, from a reset in the first cycle. A copy with each invariant negated fails,
-which shows that the check sees the states it is about. For M91 and M95 the copy bounds the
-looked-up circulant below 2 instead, because a run to the last circulant takes too long.
-Its counterexample is found at the 41st cycle, and sby then stops with an error while
-converting the trace.
+which shows that the check sees the states it is about. For M91 the copy bounds a BG1
+request one word lower, and its counterexample reaches word 315 at the 417th cycle. For
+M188 the copy bounds a ring read one word lower, and fails in the first cycle after reset.
 
 ===== ========================================================== ===========================
 Row   Fault                                                      Why it changes nothing
@@ -577,7 +578,6 @@ M16   the data path's lane-inside loop runs one lane past        sby, merged cel
 M67   the hard-decision loop runs one lane past ``LANES``        sby, merged cell for cell:
                                                                  the out-of-range read feeds
                                                                  only the dropped write
-M29   the hazard loop runs once more, past the reorder slots     sby, merged cell for cell
 M43   the ring loop runs once more, past the rings               sby, merged cell for cell
 M143  the encoder's row loop runs once more, past the rows       sby, merged cell for cell
 M151  the encoder's header loop runs once more, past the job     sby, merged cell for cell
@@ -589,20 +589,20 @@ M99   the register slice pushes without its ready term           eqy: both uses 
 M65   the data path's busy output drops ``count_a_valid_r``      sby: it is only set with
                                                                  ``rf_valid_r``, which stays
                                                                  in the output
-M70   the check unit takes a CRC request without the unpacker's  sby: the unpacker is ready
-      ready                                                      whenever the unit is idle
 M57   the load unit sets its first-column flag in the flush      sby: the assembly register
       state                                                      is zero for every flush
                                                                  column the flag blanks
-M91   a BG1 lane one past the last circulant reads the table     sby: the scheduler's front
-                                                                 never selects a lane at or
-                                                                 past the last circulant
-M95   ROM entries past the last circulant read as all ones       as M91
+M91   the ROM word one past the last BG1 circulant reads the     sby: no core's fill unit
+      table                                                      requests a word at or past
+                                                                 its graph's last circulant
+M181  ROM words past the last circulant of each graph read as    as M91
+      all ones
+M188  a ring's unmapped register words 11 to 15 read as all ones sby: the register decode
+                                                                 reads and writes a ring
+                                                                 only at words 0 to 10
 M45   the soft-bit stream resets ``s1_valid_r`` to 1             sby: after reset
                                                                  ``previous_r`` is loaded
                                                                  before any beat that uses it
-M94   the ROM word loop runs one entry past a word               sby miter: the original and
-                                                                 the mutated ROM agree
 M128  the encoder packer's done flag is set in reset             sby: the segmenter is never in
                                                                  its drain state in the cycle
                                                                  after a reset
@@ -631,26 +631,18 @@ stream has at least one buffer beat, which the segmentation's ``lengths_fit`` as
 is loaded in the first read of every block, which emits no beat, so the mutant's extra loads
 in reset and in the cycle after it are overwritten before they are used.
 
-M94 is proved with a miter. The script elaborates the original and the mutated module,
-flattens both into one miter that asserts equal outputs, lets synthesis merge the logic
-that the two share, makes every undefined constant a free value and starts every register
-at zero in both halves. abc's PDR then proves the assertion for every input sequence. The
-extra loop pass writes past the ROM word and is dropped at elaboration, so the two halves
-merge into one. A copy whose ROM loop stops one entry early fails the same script. M13 and M28
-are waived with the reasons given in their rows.
+M13 and M28 are waived with the reasons given in their rows.
 
 M41, the scheduler writing a job's entry time without its ready term, survives. The
 mutated line differs only when the job queue offers a job to a full scheduler queue, which
-the scheduler's ``enqueue_has_room`` assertion rules out in every simulation. No run has
-shown that state reachable. ``dv/mutants/sby/M41.sby`` states the assertion as an invariant
-of the whole of ``bt_jobq``, with a helper assertion that bounds the jobs held in fetch,
-parse, segmentation and the queues by the identifiers in use, an assumption that the output
-unit returns an identifier only for a job it holds, and the segmentation's data registers
-and the scheduler's choice cut free. k-induction at depth 2 passes its base case, but its
-induction step had not returned after 10 minutes, and abc's PDR reached frame 28 in 15
-minutes without a result. Earlier, eqy's sby strategy proved 1,941 of 8,085 partitions of a
-wrapper before it was stopped after an hour. ``make mutants`` runs the row's test and
-reports it as a known survivor.
+the scheduler's ``enqueue_has_room`` assertion rules out in every simulation.
+``dv/mutants/sby/M41_sched.sby`` proves on the scheduler alone that no job is offered to a
+full queue while fewer than ``JOB_SLOTS`` jobs are held between its input and its
+deliveries, and ``dv/mutants/sby/M41_feed.sby`` proves that bound on the job queue that
+feeds it. With 64 job slots the first script's count of held jobs was widened to 12 bits,
+because the four queue counts could wrap an 8-bit sum in the induction step, and it passes.
+The second script's induction step did not finish within 30 minutes. ``make mutants`` runs
+the row's test and reports it as a known survivor.
 
 The HARQ bench stops a run after 20,000 cycles without a handshake at its ports, far above
 its longest decode of 1,500 cycles. A mutant that hangs the unit then ends at that
@@ -682,25 +674,41 @@ line that read and write entries now share. M158's fault was placed by hand, bec
 script's term-dropping operator does not match an indexed field such as
 ``i_done[core].pass``.
 
+When code blocks were packed, 56 rows were repointed to the lines that their text moved to,
+M13 and M61 into the new ``bt_dsched_slot.sv`` and M91 under a new indentation, which its
+old and new text follow. Twenty rows left the table because their lines were rewritten or removed, and
+the head of the table gives each reason. M169 to M188 (seed 20261225) redraw the shares of
+the units that lost them, six for ``bt_chk``, five for ``bt_disp``, two each for
+``bt_bg_rom`` and ``bt_enc_jobq`` and one each for ``bt_dsched``, ``bt_jobq``, ``bt_dpath``,
+``bt_harq`` and ``bt_csr``. Ten of them are in control logic, and eleven are on lines that
+packing changed. M175 to M179 name every ``disp`` test except ``test_pack_close_on_free``,
+which fails on the packed RTL without any mutant. M185 stalls the segmentation's second
+division, and the job-queue sweep then waits for ring space until the wall-clock limit,
+because its posting loop has no watchdog. It is killed by ``test_multi_block_jobs``, which
+was added for it. That test posts three jobs of two and three code blocks on both base
+graphs, checks them against the model and drains them under a 50,000-cycle watchdog. M181
+changes only ROM words that M91's proof shows are never requested, and M188 only register
+words that the decode never selects.
+
 ================= ==== ====== ========== ====== ========
 Unit              Rows Killed Equivalent Waived Survived
 ================= ==== ====== ========== ====== ========
 ``common``        7    6      1          0      0
 ``bt_dsched``     7    6      0          1      0
 ``bt_dpath``      7    4      3          0      0
-``bt_bg_rom``     6    3      3          0      0
-``bt_chk``        7    6      1          0      0
+``bt_bg_rom``     6    4      2          0      0
+``bt_chk``        7    7      0          0      0
 ``bt_core``       6    6      0          0      0
 ``bt_rrec``       11   11     0          0      0
 ``bt_load``       6    5      1          0      0
 ``bt_ingest``     6    5      1          0      0
-``bt_harq``       10   8      1          1      0
+``bt_harq``       10   9      0          1      0
 ``bt_top``        6    6      0          0      0
 ``bt_disp``       11   11     0          0      0
-``bt_csr``        8    8      0          0      0
+``bt_csr``        8    7      1          0      0
 ``bt_out``        7    7      0          0      0
 ``bt_jobq``       9    6      2          0      1
-decoder           114  98     13         2      1
+decoder           114  100    11         2      1
 ``bt_enc_csr``    6    6      0          0      0
 ``bt_enc_jobq``   6    6      0          0      0
 ``bt_enc_seg``    6    4      2          0      0
@@ -708,7 +716,7 @@ decoder           114  98     13         2      1
 ``bt_enc_rm``     6    5      1          0      0
 ``bt_enc_out``    6    5      1          0      0
 encoder           36   30     6          0      0
-all               150  128    19         2      1
+all               150  130    17         2      1
 ================= ==== ====== ========== ====== ========
 
 The counts are the statuses of the table, which ``make mutants`` checks row by row.

@@ -3,7 +3,7 @@ module m41_sched_bound
 #(
     parameter  int unsigned QUEUES  = NUM_RINGS,
     localparam int unsigned COUNT_W = $clog2(JOB_SLOTS + 1),
-    localparam int unsigned HELD_W  = 8
+    localparam int unsigned HELD_W  = 12
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,

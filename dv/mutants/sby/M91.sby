@@ -5,5 +5,5 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS -f {gold} {macros} {proofs}/bg_padding_bind.sv --top bt_dsched
-prep -top bt_dsched
+read_slang -DSYNTHESIS -f {gold} {macros} {proofs}/rom_request_bind.sv --top bt_dsched_fill
+prep -top bt_dsched_fill
