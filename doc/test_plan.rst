@@ -681,8 +681,9 @@ the head of the table gives each reason. M169 to M188 (seed 20261225) redraw the
 the units that lost them, six for ``bt_chk``, five for ``bt_disp``, two each for
 ``bt_bg_rom`` and ``bt_enc_jobq`` and one each for ``bt_dsched``, ``bt_jobq``, ``bt_dpath``,
 ``bt_harq`` and ``bt_csr``. Ten of them are in control logic, and eleven are on lines that
-packing changed. M175 to M179 name every ``disp`` test except ``test_pack_close_on_free``,
-which fails on the packed RTL without any mutant. M185 stalls the segmentation's second
+packing changed. M175 to M179 were first run against every ``disp`` test except
+``test_pack_close_on_free``, which failed without any mutant until its tasks were spaced for
+64 job identifiers, and name the first test that killed them. M185 stalls the segmentation's second
 division, and the job-queue sweep then waits for ring space until the wall-clock limit,
 because its posting loop has no watchdog. It is killed by ``test_multi_block_jobs``, which
 was added for it. That test posts three jobs of two and three code blocks on both base
