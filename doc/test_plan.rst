@@ -690,6 +690,9 @@ was added for it. That test posts three jobs of two and three code blocks on bot
 graphs, checks them against the model and drains them under a 50,000-cycle watchdog. M181
 changes only ROM words that M91's proof shows are never requested, and M188 only register
 words that the decode never selects.
+M66 left later, because the full-width shifter that it mutates is no longer part of the
+decoder's file list, which uses the segmented shifter, so the row no longer builds. M189
+(seed 20261226) redraws its data row of ``bt_dpath`` in the segmented shifter.
 
 ================= ==== ====== ========== ====== ========
 Unit              Rows Killed Equivalent Waived Survived
