@@ -5,10 +5,10 @@ The block is synthesized unit by unit for the ASAP7 PDK of the reference flow, w
 cells at the slow corner and one clock of 2,500 ps (400 MHz). Every RAM array above 4,096
 bits is built from the platform's ``fakeram`` and ``fakeregfile`` macros, which synthesis
 takes from their Liberty files. Each netlist is timed at the slow and the fast corner. The
-netlist of every unit is proved equal to its RTL by the equivalence checker, and those of
+netlist of every unit is checked against its RTL by the equivalence checker, and those of
 the smaller units are placed and routed with their macros. The whole top is synthesized
-once, with the cores kept as modules, to time the paths between units. The tools that run each step are listed in
-``tools/README.rst``.
+once, with the cores kept as modules, to time the paths between units. The tools that run
+each step are listed in ``tools/README.rst``.
 
 Every figure below comes from the make target named with it, run on the RTL as it stands.
 The targets write their reports under ``build/``.
@@ -118,102 +118,143 @@ netlist are listed only.
 Results
 -------
 
-Measured by ``make synth`` (each unit also by ``make synth-<unit>``). Cells and area
-include the macros. Slacks are in picoseconds and areas in square micrometres.
+The rows of every unit but ``bt_ingest`` and ``bt_rrec`` were measured by
+``make synth-<unit>`` on commit ``42581f9``, one unit at a time. The RTL of ``bt_ingest``
+and ``bt_rrec`` did not change with code-block packing, and their rows are those of
+``make synth`` before it. Cells and area include the macros. Slacks are in picoseconds and
+areas in square micrometres.
 
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
 Unit      Cells   Registers Area    Macros Macro    Estimate Unrepaired WC setup BC setup WC hold BC hold Target
                                            area
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
-bt_csr    8,800   1,659     1,160   0      0        278      243        357      394      33      16      met
-bt_jobq   24,839  6,357     5,457   8      1,835    2        27         84       262      6       -4      met
-bt_disp   1,134   61        108     0      0        0        39         82       256      36      17      met
+bt_csr    9,310   1,790     1,253   0      0        144      32         282      394      32      16      met
+bt_jobq   42,942  10,233    8,006   8      1,835    -35      4          54       243      6       -5      missed
+bt_disp   5,731   932       726     0      0        -39      -136       19       228      32      17      missed
 bt_ingest 15,828  4,340     6,836   16     4,403    220      105        444      1,082    6       12      met
 bt_rrec   66,784  16,814    36,273  96     26,418   140      -14        524      1,110    36      19      met
-bt_harq   53,577  13,175    19,818  44     12,108   7        -15        130      284      -6      -15     met
-bt_out    53,477  13,808    14,618  25     6,650    15       154        183      304      28      -5      met
-bt_load   72,303  18,085    76,873  24     66,045   236      155        361      395      11      15      met
-bt_chk    17,637  4,002     3,968   6      1,376    51       105        193      314      7       -2      met
-bt_dec    511,815 107,085   125,777 212    51,735   26       397        851      1,223    6       -5      met
-bt_core   606,767 128,863   207,080 242    119,157  121      146        442      950      6       -5      met
+bt_harq   115,807 28,590    29,224  44     12,108   9        -114       169      328      -6      -15     met
+bt_out    -       -         -       -      -        -        -          -        -        -       -       failed
+bt_load   89,980  18,488    46,011  96     33,023   34       264        361      395      9       14      met
+bt_chk    79,794  21,304    11,828  0      0        19       -259       52       350      34      15      met
+bt_dec    530,259 111,210   132,278 227    55,588   34       117        581      1,169    22      -5      met
+bt_core   708,155 153,670   191,769 323    88,611   25       59         580      1,075    32      -5      met
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
-
-The rows of ``bt_dec`` and ``bt_core`` were measured again after the decoder's pass results
-were moved to clear at promotion (``make synth-dec``, ``make synth-core``), and their worst
-paths below are those of the run before it.
 
 ``bt_core`` holds one ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` = 384. The
 register counts include the wrappers' own registers, most of them the registered write and
-the forwarding word of each ``bt_ram_1r1w``.
+the forwarding word of each ``bt_ram_1r1w``. The growth of ``bt_jobq``, ``bt_harq`` and
+``bt_chk`` follows from the 64 job slots and the 64 hazard entries, and from the check
+unit's hard-decision banks, which are now eight arrays of 2,112 bits each and so are built
+of flops (section Memories).
 
-Every unit meets its target. Before synthesis built the buffer trees, ``make synth`` gave
-WC setup figures of -1,502 ps for ``bt_out``, -3,298 ps for ``bt_dec`` and -3,672 ps for
-``bt_core``, each set by one unbuffered net. In ``bt_out`` it was the read address of the reorder buffer, an adder output that
-drives the address pins of its 20 macros and the compare of the registered write. In
-``bt_dec`` it was the read enable after ``u_dsched.u_issue.o_read_valid``, which drives
-the 138 macro read enables of the decoder's stores.
+Two units miss their target and one does not synthesize. The RTL was not changed for these
+figures.
+
+- Synthesis of ``bt_out`` stops before timing. The header unit's record FIFO
+  (``hdr.rec_fifo``) is a flop FIFO of ``JOB_SLOTS`` records of 129 bits, which holds
+  8,256 bits with 64 job slots, and synthesis refuses a flop array above 4,096 bits. With 16
+  job slots it held 2,064 bits. No netlist of ``bt_out`` exists for this RTL, so it has no
+  timing, no equivalence proof and no macro count.
+- ``bt_jobq`` misses its estimate by 35 ps on the path from ``i_job_free_id`` to
+  ``o_abort_job``, through 11 cells. The returned identifier masks the 64 live jobs before
+  the abort lookup encodes its match, where there were 16 jobs before.
+- ``bt_disp`` misses its estimate by 39 ps on two paths from the head task to outputs. From
+  the job identifier (``i_task.job.job``) the path selects the job's abort bit among 64 and
+  reaches ``o_task_ready`` through 9 cells. From the HARQ address the path compares the
+  head's region with the write regions of the open pack and reaches
+  ``o_core_blk_valid`` through 11 cells.
+
+Both misses lie on paths from a port straight to an output, which have 20 % of the period
+(section Constraints). By wire loads by fan-out (the unrepaired figure), ``bt_disp``,
+``bt_harq`` and ``bt_chk`` fall below zero, and ``bt_rrec`` did before. The unit target does
+not include that figure (section Timing figures), so ``bt_harq`` and ``bt_chk`` are counted
+as met.
 
 Worst paths
 -----------
 
-The table gives the worst endpoint of the leading blocks by the unrepaired figure, as listed
-in ``build/syn/<unit>/paths.rpt`` by ``make synth``. Depth counts the cells after the
-launching register or port.
+The first table gives the worst endpoint of the leading blocks by the unrepaired figure, as
+listed in ``build/syn/<unit>/paths.rpt`` by ``make synth-<unit>``. Depth counts the cells
+after the launching register or port. The row of ``bt_rrec`` is that of the run before
+code-block packing.
 
-========= ============================================= ============================================= ===== =====
-Unit      Start                                         End                                           Depth Slack
-========= ============================================= ============================================= ===== =====
-bt_harq   ``i_blk``                                     ``alloc_end_r``                               30    -15
-bt_rrec   ``u_place.active_r``                          ``u_place.cursor_r``                          26    -14
-bt_jobq   ``i_job_free_id``                             ``o_abort_valid``                             9     27
-bt_harq   ``i_blk``                                     ``o_blk_ready``                               6     63
-bt_jobq   ``u_sched.now_r``                             ``u_sched.wait_r``                            34    106
-bt_out    ``i_rob_valid``                               ``o_rob_ready``                               4     154
-bt_core   ``i_wbrd_start_buffer``                       ``u_load.u_readout.gap_r``                    21    178
-bt_dec    ``u_dsched.u_front.read_ptr_r``               ``u_dsched.u_issue.pool_meta_r``              14    403
-========= ============================================= ============================================= ===== =====
+========= ==================================================== ========================================== ===== =====
+Unit      Start                                                End                                        Depth Slack
+========= ==================================================== ========================================== ===== =====
+bt_chk    ``i_crc_req_valid``                                  ``u_unpack.gap_r``                         29    -259
+bt_disp   ``i_task`` (HARQ address)                            ``regions.end_r``                          33    -136
+bt_harq   ``hazards.read_active_r``                            ``hazards.wait_r``                         40    -114
+bt_harq   ``i_blk``                                            ``alloc_end_r``                            30    -73
+bt_disp   ``i_task`` (HARQ address)                            ``o_out_blk_valid``                        11    -16
+bt_rrec   ``u_place.active_r``                                 ``u_place.cursor_r``                       26    -14
+bt_jobq   ``i_job_free_id``                                    ``o_abort_valid``                          10    4
+bt_jobq   ``u_sched.now_r``                                    ``u_sched.wait_r``                         34    10
+bt_csr    ``i_apb_pstrb``                                      ``g_ring[0].ring_regs.tail_r``             19    32
+bt_core   ``u_dec.u_dsched.u_issue.pass_r``                    ``u_dec.u_dsched.u_issue.pool_meta_r``     19    59
+bt_dec    ``u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``     ``u_dsched.u_ctrl.remaining_max_r``        43    117
+bt_load   ``i_blk_valid``                                      ``zc_mask_r``                              8     264
+========= ==================================================== ========================================== ===== =====
 
-The two paths below zero are logic of 26 to 30 cells that the estimate meets (``bt_harq``
-by 7 ps, ``bt_rrec`` by 140 ps). In ``bt_harq`` the end of the hazard range is summed from
-the block's fields before ``alloc_end_r``, and in ``bt_rrec_place`` the active flag chooses
-between the advanced start cursor and the advanced running cursor before ``cursor_r``. The paths from ports to outputs have 20 % of the period.
-In the decoder the worst path is now the scheduler's pool bookkeeping, and the lane logic
-follows at 499 ps.
+The second table gives the paths that miss the estimate, from
+``build/syn/<unit>/estimate.rpt``. Cells count the logic after the port's driver.
+
+========= ============================== ====================== ===== =====
+Unit      Start                          End                    Cells Slack
+========= ============================== ====================== ===== =====
+bt_disp   ``i_task`` (job identifier)    ``o_task_ready``       9     -39
+bt_disp   ``i_task`` (HARQ address)      ``o_core_blk_valid``   11    -39
+bt_jobq   ``i_job_free_id``              ``o_abort_job``        11    -35
+========= ============================== ====================== ===== =====
+
+The estimates of ``bt_chk`` and ``bt_harq`` (19 ps and 9 ps) meet every path of the first
+table, and that of ``bt_disp`` gives ``regions.end_r`` 29 ps. In ``bt_chk`` the crc request selects its lane slot's code record, and the
+column unpacker subtracts the lifting size from the slot's length before ``gap_r``. In
+``bt_harq`` the two lowest free entries of the 64 hazard entries are found by borrow
+chains, encoded, decoded again and used to load the rows of the wait matrix. The second
+path of ``bt_harq`` is the sum of the hazard range's end before ``alloc_end_r``, which
+missed by 15 ps before. In ``bt_disp`` the end of the head's HARQ region is summed over 35
+bits from the port before ``regions.end_r`` and ``regions.head_end_r``. In the decoder the
+worst path is now the packing control's maximum of the slots' remaining iterations.
 
 Memories
 --------
 
-Every RAM instance holds more than 4,096 bits, so each is built from macros. A one-port
-wrapper takes ``fakeram`` macros and a 1R1W wrapper ``fakeregfile`` macros, of the shape
-that needs the fewest macros (RAM wrappers chapter, section Tiling). Fill is the share of
-the macro bits that the array uses. ``make synth`` lists each instance in ``build/syn/<unit>/rams.txt`` and fails
-if the macros in the netlist differ from this rule.
+Every RAM instance above 4,096 bits is built from macros. A one-port wrapper takes
+``fakeram`` macros and a 1R1W wrapper ``fakeregfile`` macros, of the shape that needs the
+fewest macros (RAM wrappers chapter, section Tiling). Fill is the share of the macro bits
+that the array uses. ``make synth`` lists each instance in ``build/syn/<unit>/rams.txt`` and
+fails if the macros in the netlist differ from this rule. The rows of ``bt_out`` are those
+of its last netlist, before code-block packing, because its synthesis now stops (section
+Results).
 
-========= ============================================ ===== ===== ===== ======= ================================ ====
-Unit      Instance                                     Ports Depth Width Bits    Macros                           Fill
-========= ============================================ ===== ===== ===== ======= ================================ ====
-bt_dec    ``u_dpath.u_app_ram``                        1R1W  68    3,072 208,896 48 x ``fakeregfile_128x64``      53 %
-bt_dec    ``u_dpath.u_row_ram``                        1R1W  46    5,760 264,960 90 x ``fakeregfile_64x64``       72 %
-bt_dec    ``u_dpath.u_sign_ram``                       1R1W  316   384   121,344 18 x ``fakeregfile_128x64``      82 %
-bt_dec    ``u_dpath.u_pool_ram``                       1R1W  38    3,456 131,328 54 x ``fakeregfile_64x64``       59 %
-bt_dec    ``u_dsched.u_shift_table``                   1R1W  80    72    5,760   2 x ``fakeregfile_128x64``       35 %
-bt_load   ``g_buffer[0..1].u_ram``                     1RW   66    3,072 202,752 12 x ``fakeram7_256x256`` each   26 %
-bt_chk    ``u_banks``                                  1R1W  44    384   16,896  6 x ``fakeregfile_64x64``        69 %
-bt_rrec   ``g_bank[0..1].u_bank.g_buffer[0..1].u_ram`` 1R1W  396   384   152,064 24 x ``fakeregfile_128x64`` each 77 %
-bt_ingest ``u_stream.u_buffer``                        1R1W  512   256   131,072 16 x ``fakeregfile_128x64``      100 %
-bt_harq   ``slots.slot_ram``                           1R1W  256   183   46,848  6 x ``fakeregfile_128x64``       95 %
-bt_harq   ``slots.view_ram``                           1R1W  256   31    7,936   2 x ``fakeregfile_128x64``       48 %
-bt_harq   ``reads.land_ram``                           1R1W  512   513   262,656 36 x ``fakeregfile_128x64``      89 %
-bt_out    ``rob.ram``                                  1R1W  528   256   135,168 20 x ``fakeregfile_128x64``      82 %
-bt_out    ``burst_former.wdata_fifo.u_ram``            1R1W  64    289   18,496  5 x ``fakeregfile_64x64``        90 %
-bt_jobq   ``u_sched.u_jobs``                           1R1W  16    464   7,424   8 x ``fakeregfile_64x64``        23 %
-========= ============================================ ===== ===== ===== ======= ================================ ====
+========= ================================================= ===== ===== ===== ======= ================================ ====
+Unit      Instance                                          Ports Depth Width Bits    Macros                           Fill
+========= ================================================= ===== ===== ===== ======= ================================ ====
+bt_dec    ``u_dpath.g_app_bank[0..7].u_app_ram``            1R1W  68    384   26,112  6 x ``fakeregfile_128x64`` each  53 %
+bt_dec    ``u_dpath.g_message_bank[0..7].u_row_ram``        1R1W  46    720   33,120  12 x ``fakeregfile_64x64`` each  67 %
+bt_dec    ``u_dpath.g_message_bank[0..7].u_sign_ram``       1R1W  316   48    15,168  3 x ``fakeregfile_128x64`` each  62 %
+bt_dec    ``u_dpath.u_pool_ram``                            1R1W  38    3,456 131,328 54 x ``fakeregfile_64x64``       59 %
+bt_dec    ``u_dsched.u_shift_table``                        1R1W  632   48    30,336  5 x ``fakeregfile_128x64``       74 %
+bt_load   ``g_buffer[0..1].g_bank[0..47].u_ram``            1RW   66    64    4,224   1 x ``fakeram7_128x64`` each     52 %
+bt_chk    ``u_banks.g_group[0..7].u_ram``                   1R1W  44    48    2,112   flops                            -
+bt_rrec   ``g_bank[0..1].u_bank.g_buffer[0..1].u_ram``      1R1W  396   384   152,064 24 x ``fakeregfile_128x64`` each 77 %
+bt_ingest ``u_stream.u_buffer``                             1R1W  512   256   131,072 16 x ``fakeregfile_128x64``      100 %
+bt_harq   ``slots.slot_ram``                                1R1W  256   185   47,360  6 x ``fakeregfile_128x64``       96 %
+bt_harq   ``slots.view_ram``                                1R1W  256   33    8,448   2 x ``fakeregfile_128x64``       52 %
+bt_harq   ``reads.land_ram``                                1R1W  512   513   262,656 36 x ``fakeregfile_128x64``      89 %
+bt_out    ``rob.ram``                                       1R1W  528   256   135,168 20 x ``fakeregfile_128x64``      82 %
+bt_out    ``burst_former.wdata_fifo.u_ram``                 1R1W  64    289   18,496  5 x ``fakeregfile_64x64``        90 %
+bt_jobq   ``u_sched.u_jobs``                                1R1W  64    466   29,824  8 x ``fakeregfile_64x64``        91 %
+========= ================================================= ===== ===== ===== ======= ================================ ====
 
-A core holds 242 macros (119,157 µm²), so the four cores hold 968. The front end and the
-output hold 189 more (``bt_jobq`` 8, ``bt_ingest`` 16, ``bt_rrec`` 96, ``bt_harq`` 44,
-``bt_out`` 25), 1,157 in all. The two read-out buffers of ``bt_load`` use a quarter of
-their macros' words, yet they hold 55 % of a core's macro area, because the one-port shape
-with the fewest macros for 3,072 bits is 256 words deep.
+A core holds 323 macros (88,611 µm²), so the four cores hold 1,292. ``bt_jobq``,
+``bt_ingest``, ``bt_rrec`` and ``bt_harq`` hold 164 more (8, 16, 96 and 44), 1,456 in all
+without ``bt_out``, which held 25 in its last netlist. Each read-out buffer of ``bt_load``
+is now 48 banks of 64 bits, and each bank of 66 words takes one ``fakeram7_128x64``. The
+96 macros take 33,023 µm², half the area of the 24 ``fakeram7_256x256`` of the unbanked
+buffers (66,045 µm²). The hard-decision banks of ``bt_chk`` are built of flops, where one
+array of 16,896 bits took 6 ``fakeregfile_64x64`` before.
 
 Whole top
 ---------
@@ -324,13 +365,17 @@ checked. Only a proof counts as a pass, and a run that ends without a verdict wi
 budget (``EQUIV_WALL``, 3,600 s unless a row says otherwise) is listed as undecided.
 
 An unknown value in the RTL normally has to be matched by the netlist whatever it holds. The
-RTL of ``bt_harq`` and ``bt_rrec`` indexes an array with an index wider than the array in
-one place each (the slot bitmap in ``rtl/harq/bt_harq_slot.sv``, line 114, and the written
-flags in ``rtl/rrec/bt_rrec_bank.sv``, line 148). Assertions keep the index in range wherever
-the value read is used, but the checker does not take them. An index past the end gives an
-unknown in simulation and any value in the netlist, so for these two units an unknown of the RTL may stand for whatever value the
-netlist gives (``EQUIV_X_UNITS``). Under the normal rule ``bt_harq`` was left with one open
-point, the combine bit of the slot result register, which is loaded from that read.
+RTL of four units reads past the end of an array in some cases: the slot bitmap in
+``rtl/harq/bt_harq_slot.sv`` (line 114), the written flags in ``rtl/rrec/bt_rrec_bank.sv``
+(line 148), the flop banks of 44 words in ``bt_chk_bank``, whose read address has 6 bits,
+and the rotation of a column's lane groups in ``rtl/core/bt_load.sv`` (lines 186 and 196),
+whose group index is formed at 32 bits, so that a rotation that wraps reads past the end of
+the column. An index past the end gives an unknown in simulation and any value in the
+netlist, so for these units, and for ``bt_core``, which holds ``bt_chk`` and ``bt_load``, an
+unknown of the RTL may stand for whatever value the netlist gives (``EQUIV_X_UNITS``). Under
+the normal rule ``bt_harq`` was left with one open point, the combine bit of the slot result
+register, which is loaded from that read, and ``bt_chk`` and ``bt_load`` ended without an
+answer.
 
 ``bt_harq`` and ``bt_rrec`` gave no answer from power-up, because their netlists may start
 in states that the RTL lacks (a register without a reset that synthesis took for a constant,
@@ -343,17 +388,19 @@ for ``bt_harq`` either.
 ========= ======= ======================== ======== ===============
 Unit      Cells   Netlist                  Time     Result
 ========= ======= ======================== ======== ===============
-bt_disp   1,134   synthesized              5 s      equivalent
-bt_csr    8,800   synthesized              26 s     equivalent
-bt_chk    17,637  synthesized              156 s    equivalent
-bt_jobq   24,839  synthesized              59 s     equivalent
+bt_disp   5,731   synthesized              4 s      equivalent
+bt_csr    9,310   synthesized              6 s      equivalent
+bt_chk    79,794  synthesized              1,010 s  no answer
+bt_chk    79,794  x as any                 42 s     equivalent
+bt_jobq   42,942  synthesized              25 s     equivalent
 bt_ingest 15,828  synthesized              30 s     equivalent
 bt_harq   55,446  synthesized, no reset    1,813 s  no answer
 bt_harq   55,446  synthesized, from reset  2,400 s  no answer
 bt_harq   53,577  from reset, unset free   2,700 s  no answer
-bt_harq   53,577  from reset, x as any     41 s     equivalent
-bt_out    53,477  synthesized              109 s    equivalent
-bt_load   72,303  synthesized              130 s    equivalent
+bt_harq   115,807 from reset, x as any     56 s     equivalent
+bt_out    -       synthesis stopped        -        not run
+bt_load   89,980  synthesized              1,139 s  no answer
+bt_load   89,980  x as any                 67 s     equivalent
 bt_rrec   65,526  synthesized, no reset    2,419 s  no answer
 bt_rrec   65,526  synthesized, from reset  1,800 s  no answer
 bt_rrec   66,784  synthesized, from reset  2,400 s  no answer
@@ -371,25 +418,27 @@ bt_harq   79,372  routed, not clean, reset 46 s     equivalent
 bt_load   107,852 routed, not clean        63 s     equivalent
 ========= ======= ======================== ======== ===============
 
-Rows whose cell count is that of the results table were measured by ``make equiv`` (each
-unit also by ``make equiv-run EQUIV_UNIT=<unit>``) on the netlists of ``make synth`` as it
-stands. The other rows of synthesized netlists are of earlier netlists. The routed rows were
-measured by ``make equiv-routed`` on the layouts of the layout table, one unit at a time
-(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. Those marked not
-clean are the layouts that miss, and ``bt_harq`` and ``bt_rrec`` are proved from reset with
-an unknown of the RTL as any value, as their synthesized netlists are. Their times run from
-the job file to the verdict. The rows marked ``x as any`` and those of
-``bt_dec`` and ``bt_core`` were measured by ``make equiv-run EQUIV_UNIT=<unit>`` alone, and
-their times are the checker's own (with the synthesis of the guide, 80 s for ``bt_harq`` and
-103 s for ``bt_rrec``).
+The rows of the changed units whose cell count is that of the results table were measured on
+commit ``42581f9`` by ``make equiv EQUIV_UNITS=<unit>``, one unit at a time, and their times
+are the checker's own wall time. Each of these netlists is byte for byte that of ``make
+synth-<unit>``. The rows of ``bt_chk`` and ``bt_load`` marked ``x as any`` were measured by
+``make equiv-run EQUIV_UNIT=<unit> EQUIV_SYNTH=0`` with the unit added to ``EQUIV_X_UNITS``
+on the command line, on the guide of the run before them, and ``make equiv`` now runs them
+in this way. ``bt_out`` has no netlist of the current RTL (section Results).
 
-``bt_dec`` and ``bt_core`` are proved from power-up under the normal rule, although their
-findings also name unknowns. The checker took 1,556 s and a peak of 3,829 MB for ``bt_dec``,
-and 1,450 s and 3,659 MB for ``bt_core``, with two threads. The guide of ``bt_core`` was synthesized by
-``make synth-run`` with the settings of ``make equiv-run`` and then taken by ``make equiv-run
-EQUIV_UNIT=core EQUIV_SYNTH=0``. Both netlists are byte for byte those of ``make synth-dec``
-and ``make synth-core``, so all eleven unit netlists of ``make synth`` are proved,
-``bt_harq`` and ``bt_rrec`` under the conditions above.
+The rows of ``bt_ingest`` and ``bt_rrec`` whose cell count is that of the results table are
+of ``make equiv`` before code-block packing, on the RTL that they still have. The other rows
+of synthesized netlists are of earlier netlists. The routed rows were measured by ``make
+equiv-routed`` on the layouts of the layout table, one unit at a time
+(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. These layouts are
+of the netlists before code-block packing. Those marked not clean are the layouts that miss,
+and ``bt_harq`` and ``bt_rrec`` are proved from reset with an unknown of the RTL as any
+value. The times of the routed rows run from the job file to the verdict.
+
+The rows of ``bt_dec`` and ``bt_core`` are those of the netlists before code-block packing,
+proved from power-up under the normal rule by ``make equiv-run EQUIV_UNIT=<unit>``. The
+checker took 1,556 s and a peak of 3,829 MB for ``bt_dec``, and 1,450 s and 3,659 MB for
+``bt_core``, with two threads. The netlists of the current RTL have not yet been checked.
 
 Gate-level runs
 ---------------
@@ -833,9 +882,12 @@ Not run
   built the buffer trees and before ``bt_out`` registered its write response. They have not
   been repeated.
 - The whole top was not laid out, because no core layout finished.
-- ``bt_dec`` and ``bt_core`` have no equivalence run, for lack of time. A decoder has
-  512,631 cells, and the units of 50,000 to 70,000 cells took 2 to 30 minutes each, so the
-  decoder may have to be proved in parts, each kept module of a hierarchical netlist alone.
+- ``bt_out`` has no netlist of the current RTL, so it has no timing, equivalence proof,
+  layout or gate-level run of it (section Results).
+- The layouts, the gate-level runs and ``make synth-top`` are of the netlists before
+  code-block packing and were not repeated on commit ``42581f9``.
+- The equivalence of the ``bt_dec`` and ``bt_core`` netlists of the current RTL has not yet
+  been checked.
 - ``test_smoke`` has not run with its own checks on the netlist of the whole top or of a
   core. Only ``bt_chk`` ran as gates inside the RTL top, and the core's netlist was replayed
   (section Gate-level runs). A Verilator build of the top with the core's netlist (606,767

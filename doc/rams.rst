@@ -57,16 +57,16 @@ as a used one.
 ====================== ===== ===== ==== ======= =============
 Macro                  Ports Words Bits     µm² Used
 ====================== ===== ===== ==== ======= =============
-``fakeregfile_128x64`` 1R1W    128   64   275.2 448 instances
-``fakeregfile_64x64``  1R1W     64   64   229.3 613 instances
+``fakeregfile_128x64`` 1R1W    128   64   275.2 464 instances
+``fakeregfile_64x64``  1R1W     64   64   229.3 608 instances
 ``fakeregfile_32x46``  1R1W     32   46    82.4
 ``fakeram7_2048x39``   1RW   2,048   39 3,353.9
-``fakeram7_256x256``   1RW     256  256 2,751.9 96 instances
+``fakeram7_256x256``   1RW     256  256 2,751.9
 ``fakeram7_64x256``    1RW      64  256 1,517.4
 ``fakeram_256x128``    1RW     256  128 1,375.9
 ``fakeram_256x64``     1RW     256   64   688.0
 ``fakeram7_256x34``    1RW     256   34   365.5
-``fakeram7_128x64``    1RW     128   64   344.0
+``fakeram7_128x64``    1RW     128   64   344.0 384 instances
 ``fakeram7_256x32``    1RW     256   32   344.0
 ``fakeram_512x8``      1RW     512    8   172.0
 ``fakeram7_64x28``     1RW      64   28    75.2
@@ -78,8 +78,9 @@ Macro                  Ports Words Bits     µm² Used
 ====================== ===== ===== ==== ======= =============
 
 Both wrappers may pick any shape of their kind, so every shape has a model, although the
-design uses three. ``bt_ram_1r1w`` runs both clocks of a ``fakeregfile`` from ``i_clk`` and
-ties ``wmask_in`` high.
+design uses three. Used counts the instances of the block without ``bt_out`` (section
+Tiling). ``bt_ram_1r1w`` runs both clocks of a ``fakeregfile`` from ``i_clk`` and ties
+``wmask_in`` high.
 
 Tiling
 ------
@@ -107,21 +108,24 @@ Instance                                             Ports Depth Width Macros   
 ``bt_dec u_dpath.g_message_bank[0..7].u_row_ram``    1R1W     46   720 1 x 12 ``fakeregfile_64x64`` each 67%
 ``bt_dec u_dpath.g_message_bank[0..7].u_sign_ram``   1R1W    316    48 3 x 1 ``fakeregfile_128x64`` each 62%
 ``bt_dec u_dpath.u_pool_ram``                        1R1W     38 3,456 1 x 54 ``fakeregfile_64x64``       59%
-``bt_dec u_dsched.u_shift_table``                    1R1W     80    72 1 x 2 ``fakeregfile_128x64``       35%
-``bt_load g_buffer[0..1].u_ram``                     1RW      66 3,072 1 x 12 ``fakeram7_256x256`` each   26%
-``bt_chk u_banks``                                   1R1W     44   384 1 x 6 ``fakeregfile_64x64``        69%
+``bt_dec u_dsched.u_shift_table``                    1R1W    632    48 5 x 1 ``fakeregfile_128x64``       74%
+``bt_load g_buffer[0..1].g_bank[0..47].u_ram``       1RW      66    64 1 x 1 ``fakeram7_128x64`` each     52%
 ``bt_rrec g_bank[0..1].u_bank.g_buffer[0..1].u_ram`` 1R1W    396   384 4 x 6 ``fakeregfile_128x64`` each  77%
 ``bt_ingest u_stream.u_buffer``                      1R1W    512   256 4 x 4 ``fakeregfile_128x64``      100%
-``bt_harq slots.slot_ram``                           1R1W    256   183 2 x 3 ``fakeregfile_128x64``       95%
-``bt_harq slots.view_ram``                           1R1W    256    31 2 x 1 ``fakeregfile_128x64``       48%
+``bt_harq slots.slot_ram``                           1R1W    256   185 2 x 3 ``fakeregfile_128x64``       96%
+``bt_harq slots.view_ram``                           1R1W    256    33 2 x 1 ``fakeregfile_128x64``       52%
 ``bt_harq reads.land_ram``                           1R1W    512   513 4 x 9 ``fakeregfile_128x64``       89%
 ``bt_out rob.ram``                                   1R1W    528   256 5 x 4 ``fakeregfile_128x64``       82%
 ``bt_out burst_former.wdata_fifo.u_ram``             1R1W     64   289 1 x 5 ``fakeregfile_64x64``        90%
-``bt_jobq u_sched.u_jobs``                           1R1W     16   464 1 x 8 ``fakeregfile_64x64``        23%
+``bt_jobq u_sched.u_jobs``                           1R1W     64   466 1 x 8 ``fakeregfile_64x64``        91%
 ==================================================== ===== ===== ===== ================================= ====
 
-The rows are given first. A core holds 254 macros (230 ``fakeregfile`` and 24 ``fakeram``),
-the four cores 1,016, and the block 1,205, of about 540,000 µm² in all.
+The rows are given first. The figures are those of ``make synth-<unit>``, except for
+``bt_out``, whose synthesis stops on the current RTL (Implementation chapter, section
+Results), so its rows are those of its last netlist and it is left out of the counts. A core
+holds 323 macros (227 ``fakeregfile`` and 96 ``fakeram``), the four cores 1,292, and the
+block without ``bt_out`` 1,456, of about 399,000 µm² in all. The eight hard-decision banks
+of ``bt_chk`` hold 2,112 bits each and are built of flops.
 
 Fill
 ----
@@ -133,7 +137,8 @@ BG1 iteration. A macro gives 64 bits a cycle, so these arrays need at least 90, 
 macros whatever their depth. Folding two words into one macro word would halve the macros but take
 two cycles for each read, and the ``fakeregfile`` shapes are no shallower than 64 words (the
 32-word shape is 46 bits wide, which takes more macros). ``u_jobs`` and ``u_shift_table``
-are bound by their width in the same way. The arrays were therefore left as they are.
+were once bound by their width in the same way, but with 64 job slots and the longer shift
+table they fill 91% and 74% of their macros. The arrays were therefore left as they are.
 
 The APP, row-message and sign RAMs of the datapath are split into eight banks of 48 lanes,
 because a slot of a pack that does not update must leave its lanes unwritten and the
@@ -141,11 +146,10 @@ wrappers write whole words. A row-message bank of 720 bits takes 12 macros and a
 of 48 bits a macro column of its own, so the banks cost 6 macros more in each of the two
 arrays (96 instead of 90, and 24 instead of 18). The APP banks take 48 macros as before.
 
-``bt_load`` is the exception. Its buffers read 3,072 bits a cycle, which 12
-``fakeram7_256x256`` give at a fill of 26%, and 48 ``fakeram7_128x64`` at 52% with the same
-cycles. The rule of fewest macros picks the first, which takes 264,000 µm² in the four cores,
-half of the block's macro area. The second would save 132,000 µm² for 288 more macros to
-place. The rule was kept, because the count of macros bears on layout.
+``bt_load`` reads 3,072 bits a cycle from each buffer. An unbanked buffer took 12
+``fakeram7_256x256`` at a fill of 26%. Each buffer is now split into 48 banks of 64 bits, and
+a bank of 66 words takes one ``fakeram7_128x64`` at 52%. The 96 macros of a core take
+33,023 µm², half the area of the 24 larger macros, for four times as many macros to place.
 
 Read and write of one word
 --------------------------
