@@ -82,7 +82,7 @@ module bt_out_hdr
   assign resp_header = i_resp_valid && i_resp_tag.kind == WR_HEADER;
 
   // jobs waiting for their data responses, in drain order
-  bt_fifo #(
+  bt_fifo_ram #(
       .WIDTH($bits(job_rec_t)),
       .DEPTH(JOB_SLOTS)
   ) rec_fifo (
