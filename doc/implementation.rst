@@ -134,7 +134,7 @@ bt_disp   5,731   932       726     0      0        -39      -136       19      
 bt_ingest 15,828  4,340     6,836   16     4,403    220      105        444      1,082    6       12      met
 bt_rrec   66,784  16,814    36,273  96     26,418   140      -14        524      1,110    36      19      met
 bt_harq   115,807 28,590    29,224  44     12,108   9        -114       169      328      -6      -15     met
-bt_out    -       -         -       -      -        -        -          -        -        -       -       failed
+bt_out    55,906  14,454    16,854  32     8,439    3        97         178      302      28      -5      met
 bt_load   89,980  18,488    46,011  96     33,023   34       264        361      395      9       14      met
 bt_chk    79,794  21,304    11,828  0      0        19       -259       52       350      34      15      met
 bt_dec    530,259 111,210   132,278 227    55,588   34       117        581      1,169    22      -5      met
@@ -148,14 +148,11 @@ the forwarding word of each ``bt_ram_1r1w``. The growth of ``bt_jobq``, ``bt_har
 unit's hard-decision banks, which are now eight arrays of 2,112 bits each and so are built
 of flops (section Memories).
 
-Two units miss their target and one does not synthesize. The RTL was not changed for these
-figures.
+Two units miss their target. The RTL was not changed for these figures, except that the
+``bt_out`` row was measured on commit ``dd2c73a``, whose header unit keeps its job records
+in a RAM-backed queue. With 64 job slots the records hold 8,256 bits, and synthesis refuses
+a flop array above 4,096 bits, so the flop queue of the commit above did not synthesize.
 
-- Synthesis of ``bt_out`` stops before timing. The header unit's record FIFO
-  (``hdr.rec_fifo``) is a flop FIFO of ``JOB_SLOTS`` records of 129 bits, which holds
-  8,256 bits with 64 job slots, and synthesis refuses a flop array above 4,096 bits. With 16
-  job slots it held 2,064 bits. No netlist of ``bt_out`` exists for this RTL, so it has no
-  timing, no equivalence proof and no macro count.
 - ``bt_jobq`` misses its estimate by 35 ps on the path from ``i_job_free_id`` to
   ``o_abort_job``, through 11 cells. The returned identifier masks the 64 live jobs before
   the abort lookup encodes its match, where there were 16 jobs before.
@@ -225,8 +222,7 @@ Every RAM instance above 4,096 bits is built from macros. A one-port wrapper tak
 fewest macros (RAM wrappers chapter, section Tiling). Fill is the share of the macro bits
 that the array uses. ``make synth`` lists each instance in ``build/syn/<unit>/rams.txt`` and
 fails if the macros in the netlist differ from this rule. The rows of ``bt_out`` are those
-of its last netlist, before code-block packing, because its synthesis now stops (section
-Results).
+of commit ``dd2c73a`` (section Results).
 
 ========= ================================================= ===== ===== ===== ======= ================================ ====
 Unit      Instance                                          Ports Depth Width Bits    Macros                           Fill

@@ -57,8 +57,8 @@ as a used one.
 ====================== ===== ===== ==== ======= =============
 Macro                  Ports Words Bits     µm² Used
 ====================== ===== ===== ==== ======= =============
-``fakeregfile_128x64`` 1R1W    128   64   275.2 464 instances
-``fakeregfile_64x64``  1R1W     64   64   229.3 608 instances
+``fakeregfile_128x64`` 1R1W    128   64   275.2 488 instances
+``fakeregfile_64x64``  1R1W     64   64   229.3 616 instances
 ``fakeregfile_32x46``  1R1W     32   46    82.4
 ``fakeram7_2048x39``   1RW   2,048   39 3,353.9
 ``fakeram7_256x256``   1RW     256  256 2,751.9
@@ -78,8 +78,7 @@ Macro                  Ports Words Bits     µm² Used
 ====================== ===== ===== ==== ======= =============
 
 Both wrappers may pick any shape of their kind, so every shape has a model, although the
-design uses three. Used counts the instances of the block without ``bt_out`` (section
-Tiling). ``bt_ram_1r1w`` runs both clocks of a ``fakeregfile`` from ``i_clk`` and ties
+design uses three. Used counts the instances of the block (section Tiling). ``bt_ram_1r1w`` runs both clocks of a ``fakeregfile`` from ``i_clk`` and ties
 ``wmask_in`` high.
 
 Tiling
@@ -115,16 +114,16 @@ Instance                                             Ports Depth Width Macros   
 ``bt_harq slots.slot_ram``                           1R1W    256   185 2 x 3 ``fakeregfile_128x64``       96%
 ``bt_harq slots.view_ram``                           1R1W    256    33 2 x 1 ``fakeregfile_128x64``       52%
 ``bt_harq reads.land_ram``                           1R1W    512   513 4 x 9 ``fakeregfile_128x64``       89%
-``bt_out rob.ram``                                   1R1W    528   256 5 x 4 ``fakeregfile_128x64``       82%
+``bt_out rob.ram``                                   1R1W    640   256 5 x 4 ``fakeregfile_128x64``      100%
+``bt_out g_ram_queue.blk_fifo.u_ram``                1R1W    128   196 1 x 4 ``fakeregfile_128x64``       77%
 ``bt_out burst_former.wdata_fifo.u_ram``             1R1W     64   289 1 x 5 ``fakeregfile_64x64``        90%
+``bt_out hdr.rec_fifo.u_ram``                        1R1W     64   129 1 x 3 ``fakeregfile_64x64``        67%
 ``bt_jobq u_sched.u_jobs``                           1R1W     64   466 1 x 8 ``fakeregfile_64x64``        91%
 ==================================================== ===== ===== ===== ================================= ====
 
-The rows are given first. The figures are those of ``make synth-<unit>``, except for
-``bt_out``, whose synthesis stops on the current RTL (Implementation chapter, section
-Results), so its rows are those of its last netlist and it is left out of the counts. A core
-holds 323 macros (227 ``fakeregfile`` and 96 ``fakeram``), the four cores 1,292, and the
-block without ``bt_out`` 1,456, of about 399,000 µm² in all. The eight hard-decision banks
+The rows are given first. The figures are those of ``make synth-<unit>``. A core holds 323
+macros (227 ``fakeregfile`` and 96 ``fakeram``), the four cores 1,292, and the block 1,488,
+of about 407,000 µm² in all. The eight hard-decision banks
 of ``bt_chk`` hold 2,112 bits each and are built of flops.
 
 Fill
