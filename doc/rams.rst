@@ -78,8 +78,9 @@ Macro                  Ports Words Bits     µm² Used
 ====================== ===== ===== ==== ======= =============
 
 Both wrappers may pick any shape of their kind, so every shape has a model, although the
-design uses three. Used counts the instances of the block (section Tiling). ``bt_ram_1r1w`` runs both clocks of a ``fakeregfile`` from ``i_clk`` and ties
-``wmask_in`` high.
+design uses three. Used counts the instances of the block (section Tiling).
+``bt_ram_1r1w`` runs both clocks of a ``fakeregfile`` from ``i_clk`` and ties ``wmask_in``
+high.
 
 Tiling
 ------
