@@ -261,10 +261,10 @@ must be within the iteration-time target (236 cycles on base graph 2, 379 on bas
 except the one in which a slot is aborted. ``test_packed_abort_slot`` is a known issue: the
 pass after a slot of that pack stops at its iteration limit takes 246 cycles.
 
-Cover points for the pack size S, the four close reasons and the slot stop reasons at the
-scheduler need signals inside ``bt_disp`` and ``bt_dsched``, which the packing tests do not
-reach from the ports. ``cg_pack_slot`` covers the lane slot of every done against its stop,
-which shows packs of two, four and eight only through the lane slots they use. The gap
+The pack size S and the close reasons are covered inside ``bt_disp`` by ``cg_pack_open``
+and ``cg_pack_close`` (section Cover points), which every build of the unit collects, the
+top level and the dispatch bench alike. ``cg_pack_slot`` covers the lane slot of every done
+against its stop. The gap
 between a pack's input-buffer load and its first read, which the shift-table fill may
 lengthen, is not measured by any test.
 
@@ -411,9 +411,10 @@ Cover points
 
 Functional coverage is collected by covergroups that sample the design at its internal
 handshakes. ``dv/top/tb_cover.sv`` is bound into ``bt_top`` and is part of every top-level
-build. Two covergroups are bound into units, by ``dv/coverage/tb_cover_rrec_bank.sv`` and
-``dv/coverage/tb_cover_dsched_fill.sv``, and ``make coverage`` adds them to every build
-that compiles the unit, the top level and the unit benches alike. Every bin below must be
+build. Covergroups are also bound into units, by ``dv/coverage/tb_cover_rrec_bank.sv``,
+``dv/coverage/tb_cover_dsched_fill.sv`` and ``dv/coverage/tb_cover_disp.sv``, and the
+coverage build adds them to every build that compiles the unit, the top level and the unit
+benches alike. Every bin below must be
 hit by the suite, and ``make coverage`` reports each bin with its count.
 
 ================================ ============================================================
@@ -436,6 +437,12 @@ Covergroup                       Sampled and binned
                                  table and adaptive normalization, and aborted blocks
 ``cg_pack_slot``                 every core result (``done``): its lane slot 0 to 7 crossed
                                  with the slot's stop, early, at its limit or aborted
+``cg_pack_open``                 ``bt_disp``: every pack opened, by its slot count S of 1, 2,
+                                 4 and 8
+``cg_pack_close``                ``bt_disp``: every pack close by each reason that holds in
+                                 its cycle (full, next task cannot join, error or aborted
+                                 task, HARQ region of the open pack, another core free, own
+                                 core not decoding)
 ``cg_status``                    every block status that is not aborted: pass and fail
                                  crossed with plain, combined and restarted
 ``cg_error``                     every error kind: descriptor field, descriptor

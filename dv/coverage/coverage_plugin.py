@@ -22,7 +22,7 @@ RELOCATE = os.environ.get("BT_COVERAGE_RELOCATE") == "1"
 
 # cover modules bound into a unit, added to every build that compiles the unit's source
 BIND_FILES = {"bt_rrec_bank.sv": HERE / "tb_cover_rrec_bank.sv", "bt_dsched_fill.sv": HERE / "tb_cover_dsched_fill.sv",
-              "bt_enc_top.sv": HERE / "tb_cover_enc.sv"}
+              "bt_disp.sv": HERE / "tb_cover_disp.sv", "bt_enc_top.sv": HERE / "tb_cover_enc.sv"}
 # The full-width decoder bench is built without coverage, because its logic is measured in the
 # top level and the core bench and an instrumented build takes several times longer to compile.
 UNMEASURED = {"dec/lanes384"}

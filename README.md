@@ -48,6 +48,11 @@ Decoder:
   address-hazard table, written back in 16-beat bursts on its own 512-bit AXI port.
 - Four descriptor rings with doorbells, priority queues with aging, in-order completion,
   ring head write-back, interrupt coalescing, job abort and per-core counters.
+- Code-block packing: a core decodes up to eight small code blocks of one base graph at
+  once, each in its own group of 384 / S lanes (S = 1, 2, 4 or 8) with its own lifting
+  size, factor table, iteration limit, early termination, CRC and HARQ process, through
+  segmented shifters, per-slot iteration control and per-slot hard-decision banks. Packing
+  is invisible in every output and is set by `PACK_CTRL`.
 - Every RAM above 4,096 bits is built from the ASAP7 platform's memory macros inside one of
   two wrappers, with the team's own simulation models of the macros.
 
@@ -160,6 +165,21 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 13 proved equivalent, 2 waived, 1 survives (M41) | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less (the release's aim), half an hour once every unit runs at the top level | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 70 minutes and 340 CPU-minutes on `b3e1137` with both blocks and the whole mutant table, beside a core layout | `.ci/run` |
+
+### Code-block packing
+
+The packing figures were measured on the packing work's commits, on a machine shared with
+other runs, as the second column gives. The requirement's small-jobs runs use 300-cycle
+memory latency and 10 % random backpressure on every AXI channel.
+
+| Figure | Commit | Target | Measured | Target that measured it |
+|---|---|---|---|---|
+| Bit-exactness: every block's bits, status, iterations and HARQ contents packed as alone | `580211f` | every S, every mix of slot parameters | every output of the packing tests in `make test` equal to the model's, which decodes each block alone, at S = 1, 2, 4 and 8 with mixed lifting sizes, factor tables, adaptive and fixed normalization, limits, early termination, CRC16 and CRC24A, retransmissions, aborts, read errors and resets; the same random jobs with packing on and off give identical outputs | `make test` (`dv/top/pack_tests.py`) |
+| Cycles per pack iteration, every S | BG1 379, BG2 236 | 348 (BG1) and 232 (BG2) at S = 1 to 8, unchanged from one block | `make test` (`dv/unit/dec/test_dec.py::test_full_size`, `dv/unit/dsched`, `dv/unit/chk/test_core.py`) |
+| 64 one-block jobs (BG2, A = 200, QPSK, G = 1,200, 8 iterations, new data, HARQ) | `b1cb545` | complete within 13,600 cycles of the first doorbell | 10,471 cycles (32,720 on the release RTL without packing) | `make perf` (`test_pack_small_jobs_target`) |
+| Same run, four cores' busy cycles summed | `b1cb545` | at most 64 / 3 single-block decodes, 41,280 cycles | 32,085 cycles in 15 packs (one block alone 1,935) | `make perf` (`test_pack_small_jobs_target`) |
+| Cores busy, 48 blocks K = 8448, 8 iterations, half at RV2, sustained window | `580211f` | 90% or more | 95.5% (40,463 cycles); 90.9% from the first doorbell to the last completion; `test_large_blocks` passed | `make perf` (`test_throughput`) |
+| Accuracy gap at BLER 10%, four codes | `11b6b01` (model unchanged by packing) | 0.25 dB or less | -0.113, -0.014, -0.115, +0.008 dB | `make accuracy` |
 
 ### Encoder
 
