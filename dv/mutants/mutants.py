@@ -641,6 +641,11 @@ def default_jobs():
     return max(1, min(len(os.sched_getaffinity(0)), int(memory // 4)))
 
 
+def heavy_slots(jobs):
+    memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") / 2**30
+    return max(1, min(jobs // 2, int(memory // 8)))
+
+
 def cpu_seconds():
     own = resource.getrusage(resource.RUSAGE_SELF)
     children = resource.getrusage(resource.RUSAGE_CHILDREN)
@@ -707,10 +712,10 @@ def run(args):
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{': ' + note if note else ''} "
               f"({time.monotonic() - begun:.0f} s)", flush=True)
 
-    # One worker at a time takes a row of the top-level bench, whose build alone needs several GiB.
-    # The other rows go longest first, so that no long row is left to run alone at the end.
+    # Rows of the top-level bench, whose build alone needs several GiB, take one worker in two and
+    # 8 GiB each. The other rows go longest first, so that no long row is left to run alone at the end.
     queue = sorted(selected, key=lambda row: (not heavy(row), -cost(row)))
-    heavy_free = threading.Semaphore(1)
+    heavy_free = threading.Semaphore(heavy_slots(args.jobs))
 
     # The first row of a bench that the baseline did not build runs alone, so that it fills the
     # compiler cache for the others instead of each of them compiling the whole model.
