@@ -97,7 +97,7 @@ formal:
 # CI's share of the second simulator: top-level tests of both blocks with the proofs' checkers
 # bound in; every top-level test on it runs before a release (make test-sim2)
 test-sim2-checkers:
-	$(MAKE) -C formal sim-second sim-second-enc SECOND_JOBS=$(JOBS)
+	$(MAKE) -C formal -j2 sim-second sim-second-enc SECOND_JOBS=$(JOBS)
 
 # the data of the last make test, which must have run on the same sources
 coverage:
