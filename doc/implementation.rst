@@ -394,7 +394,7 @@ bt_harq   55,446  synthesized, no reset    1,813 s  no answer
 bt_harq   55,446  synthesized, from reset  2,400 s  no answer
 bt_harq   53,577  from reset, unset free   2,700 s  no answer
 bt_harq   115,807 from reset, x as any     56 s     equivalent
-bt_out    -       synthesis stopped        -        not run
+bt_out    55,906  synthesized              -        equivalent
 bt_load   89,980  synthesized              1,139 s  no answer
 bt_load   89,980  x as any                 67 s     equivalent
 bt_rrec   65,526  synthesized, no reset    2,419 s  no answer
@@ -420,7 +420,9 @@ are the checker's own wall time. Each of these netlists is byte for byte that of
 synth-<unit>``. The rows of ``bt_chk`` and ``bt_load`` marked ``x as any`` were measured by
 ``make equiv-run EQUIV_UNIT=<unit> EQUIV_SYNTH=0`` with the unit added to ``EQUIV_X_UNITS``
 on the command line, on the guide of the run before them, and ``make equiv`` now runs them
-in this way. ``bt_out`` has no netlist of the current RTL (section Results).
+in this way. The row of ``bt_out`` was measured by ``make equiv EQUIV_UNITS=out`` on commit
+``dd2c73a``, on a netlist that the target synthesized from the same RTL with the same cell
+count as the results row, and its time was not recorded.
 
 The rows of ``bt_ingest`` and ``bt_rrec`` whose cell count is that of the results table are
 of ``make equiv`` before code-block packing, on the RTL that they still have. The other rows
