@@ -6,8 +6,9 @@ EQUIV_WALL ?= 3600
 EQUIV_UNITS ?= $(SYNTH_UNITS)
 EQUIV_ROUTED_UNITS ?= $(PNR_UNITS)
 EQUIV_NETLIST ?= synth
-# units whose netlist holds state codes of its own, so that the two agree only from reset
-EQUIV_RESET_UNITS ?= harq rrec
+# units whose netlist holds state codes of its own, so that the two agree only from reset;
+# bt_dec ended undecided from power-up with 1,467 registers without a partner
+EQUIV_RESET_UNITS ?= harq rrec dec core
 # what registers that the reset leaves unset may power up as, in a job from reset; empty for
 # the checker's own rule
 EQUIV_UNSET ?=
@@ -15,8 +16,9 @@ EQUIV_UNSET ?=
 # ref/findings.txt), which the netlist may fill with any value. Their job gives golden_x:
 # dont_care, as gatesyn's guide to the reference asks for such findings. Under golden_x: free
 # bt_harq ended undecided on the register behind that read, and bt_chk (its flop banks) and
-# bt_load (its lane-group rotation) ended the same way. bt_core holds both.
-EQUIV_X_UNITS ?= harq rrec chk load core
+# bt_load (its lane-group rotation) ended the same way. bt_dec reads its context flags past
+# the end, and bt_core holds all three.
+EQUIV_X_UNITS ?= harq rrec chk load dec core
 # memory after which the checker stops with no answer; empty for none
 EQUIV_RSS_GB ?=
 # 0 takes the guide's synthesis that a run left in the unit's folder, as for a second job
