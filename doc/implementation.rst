@@ -365,22 +365,24 @@ checked. Only a proof counts as a pass, and a run that ends without a verdict wi
 budget (``EQUIV_WALL``, 3,600 s unless a row says otherwise) is listed as undecided.
 
 An unknown value in the RTL normally has to be matched by the netlist whatever it holds. The
-RTL of four units reads past the end of an array in some cases: the slot bitmap in
+RTL of five units reads past the end of an array in some cases: the slot bitmap in
 ``rtl/harq/bt_harq_slot.sv`` (line 114), the written flags in ``rtl/rrec/bt_rrec_bank.sv``
 (line 148), the flop banks of 44 words in ``bt_chk_bank``, whose read address has 6 bits,
-and the rotation of a column's lane groups in ``rtl/core/bt_load.sv`` (lines 186 and 196),
+the rotation of a column's lane groups in ``rtl/core/bt_load.sv`` (lines 186 and 196),
 whose group index is formed at 32 bits, so that a rotation that wraps reads past the end of
-the column. An index past the end gives an unknown in simulation and any value in the
-netlist, so for these units, and for ``bt_core``, which holds ``bt_chk`` and ``bt_load``, an
-unknown of the RTL may stand for whatever value the netlist gives (``EQUIV_X_UNITS``). Under
-the normal rule ``bt_harq`` was left with one open point, the combine bit of the slot result
-register, which is loaded from that read, and ``bt_chk`` and ``bt_load`` ended without an
-answer.
+the column, and the five context flags of ``rtl/dec/bt_dsched_issue.sv`` (line 348), read
+with a 3-bit index. An index past the end gives an unknown in simulation and any value in
+the netlist, so for these units, and for ``bt_core``, which holds ``bt_chk``, ``bt_load``
+and ``bt_dec``, an unknown of the RTL may stand for whatever value the netlist gives
+(``EQUIV_X_UNITS``). Under the normal rule ``bt_harq`` was left with one open point, the
+combine bit of the slot result register, which is loaded from that read, and ``bt_chk`` and
+``bt_load`` ended without an answer.
 
-``bt_harq`` and ``bt_rrec`` gave no answer from power-up, because their netlists may start
-in states that the RTL lacks (a register without a reset that synthesis took for a constant,
-for example). They are checked from reset instead, with ``i_rst_n`` low for two cycles,
-which proves equality of every behaviour after a reset. Both are proved in this way. Before
+``bt_harq``, ``bt_rrec`` and ``bt_dec`` gave no answer from power-up, because their
+netlists may start in states that the RTL lacks (a register without a reset that synthesis
+took for a constant, for example). They and ``bt_core`` are checked from reset instead, with
+``i_rst_n`` low for two cycles, which proves equality of every behaviour after a reset
+(``EQUIV_RESET_UNITS``). All four are proved in this way. Before
 the unknowns were given that freedom, a job that let the registers that the reset leaves
 unset take any value chosen after reset (``EQUIV_UNSET=chosen_after_reset``) gave no answer
 for ``bt_harq`` either.
@@ -406,7 +408,10 @@ bt_rrec   65,526  synthesized, from reset  1,800 s  no answer
 bt_rrec   66,784  synthesized, from reset  2,400 s  no answer
 bt_rrec   66,784  from reset, x as any     60 s     equivalent
 bt_dec    511,815 synthesized              1,556 s  equivalent
+bt_dec    530,259 synthesized              1,742 s  no answer
+bt_dec    530,259 from reset, x as any     188 s    equivalent
 bt_core   606,767 synthesized              1,450 s  equivalent
+bt_core   708,155 from reset, x as any     281 s    equivalent
 bt_csr    10,103  routed                   17 s     equivalent
 bt_disp   1,081   routed                   4 s      equivalent
 bt_jobq   31,448  routed                   68 s     equivalent
@@ -419,12 +424,15 @@ bt_load   107,852 routed, not clean        63 s     equivalent
 ========= ======= ======================== ======== ===============
 
 The rows of the changed units whose cell count is that of the results table were measured on
-commit ``42581f9`` by ``make equiv EQUIV_UNITS=<unit>``, one unit at a time, and their times
-are the checker's own wall time. Each of these netlists is byte for byte that of ``make
-synth-<unit>``. The rows of ``bt_chk`` and ``bt_load`` marked ``x as any`` were measured by
-``make equiv-run EQUIV_UNIT=<unit> EQUIV_SYNTH=0`` with the unit added to ``EQUIV_X_UNITS``
-on the command line, on the guide of the run before them, and ``make equiv`` now runs them
-in this way. ``bt_out`` has no netlist of the current RTL (section Results).
+commit ``42581f9``, one unit at a time, and their times are the checker's own wall time.
+Each of these netlists is byte for byte that of ``make synth-<unit>``. The rows marked
+``synthesized`` were measured by ``make equiv EQUIV_UNITS=<unit>``. The rows marked ``x as
+any`` of ``bt_chk``, ``bt_load`` and ``bt_dec`` were measured by ``make equiv-run
+EQUIV_UNIT=<unit> EQUIV_SYNTH=0`` with the unit added to ``EQUIV_X_UNITS`` (and ``bt_dec``
+to ``EQUIV_RESET_UNITS``) on the command line, on the guide of the run before them. The row
+of ``bt_core`` was measured by ``make equiv-run EQUIV_UNIT=core`` with the same additions,
+and ``bt_core`` was not run from power-up. ``make equiv`` now runs these four units in this
+way. ``bt_out`` has no netlist of the current RTL (section Results).
 
 The rows of ``bt_ingest`` and ``bt_rrec`` whose cell count is that of the results table are
 of ``make equiv`` before code-block packing, on the RTL that they still have. The other rows
@@ -435,10 +443,14 @@ of the netlists before code-block packing. Those marked not clean are the layout
 and ``bt_harq`` and ``bt_rrec`` are proved from reset with an unknown of the RTL as any
 value. The times of the routed rows run from the job file to the verdict.
 
-The rows of ``bt_dec`` and ``bt_core`` are those of the netlists before code-block packing,
-proved from power-up under the normal rule by ``make equiv-run EQUIV_UNIT=<unit>``. The
-checker took 1,556 s and a peak of 3,829 MB for ``bt_dec``, and 1,450 s and 3,659 MB for
-``bt_core``, with two threads. The netlists of the current RTL have not yet been checked.
+The rows of ``bt_dec`` and ``bt_core`` with 511,815 and 606,767 cells are those of the
+netlists before code-block packing, proved from power-up under the normal rule by ``make
+equiv-run EQUIV_UNIT=<unit>`` with two threads. The current ``bt_dec`` netlist gave no
+answer in that job after 1,742 s, with 1,467 registers left without a partner and
+a peak of 10.9 GB. From reset, with an unknown of the RTL as any value, the checker took
+188 s and a peak of 13.2 GB for ``bt_dec``, and 281 s and 11.6 GB for ``bt_core``, with four
+threads. Every unit netlist of the current RTL that synthesizes is therefore proved, under
+the conditions above.
 
 Gate-level runs
 ---------------
@@ -886,8 +898,10 @@ Not run
   layout or gate-level run of it (section Results).
 - The layouts, the gate-level runs and ``make synth-top`` are of the netlists before
   code-block packing and were not repeated on commit ``42581f9``.
-- The equivalence of the ``bt_dec`` and ``bt_core`` netlists of the current RTL has not yet
-  been checked.
+- ``bt_core`` has not been checked from power-up.
+- ``make synth`` and ``make equiv`` have not run through all their units in one go on
+  commit ``42581f9``. Each changed unit ran alone, by ``make synth-<unit>`` and ``make equiv
+  EQUIV_UNITS=<unit>`` or ``make equiv-run``, and the encoder's units were not run again.
 - ``test_smoke`` has not run with its own checks on the netlist of the whole top or of a
   core. Only ``bt_chk`` ran as gates inside the RTL top, and the core's netlist was replayed
   (section Gate-level runs). A Verilator build of the top with the core's netlist (606,767
