@@ -230,9 +230,16 @@ Code-block packing:
   constraints give 20 % of the period (`make synth-disp`, `make synth-jobq`). By wire loads
   by fan-out `bt_disp` (-136 ps), `bt_harq` (-114 ps) and `bt_chk` (-259 ps) fall below zero.
   The whole top was not synthesized again.
-- The netlists of `bt_dec` and `bt_core` with packing were synthesized and meet their
-  target, but were not proved equal to their RTL. No unit was laid out again, so the layout
-  figures below are those of the RTL before packing. `bt_load` now holds 96
+- Equivalence of the changed units' netlists holds under the normal rule for `bt_csr`,
+  `bt_jobq`, `bt_disp` and `bt_out`. `bt_harq` is proved from reset with an unknown of the
+  RTL standing for any value, `bt_chk` and `bt_load` with that freedom, and `bt_dec` and
+  `bt_core` from reset with it, after the normal rule gave no answer for `bt_chk`, `bt_load`
+  and `bt_dec` (`make equiv`). The freedom is needed because three reads can pass the end of
+  their array: the hard-decision groups of `bt_chk_bank` (44 words, 6-bit address), the
+  five context flags that `bt_dsched_issue` reads with a 3-bit index, and the lane-group
+  rotation of `bt_load`, whose wrapped groups appear unused. No assertion yet states that
+  these reads stay in range. No unit was laid out again, so the layout figures below are
+  those of the RTL before packing. `bt_load` now holds 96
   `fakeram7_128x64` macros per core (52 % fill, against 24 `fakeram7_256x256` at 26 %), and
   `bt_chk`'s hard-decision banks, 16,896 bits a core, are built of flops because each of
   its eight arrays is below the RAM wrapper's macro threshold.
