@@ -457,17 +457,31 @@ the three checkers bound in (``BT_SVA`` defined) and runs all 15 HARQ tests and 
 top-level tests of ``make test``. ``make -C formal sim-second`` runs top-level tests with the
 checkers bound in on the second simulator (``test_smoke``, ``test_random_jobs``,
 ``test_harq_retx_behind_writeback`` and ``test_harq_slot_reuse`` unless ``SECOND_TESTS``
-names others). In simulation the hazard checker follows every entry and the slot checker
-keeps a copy of every slot. ``PROGRESS_BOUND`` keeps its proved value of 36 cycles, because
-cycles held for queue room are not counted.
+names others), and ``make -C formal sim-second-enc`` runs every encoder top-level test with
+the hand-over checker ``formal/bt_enc_hand_bind_fv.sv`` bound into both ``bt_enc_hand``
+instances (``ENC_SECOND_TESTS`` names others). CI runs both through
+``make test-sim2-checkers``, so every property above with a concurrent form runs on the
+second simulator in every CI run. The packer's properties have no concurrent form, because
+they follow one stream position that the solver chooses. In simulation the hazard checker
+follows every entry and the slot checker keeps a copy of every slot. ``PROGRESS_BOUND``
+keeps its proved value of 36 cycles, because cycles held for queue room are not counted.
+
+The top registers the blocks, statuses and slot returns that pass between ``bt_disp`` and
+``bt_out``, which the proof's harness connects directly. In the top the reorder checker
+therefore follows the slots at ``bt_out``'s ports, after those registers, and checks the
+dispatch unit's offers (``slot_offered``) with the slots that are still in them
+(``i_unseen``), which the dispatch unit counts as used. The harness ties ``i_unseen`` to 0.
+Before this, the checker followed the allocations at ``bt_disp``'s side, one cycle ahead of
+``bt_out``'s queue, and ``head_present`` failed on the second simulator in all four tests.
 
 ======================================= ==================================================
 Run                                     Result
 ======================================= ==================================================
 ``make -C formal sim``, HARQ bench      all 15 tests passed
-``make -C formal sim``, top-level tests all 14 tests passed
-``make -C formal sim-second``           ``test_smoke`` and ``test_harq_slot_reuse`` passed
-                                        (``SECOND_TESTS`` set to these two)
+``make -C formal sim``, top-level tests all 14 tests passed on an earlier RTL, not run
+                                        since the reorder checker moved
+``make -C formal sim-second``           all four tests passed
+``make -C formal sim-second-enc``       all 26 encoder tests passed
 ======================================= ==================================================
 
 To show that the bound checkers are active, a copy of the bind files with
