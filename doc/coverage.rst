@@ -6,25 +6,40 @@ every top-level test of ``make test``, of the decoder and of the encoder, and me
 module and by unit. Functional coverage comes from the covergroups and cover properties
 listed under Cover points in the test plan and in the encoder test plan. The requirement
 is 90% of the lines and 90% of the branches in every unit, with a written reason for every
-exclusion, and every cover bin and cover property hit. ``make coverage`` runs
-``python3 dv/coverage/run.py``, which runs the benches, merges their data and fails unless
-all of this holds. It is not part of CI because every bench is built again with coverage.
+exclusion, and every cover bin and cover property hit. ``make test`` builds every model with
+coverage and leaves one data file per simulation, and ``make coverage`` runs
+``python3 dv/coverage/run.py``, which merges those files and fails unless all of this
+holds. CI runs both, so the coverage comes from the same builds and runs as the tests.
 
 Measurement
 -----------
 
-Each bench is run through its own pytest file, so it keeps its sources, parameters, seeds
-and result checks. The pytest plugin ``dv/coverage/coverage_plugin.py`` adds
-``--coverage-line`` and ``--coverage-user`` to every Verilator build, adds the cover
-files of ``dv/coverage`` to every build that compiles the module they are bound into,
-moves the bench's build and test
-folders from ``build/`` to ``build/coverage/benches/``, and gives every simulation its own
-data file in ``build/coverage/data/``. The benches run on ``JOBS`` pytest workers (every
-core by default). The top level starts first, so its long build overlaps the unit
-benches, and its tests spread over the workers once it is built. Unit benches compile on
-one job each and the two top levels on ``JOBS``. The model's fast path is compiled at ``-O1``
-instead of Verilator's ``-Os``, which builds the full-width top several times faster. When
-ccache is installed, it shares the Verilator runtime between the builds.
+``make test`` loads the pytest plugin ``dv/coverage/coverage_plugin.py``, which adds
+``--coverage-line`` and ``--coverage-user`` to every Verilator build, adds the cover files of
+``dv/coverage`` to every build that compiles the module they are bound into, and gives every
+simulation its own data file in ``build/coverage/data/``. Each bench keeps its sources,
+parameters, seeds, build folder and result checks. An instrumented model is compiled with
+gcc at ``-O1`` instead of Verilator's ``-Os``, which compiles it about twice as fast and
+simulates about as fast. The 384-lane decoder bench (``test_full_size``) is built without
+coverage, because its logic is measured in the top level and the core bench, and its
+instrumented build took three times as long as the plain one. At the end of the run the
+plugin writes every test's outcome and a digest of the sources under ``rtl/`` and ``dv/``
+to ``build/coverage/tests.json``. ``make coverage`` fails when that file is missing, when the
+sources have changed since, or when any test failed. It measures nothing that ``make test``
+did not run, so it needs no time of its own beyond the merge.
+
+With every model instrumented and compiled at ``-Os``, ``make test`` took 3,743 CPU seconds
+against 2,199 without coverage, on three workers. Nearly two thirds of the difference was
+the instrumented 384-lane build, and the top-level tests ran about 40% longer. With the
+384-lane bench left plain and ``-O1``, it took 2,237 CPU seconds in CI's run on two cores.
+
+``python3 dv/coverage/run.py --run`` is a second pass of its own. It runs the benches again
+in ``build/coverage/benches/``, on ``--jobs`` pytest workers, with the unit benches on one
+compile job each and the two top levels on all of them, and leaves out the 384-lane bench
+and the encoder's round trip. ``--only`` takes a bench folder, such as ``dv/top`` or
+``dv/enc``, runs that folder alone and can be given more than once. Such a run measures and
+reports everything as above but always fails, because its unit figures leave out the other
+benches. The second pass stops after two hours as a failure.
 
 The data files are merged by ``verilator_coverage``. Verilator records one count per point
 for every module type, with instances of one module in one build folded together. The
@@ -56,13 +71,13 @@ Case arms count as lines, because Verilator records them as line points. Code in
 generate branch that no build elaborates has no points, so the figures speak only for the
 parameter sets that the benches and the top level build. Assertions add no points.
 
-The run fails when a bench fails, when a simulation writes no data file, when a bench
-folder or an RTL file with procedural code has no data, when a file of ``rtl/bt_top.f`` or
-``rtl/bt_enc_top.f`` is missing, when an exclusion no longer matches its source text or any
-point, when an excluded point was reached, when either test plan has no Cover points
-section, when a covergroup or cover property that it names is missing or a bin or cover
-property was not hit, or when a unit is below 90% of its lines or its branches. It stops after
-two hours as a failure.
+The run fails when a test failed or its outcome is missing, when the sources changed after
+the run, when a simulation writes no data file, when a bench folder or an RTL file with
+procedural code has no data, when a file of ``rtl/bt_top.f`` or ``rtl/bt_enc_top.f`` is
+missing, when an exclusion no longer matches its source text or any point, when an excluded
+point was reached, when either test plan has no Cover points section, when a covergroup or
+cover property that it names is missing or a bin or cover property was not hit, or when a
+unit is below 90% of its lines or its branches.
 
 ================================= =========================================================
 Output                            Content
@@ -75,31 +90,27 @@ Output                            Content
 ``build/coverage/annotated/``     sources annotated with counts
 ================================= =========================================================
 
-``python3 dv/coverage/run.py --report-only`` measures the data of the last run again, for
-example after an exclusion is changed, and always fails because it ran no bench.
-
 Runs
 ----
 
-Every folder under ``dv/unit`` with a pytest file runs, except ``dv/unit/model``,
-``dv/unit/bg_pkg``, ``dv/unit/order`` and ``dv/unit/regs``, which simulate no RTL. A new unit bench joins without a change here.
-``dv/unit/dec/test_dec.py::test_full_size`` is deselected because the full-width decoder
-is already built by the top level and by ``dv/unit/chk/test_core.py``, and its build would
-add about five minutes. All top-level tests of ``make test`` run, in ``dv/top`` and
-``dv/enc``. The long top-level runs ``test_large_blocks`` and ``test_throughput`` are left
-out, as in ``make test``. The encoder's round trip (``test_enc_round_trip``) is
-deselected because it builds the decoder's top a second time, about ten minutes, and its
-encoder half repeats jobs of the other encoder tests.
-
-``--only`` takes a bench folder, such as ``dv/top`` or ``dv/enc``, and runs that folder alone, for
-example to see the cover bins of the top level without the unit benches. It can be given
-more than once. Such a run measures and reports everything as above but always fails,
-because its unit figures leave out the other benches.
+Every folder under ``dv/unit`` with a pytest file is a bench, except ``dv/unit/model``,
+``dv/unit/bg_pkg``, ``dv/unit/order`` and ``dv/unit/regs``, which simulate no RTL. A new unit
+bench joins without a change here. All tests of ``make test`` run, the top-level tests in
+``dv/top`` and ``dv/enc`` and the encoder's round trip among them. The long runs of
+``make perf`` (``test_large_blocks``, ``test_throughput`` and the others marked ``perf``) are
+left out, as in ``make test``.
 
 Results
 -------
 
-The figures below come from ``make coverage`` (``python3 dv/coverage/run.py --jobs 3``),
+In CI's run on two cores on commit c89931c, ``make coverage`` measured the data of
+``make test`` and passed. All 189 bench tests passed and every simulation of an instrumented
+model wrote its data. Over both blocks 4,758 of 4,786 lines (99.4%) and 1,776 of 1,798
+branches (98.8%) were hit, every unit is at 97.6% or more of its lines and of its branches
+(``bt_enc_ldpc`` lowest), and all 252 cover bins and cover properties were hit.
+
+The tables below come from earlier runs. The decoder's is from ``make coverage`` as it was
+then, a second pass of the benches (now ``python3 dv/coverage/run.py --run --jobs 3``),
 run once in full on the release RTL with every unit bench and all 29 top-level tests of
 ``make test``. All 107 bench tests passed and every simulation wrote its data. The run
 passed. It took 27 minutes on three workers of a shared machine, and its tests used 3,496
@@ -275,8 +286,8 @@ bench tests passed and every simulation wrote its data. The run took 57 minutes 
 workers of a shared machine under a load of about 25. It failed on two problems. The
 default arm of the state case in ``bt_enc_out.sv`` had been excluded, and the top-level
 runs reach it before reset, so that exclusion was removed. The encoder test plan has no
-Cover points section yet. Measured again with ``--report-only`` after the exclusion was
-removed, the data show only the second problem. Every unit of both blocks is above 90% of
+Cover points section yet. Measured again from the same data after the exclusion was
+removed, they showed only the second problem. Every unit of both blocks is above 90% of
 its lines and of its branches, with 4697 of 4725 lines (99.4%) and 1768 of 1790 branches
 (98.8%) in total, and every one of the 252 cover bins and cover properties was hit. The
 decoder's table under Results is still that of its earlier run.
