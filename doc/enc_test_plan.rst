@@ -231,8 +231,9 @@ passed in 7 minutes, the round trip among them. A later run of the 25 top-level 
 added after it, passed on its own. The round trip passed again with the decoder's shared
 build. ``test_random_jobs`` also ran at seeds 1 to 8 and ``test_random_aborts`` at seeds 1
 to 5, and every seed passed. ``make test-sim2-enc`` runs every top-level test of
-``dv/enc`` on the second simulator, and ``make coverage`` measures the encoder (Coverage
-chapter).
+``dv/enc`` on the second simulator, and CI runs them all there with the hand-over checkers
+bound in (``make -C formal sim-second-enc``). ``make coverage`` measures the encoder from the
+runs of ``make test`` (Coverage chapter).
 
 Known issues
 ------------

@@ -362,7 +362,13 @@ pytest failure without a failing cocotb test (a build or runner error) are not k
 each fails the target. So does a proof that fails or has not finished after 30 minutes.
 Both shipped tops and every mutated module are also linted, and every named test run, on an
 unmutated copy. A row is judged only once the checks it needs have run there, and a row
-whose test fails on the unmutated copy fails the target. At the end the target prints one
+whose test fails on the unmutated copy fails the target. A named test that is a plain
+pytest node, file or folder is not run again on the unmutated copy when the last
+``make test`` passed every node of it on the same sources, which ``make test`` records in
+``build/coverage/tests.json`` with a digest of ``rtl/`` and ``dv/`` (the mutant table and its
+scripts left out). In CI ``make test`` runs first, so only the narrowed tests run there
+again. A narrowed test always runs on the unmutated copy, because it runs alone there and
+within its whole bench in ``make test``. At the end the target prints one
 line of counts for the decoder rows, one for the encoder rows (units ``bt_enc_*``) and one
 for all rows, then each failure with its reason, and exits non-zero on any failure.
 ``--id`` and ``--unit`` select rows, and ``--record`` writes a result that differs from the
@@ -381,18 +387,26 @@ exports and the script sets when it is unset) serves each generated C++ file tha
 leaves unchanged, so a unit row costs its simulation and a few compiles. The script also
 sets ``BT_OUTPUT_GROUPS=0``, which has the top-level bench compile each file that Verilator
 generates on its own instead of joining them into one compile per job. A fault in
-``bt_top.sv`` changes six of the 194 files, and ccache serves the others. Rows are judged
-on ``MUTANT_JOBS`` workers, by default one per two cores and per 4 GiB of memory. The rows
-of the top-level bench go first and one at a time, because the top's build takes several
-GiB, and the other rows follow cheapest first.
+``bt_top.sv`` changes six of the 194 files, and ccache serves the others. The unmutated
+copy's runs fill the cache for the benches of the narrowed tests. For every other bench the
+first row runs alone, and the bench's other rows wait for it so that they find its objects
+in the cache. Rows are judged on ``MUTANT_JOBS`` workers, by default one per core and per
+4 GiB of memory, because a row whose objects the cache serves spends its time in one
+simulator process. The rows of the top-level bench go first, because the top's build takes
+several GiB, at most one for every two workers and 8 GiB of memory (one on two cores, two on
+the eight-core machine), and the first of them alone. The other rows follow longest first,
+so that no long row is left to run alone at the end.
 
-In ``.ci/run`` on a clean clone of commit b3e1137, with an empty compiler cache and a core
-layout running on four threads beside it, ``make mutants`` judged all 150 rows on four
-workers in 31 minutes and 135 CPU-minutes: 128 killed, 19 proved equivalent, 2 waived, 1
-known survivor (M41) and no failure. The longest rows were the proofs of M138 (566 s) and
-M32 (270 s) and the six top-level rows (about three minutes each). The aim of 15 minutes on
-eight cores and 60 CPU-minutes is not met, and the target has not been timed on an idle
-machine.
+In ``.ci/run`` on a clean clone of commit c89931c on two cores (``taskset -c 0,1``), with an
+empty compiler cache, ``make mutants`` judged all 150 rows on two workers in 33.7 minutes
+and 67 CPU-minutes: 128 killed, 20 proved equivalent, 2 waived and no failure. The 31 tests
+that ``make test`` had passed were not run again, and 17 narrowed tests ran on the unmutated
+copy. The six top-level rows took 18 minutes of the rows' 64 (the first, which builds the
+top, six), the 22 proofs 16 (M32 five, M138 four) and the 13 rows of the decoder bench 9.
+On the eight-core machine, with other runs on five of its cores, the target took 15.1
+minutes and 83 CPU-minutes on commit e31ec2b with two top-level rows at once. The aims of
+15 minutes on eight cores and 60 CPU-minutes are not met. Earlier, on commit b3e1137,
+the target took 31 minutes and 135 CPU-minutes on four workers of the eight-core machine.
 
 The row's lint elaborates the mutated module alone, with its default parameters, rather
 than the whole top, whose lint takes about 80 CPU-seconds. The unmutated top is linted
@@ -432,8 +446,8 @@ its status names, or else ``eqy/<id>.eqy`` or ``sby/<id>.sby``.
 
 M32 and M99 keep scripts in ``dv/mutants/eqy``, which have eqy read the original module as
 gold and the mutated copy as gate and prove every partition with its sby strategy,
-k-induction to depth 10. The proofs first used eqy's sat strategy, which passed a
-one-register design that loads ``x`` against the same design loading ``!x``. The sby
+k-induction to depth 3 for M32 and 10 for M99. The proofs first used eqy's sat strategy,
+which passed a one-register design that loads ``x`` against the same design loading ``!x``. The sby
 strategy fails that pair, and every proof was run again with it.
 
 Some rows change behaviour only in states that the design never reaches. For these a
@@ -479,6 +493,8 @@ M45   the soft-bit stream resets ``s1_valid_r`` to 1             sby: after rese
                                                                  before any beat that uses it
 M94   the ROM word loop runs one entry past a word               sby miter: the original and
                                                                  the mutated ROM agree
+M41   the scheduler writes a job's entry time without its ready  sby, two proofs: no job is
+      term                                                       offered to a full queue
 M128  the encoder packer's done flag is set in reset             sby: the segmenter is never in
                                                                  its drain state in the cycle
                                                                  after a reset
@@ -515,18 +531,37 @@ extra loop pass writes past the ROM word and is dropped at elaboration, so the t
 merge into one. A copy whose ROM loop stops one entry early fails the same script. M13 and M28
 are waived with the reasons given in their rows.
 
-M41, the scheduler writing a job's entry time without its ready term, survives. The
-mutated line differs only when the job queue offers a job to a full scheduler queue, which
-the scheduler's ``enqueue_has_room`` assertion rules out in every simulation. No run has
-shown that state reachable. ``dv/mutants/sby/M41.sby`` states the assertion as an invariant
-of the whole of ``bt_jobq``, with a helper assertion that bounds the jobs held in fetch,
-parse, segmentation and the queues by the identifiers in use, an assumption that the output
-unit returns an identifier only for a job it holds, and the segmentation's data registers
-and the scheduler's choice cut free. k-induction at depth 2 passes its base case, but its
-induction step had not returned after 10 minutes, and abc's PDR reached frame 28 in 15
-minutes without a result. Earlier, eqy's sby strategy proved 1,941 of 8,085 partitions of a
-wrapper before it was stopped after an hour. ``make mutants`` runs the row's test and
-reports it as a known survivor.
+M41, the scheduler writing a job's entry time without its ready term, is proved equivalent
+by two sby proofs, which ``make mutants`` runs for the row. The mutated line differs only
+when the job queue offers a job to a full scheduler queue, which the scheduler's
+``enqueue_has_room`` assertion rules out in every simulation.
+
+``dv/mutants/sby/M41_sched.sby`` proves on ``bt_jobq_sched`` alone that it never takes a job
+while the queue of its ring is full. Its input is bounded by an assumption: a job is offered
+only while fewer than ``JOB_SLOTS`` jobs have been taken and not yet delivered, counted at the
+scheduler's ports. The pick is cut free among the queues that hold a job, which is what the
+scheduler's ``pick_from_present`` assertion checks in every simulation, so the entry times
+and the aging compares leave the proof. A lemma ties the count at the ports to the queues'
+counts and the job in delivery, and k-induction proves it at depth 1 in about a second. The
+proof also shows that a delivery leaves the count above zero. A copy that allows
+``JOB_SLOTS`` jobs fails.
+
+``dv/mutants/sby/M41_feed.sby`` proves the bound as an assertion on the job queue that feeds
+the scheduler. The scheduler is cut away, so its readiness and deliveries are free, except
+that it delivers only while it holds a job, which the first proof shows. The output unit is
+assumed to return only identifiers of delivered jobs. Every job held in fetch, parse,
+segmentation, the scheduler or after delivery has an identifier that is not free, so the
+sum of those counts stays at or below the identifiers in use, and the job that segmentation
+offers is one of them. Only the fetch count, the free identifiers, the parser's valid, the
+segmentation state and the two counts of the proof are kept, and every other register of
+those units is cut free. k-induction proves it at depth 1 in about ten seconds. A copy
+without the assumption on the output unit fails.
+
+The earlier proof of the assertion on the whole of ``bt_jobq``, with the scheduler's queues
+inside, did not finish (its k-induction step had not returned after 10 minutes, and abc's
+PDR reached frame 28 in 15 minutes), and the same count argument run by PDR on the job queue
+with only the scheduler cut away was stopped unfinished after 19 minutes. The two proofs
+replace it.
 
 The HARQ bench stops a run after 20,000 cycles without a handshake at its ports, far above
 its longest decode of 1,500 cycles. A mutant that hangs the unit then ends at that
@@ -575,8 +610,8 @@ Unit              Rows Killed Equivalent Waived Survived
 ``bt_disp``       11   11     0          0      0
 ``bt_csr``        8    8      0          0      0
 ``bt_out``        7    7      0          0      0
-``bt_jobq``       9    6      2          0      1
-decoder           114  98     13         2      1
+``bt_jobq``       9    6      3          0      0
+decoder           114  98     14         2      0
 ``bt_enc_csr``    6    6      0          0      0
 ``bt_enc_jobq``   6    6      0          0      0
 ``bt_enc_seg``    6    4      2          0      0
@@ -584,7 +619,7 @@ decoder           114  98     13         2      1
 ``bt_enc_rm``     6    5      1          0      0
 ``bt_enc_out``    6    5      1          0      0
 encoder           36   30     6          0      0
-all               150  128    19         2      1
+all               150  128    20         2      0
 ================= ==== ====== ========== ====== ========
 
 The counts are the statuses of the table, which ``make mutants`` checks row by row.
@@ -592,51 +627,66 @@ The counts are the statuses of the table, which ``make mutants`` checks row by r
 Where tests run
 ---------------
 
-CI runs ``.ci/run``, which installs the packages it uses and calls
-``make -k lint test elab test-sim2 formal mutants``. ``make test`` runs every unit bench and every
-top-level test under pytest on as many workers as ``nproc`` reports (``JOBS`` sets
-another count). ``dv/conftest.py`` orders the tests by a table of their run times, longest
-first. The pytest scheduler gives each worker two tests at the start and one more as each
-ends, so the first two rounds are paired: the longest test shares its worker with the
-shortest test of the second round. The first top-level test to start also builds the top
-level, and its time in the table includes that build.
+CI runs ``.ci/run``, which installs the packages it uses and runs ``make -k`` on ``lint``,
+``test``, ``elab``, ``coverage``, ``test-sim2-checkers``, ``formal`` and ``mutants`` in turn,
+timing each and going on after a failure. ``make test`` runs every
+unit bench and every top-level test under pytest on as many workers as ``nproc`` reports
+(``JOBS`` sets another count), with every model built for coverage (Coverage chapter).
+``dv/conftest.py`` orders the tests by a table of their run times, longest first. The pytest
+scheduler gives each worker two tests at the start and one more as each ends, so the first
+two rounds are paired: the longest test shares its worker with the shortest test of the
+second round. The first top-level test to start also builds the top level, and its time in
+the table includes that build.
 
 Each Verilator model is built once in a run. The tests that share a model (the top level,
 the core bench, each lane count of the decoder bench, each configuration of the common
 benches including the twenty RAM tilings, and the ingest and job queue benches) wait on a
 lock in its build folder while the first of them builds it. Every other bench builds its
-own model, and no two benches build the same one. The four tests of the core bench run as
-four pytest tests on one model, so they spread over the workers. The top level is
-compiled at ``-O1`` on every core, the decoder bench's models on four jobs, and ccache
-serves the Verilator runtime after the first build. At its end ``make test`` prints the
-CPU seconds of the longest tests and their sum, which is how a run on a loaded machine is
-read back.
+own model, and no two benches build the same one. The encoder's round trip decodes on the
+decoder's top-level build. The four tests of the core bench run as four pytest tests on one
+model, so they spread over the workers. The top level is compiled at ``-O1`` on every core,
+the decoder bench's models on four jobs, and ccache serves the Verilator runtime after the
+first build. At its end ``make test`` prints the CPU seconds of the longest tests and their
+sum, which is how a run on a loaded machine is read back.
 
-``make test-sim2`` runs every top-level test of ``make test`` on the second simulator.
-The first test builds the model on every core, and the others then run as many at once as
-``nproc`` reports, longest first, in the order of the same table. ``make formal`` runs its
+``make coverage`` measures the data that ``make test`` left and adds no simulation.
+``make test-sim2-checkers`` runs top-level tests on the second simulator with the proofs'
+checkers bound in (``make -C formal sim-second sim-second-enc``): four decoder tests
+(``test_smoke``, ``test_random_jobs``, ``test_harq_retx_behind_writeback`` and
+``test_harq_slot_reuse``) and every encoder test. ``make mutants`` takes the outcomes that
+``make test`` recorded, so a mutant row's test that already passed there on the same
+sources is not run again without a mutant (section Mutants). ``make formal`` runs its
 proofs on every core.
 
-=================== ================================================== ===================
-Target              Tests                                              Where
-=================== ================================================== ===================
-``make test``       every unit bench and the 29 top-level tests, with  CI
-                    the shortened cases below
-``make test-sim2``  the same 29 top-level tests on the second          CI
-                    simulator
-``make formal``     the proofs of ``formal/``                          CI
-``make perf``       the tests marked ``perf``: ``test_large_blocks``,  on demand
-                    ``test_throughput``, ``test_full_size_all`` and
-                    the twenty ``test_ram_tiled`` cases ending in
-                    ``_long``
-``make regress``    ``test_random_jobs`` and ``test_random_mixed``     on demand
-                    over seeds 1 to ``SEEDS``
-``make coverage``   every bench and top-level test of ``make test``,   on demand
-                    built again with coverage
-``make accuracy``,  the accuracy sweep, the HARQ ordering models and   on demand
-``make model``,     the planted faults
-``make mutants``
-=================== ================================================== ===================
+Every top-level test of the decoder on the second simulator, without the checkers, runs
+only before a release in ``make test-sim2`` (``test-sim2-dec`` and ``test-sim2-enc``). Its
+decoder half took longer than ``make test`` in the last eight-core CI run that timed it, and
+a CI run on two cores must end well within its limit. The second simulator is there to catch what Verilator cannot show, unknown
+values above all, and every proof's assertions and a few tests of each block still run on
+it in every CI run.
+
+=========================== ================================================== ===================
+Target                      Tests                                              Where
+=========================== ================================================== ===================
+``make test``               every unit bench and the 29 top-level tests of     CI
+                            the decoder and 26 of the encoder, with the
+                            shortened cases below, built for coverage
+``make coverage``           the coverage of ``make test``'s runs               CI
+``make test-sim2-checkers`` 4 decoder and 26 encoder top-level tests on the    CI
+                            second simulator, with the proofs' checkers
+``make formal``             the proofs of ``formal/``                          CI
+``make mutants``            every row of the mutant table                      CI
+``make test-sim2``          every top-level test of both blocks on the         before a release
+                            second simulator
+``make perf``               the tests marked ``perf``: ``test_large_blocks``,  on demand
+                            ``test_throughput``, ``test_full_size_all`` and
+                            the twenty ``test_ram_tiled`` cases ending in
+                            ``_long``
+``make regress``            ``test_random_jobs`` and ``test_random_mixed``     on demand
+                            over seeds 1 to ``SEEDS``
+``make accuracy``,          the accuracy sweep and the HARQ ordering models    on demand
+``make model``
+=========================== ================================================== ===================
 
 Two top-level tests run outside CI, in ``make perf``. ``test_large_blocks`` decodes
 blocks of Zc = 384, whose logic CI covers in full with ``test_full_size`` of the decoder
@@ -662,5 +712,3 @@ Two unit tests run shorter in CI and in full in ``make perf``:
   modes and a lifting size below the lane count, and with the core bench and the
   top-level tests, whose 384-lane cores decode blocks below Zc = 384 with early
   termination and adaptive normalization.
-
-``make coverage`` stays outside CI because it builds every model again.
