@@ -75,37 +75,47 @@ which tests check against the two interface chapters' register tables.
 
 ## Building and testing
 
-The test command is `make lint test elab test-sim2 formal mutants`, which `.ci/run` calls
-after installing the packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi,
-cocotbext-apb, py3gpp, NumPy, pytest and pytest-xdist is needed, plus Verilator 5.052,
-slang, Yosys, SymbiYosys, eqy and ccache. `make test` runs on as many workers as `nproc`
-reports (`JOBS` sets another count), hands the longest tests out first, builds each
-Verilator model once, and ends with the CPU seconds of its longest tests. The test plan
-(section Where tests run) lists the tests that run outside CI and the cases that CI runs
-shorter.
+The test command is `make lint test elab coverage test-sim2-checkers formal mutants`, whose
+targets `.ci/run` runs one at a time with `make -k`, timing each, after installing the
+packages it uses. Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbext-apb, py3gpp, NumPy,
+pytest and pytest-xdist is needed, plus Verilator 5.052, slang, Yosys, SymbiYosys, eqy and
+ccache. `make test` runs on as many
+workers as `nproc` reports (`JOBS` sets another count), hands the longest tests out first,
+builds each Verilator model once with coverage, and ends with the CPU seconds of its longest
+tests. `make coverage` and `make mutants` then read what `make test` left, so they must run
+after it on the same sources. The test plan (section Where tests run) lists the tests that
+run outside CI and the cases that CI runs shorter.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both shipped builds, waivers in `rtl/lint_waivers.vlt` |
-| `make test` | every unit bench and top-level test of both blocks (cocotb on Verilator, pytest), the encoder's round trip into the decoder, the model checks against py3gpp, the register header checks and the generators' self-checks |
+| `make test` | every unit bench and top-level test of both blocks (cocotb on Verilator, pytest), the encoder's round trip into the decoder, the model checks against py3gpp, the register header checks and the generators' self-checks, with every model built for coverage |
 | `make elab` | synthesis lint of both blocks: no latch, combinational loop, undriven or multiply driven net |
+| `make test-sim2-checkers` | four decoder and all 26 encoder top-level tests on the second simulator with the proofs' checkers bound in (`make -C formal sim-second sim-second-enc`) |
 | `make test-sim2` | every top-level test of both blocks in `make test` on the second simulator (`test-sim2-dec`, `test-sim2-enc`) |
 | `make formal` | SymbiYosys proofs of the reorder buffer, the HARQ hazard table, the HARQ slot table, the write queue, the encoder's buffer hand-over and its bit packer |
 | `make perf` | the tests marked perf: largest blocks, throughput, the decoder's full-size set and the RAM tilings' long random runs |
 | `make regress SEEDS=N` | the two random top-level tests over seeds 1 to N |
-| `make coverage` | line, branch and functional coverage of every bench, per unit |
+| `make coverage` | line, branch and functional coverage of the last `make test`, per unit, failing below 90% or on an unhit cover point (`python3 dv/coverage/run.py --run` runs the benches again on their own) |
 | `make accuracy` | bit-true model against a floating-point decoder in NumPy |
 | `make model` | the HARQ ordering models (Murphi) |
-| `make mutants` | every planted one-line fault of `dv/mutants/mutants.csv` (deliberate test bugs applied to a copy of `rtl/`) judged against its status, with counts per block; `MUTANT_JOBS` sets the rows judged at once |
+| `make mutants` | every planted one-line fault of `dv/mutants/mutants.csv` (deliberate test bugs applied to a copy of `rtl/`) judged against its status, with counts per block; `MUTANT_JOBS` sets the rows judged at once, one a core by default |
 | `make synth`, `make synth-top` | every unit, and the whole top, synthesized with its macros and timed at both corners |
 | `make synth-enc_top`, `make pnr-enc` | the whole encoder synthesized flat and timed, and the encoder's units laid out one by one (`make synth` and `make equiv` include the encoder's units) |
 | `make equiv`, `make equiv-routed` | each synthesized or routed unit netlist proved equal to its RTL |
 | `make gate-smoke`, `make gate-replay`, `make gate-reset` | `test_smoke` with a unit's netlist in place of its RTL, the same test recorded on the RTL and replayed on the netlist, and every netlist through reset from unknown state |
 | `make pnr` | layout of every unit small enough to lay out whole, with `syn/config.mk` and `syn/bt_top.sdc`; `make pnr-run PNR_UNIT=core` lays out one core, and `make pnr-stage` times a stopped layout at its last finished stage |
 
-Only `lint`, `test`, `elab`, `test-sim2`, `formal` and `mutants` run in CI. The team tools
-used for synthesis, layout, the second simulator and equivalence are named only in
-`tools/`, whose README gives their versions and which step each runs.
+CI runs `lint`, `test`, `elab`, `coverage`, `test-sim2-checkers`, `formal` and `mutants`,
+for both blocks. `make test-sim2`, the second simulator's run of every top-level test,
+runs only before a release. Its decoder half took 16 of the 32 minutes of the last eight-core
+CI run that timed it (`0f3c1ad`), longer than `make test`, and CI must finish on a two-core
+machine. The proofs' assertions and a few top-level tests of each block still run on the
+second simulator in every CI run (`make test-sim2-checkers`). `make perf`, `make regress`,
+`make accuracy` and `make model` run on demand, and synthesis, layout, equivalence and the
+gate-level runs before a release. The team tools used for synthesis, layout, the second
+simulator and equivalence are named only in `tools/`, whose README gives their versions and
+which step each runs.
 
 The block is laid out unit by unit, from one config and one SDC, whose port budgets follow
 the clock tree from clock tree synthesis on. Five of the nine units laid out whole are
@@ -138,6 +148,11 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `make pnr` (as `make pnr-run` for each unit, and for `bt_dec` and `bt_core`) | `3aa4c85` netlists (same RTL and synthesis figures on this branch), settings of `da81c15` for the nine units and of `39273d9` for `bt_dec`; `bt_core` from the RTL and settings of `08341b4` | clean for 5 of 9 units; the other four meet timing and miss by overflow or DRC; `bt_core` routes every net and misses by overflow, 2 DRC violations and hold at BC, below |
 | `make equiv-routed` (as `make equiv-routed EQUIV_ROUTED_UNITS=<unit>` for each unit) | settings of `da81c15` | all nine routed netlists proved equal to their RTL, the five clean ones and the four that miss |
 | `make model` | `39273d9` | no error in either model |
+| `.ci/run` on a clean clone, empty HOME, two cores (`taskset -c 0,1`, `nproc` 2) | `c89931c` | passed in 60 minutes and 116 CPU-minutes, with other runs on the machine's other six cores (load average 4 to 28, mean 18): `make lint` 0.7 minutes, `make test` 359 tests in 18.9 minutes and 37 CPU-minutes, `make elab` and `make coverage` under 5 s each, `make test-sim2-checkers` 2.2 minutes and 4 CPU-minutes, `make formal` 4.6 minutes and 6.5 CPU-minutes, `make mutants` 33.7 minutes and 67 CPU-minutes |
+| `.ci/run` on a clean clone, empty HOME, eight cores | `c89931c` | passed in 32.0 minutes and 135 CPU-minutes, sharing cores 3 to 7 with other runs (load average 3 to 20, mean 13): `make test` 10.6 minutes, `make test-sim2-checkers` 2.2, `make formal` 2.2, `make mutants` 16.0 with the top-level rows one at a time |
+| `.ci/run` on a clean clone, empty HOME, eight cores, second attempt | `e31ec2b` | passed in 28.6 minutes and 150 CPU-minutes, sharing cores 3 to 7 with other runs (load average 3 to 26, mean 15): `make lint` 0.8 minutes, `make test` 7.6 minutes and 48 CPU-minutes, `make elab` and `make coverage` under 5 s each, `make test-sim2-checkers` 2.7 minutes and 7 CPU-minutes, `make formal` 2.3 minutes and 12 CPU-minutes, `make mutants` 15.1 minutes and 83 CPU-minutes with two top-level rows at once; not measured on an idle machine |
+| `make coverage` (in the two-core `.ci/run`) | `c89931c` | passed on the data of `make test`: 189 bench tests, lines 99.4% (4,758 of 4,786) and branches 98.8% (1,776 of 1,798) over both blocks, every unit 97.6% or more, all 252 cover bins and cover properties hit |
+| `make mutants` (in the two-core `.ci/run`, two rows at once, empty compiler cache) | `c89931c` | all 150 rows as their status says: 128 killed, 20 proved equivalent, 2 waived, no survivor, no failure; 33.7 minutes and 67 CPU-minutes |
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -150,7 +165,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Cores busy, same run, first doorbell to last completion | no target | 90.8% (42,764 cycles) | `make perf` (`test_throughput`) |
 | Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
 | Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
-| Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.6% over all units; every unit 98.0% or more; all 127 cover bins hit; 107 bench tests passed | `make coverage` |
+| Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.8% over all units of both blocks; every unit 97.6% or more; all 252 cover bins and cover properties hit; 189 bench tests passed (commit `c89931c`, in CI) | `make coverage` on the data of `make test` |
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run; missed after two attempts (known issues) | `make synth-top` |
@@ -158,8 +173,9 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` passed with its own checks on the shipped `bt_core` netlist in core 0 (1,354 s, 9.2 GiB, commit `08341b4`); also replayed on an earlier core netlist with no output bit different from the RTL run (`test_smoke`, `test_bg1_smallest_lifting`, `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-smoke GATE_UNIT=core`, `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
-| Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 13 proved equivalent, 2 waived, 1 survives (M41) | `make mutants` |
-| CI run (`.ci/run`) on eight cores | 20 minutes or less (the release's aim), half an hour once every unit runs at the top level | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 70 minutes and 340 CPU-minutes on `b3e1137` with both blocks and the whole mutant table, beside a core layout | `.ci/run` |
+| Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 14 proved equivalent, 2 waived, none surviving | `make mutants` |
+| CI run (`.ci/run`) on eight cores | 20 minutes or less (the release's aim), half an hour once every unit runs at the top level | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 70 minutes and 340 CPU-minutes on `b3e1137` with both blocks and the whole mutant table, beside a core layout; with coverage added and the repeated work removed, 32.0 minutes on `c89931c` and 28.6 minutes and 150 CPU-minutes on `e31ec2b`, each sharing five of the cores with other runs (known issues) | `.ci/run` |
+| CI run (`.ci/run`) on two cores | CI's limit of 120 minutes, with 100 minutes or less required | 60 minutes and 116 CPU-minutes on `c89931c`, with coverage and the whole mutant table, other runs on the other six cores | `.ci/run` under `taskset -c 0,1` |
 
 ### Encoder
 
@@ -182,7 +198,7 @@ other runs, as the last column gives.
 | Encoder unit netlists proved equal to their RTL | every unit | all six synthesized netlists; routed netlists of the earlier layouts and the current `bt_enc_ldpc` layout | `make equiv`, `make equiv-routed` |
 | Encoder netlists through reset from unknown state | every control output known | all six units and the whole encoder | `make gate-reset` |
 | Encoder mutants killed or proved equivalent | every row | 36 rows, six per unit: 30 killed, 6 proved equivalent by sby (M128, M129, M137, M138, M143, M151), none surviving, no waiver | `make mutants` |
-| `make mutants` in CI | 15 minutes on eight cores, under 60 CPU-minutes | 31 minutes and 135 CPU-minutes for all 150 rows in `.ci/run` with an empty compiler cache, beside a core layout; not timed on an idle machine | `make mutants` |
+| `make mutants` in CI | 15 minutes on eight cores, under 60 CPU-minutes | 15.1 minutes and 83 CPU-minutes on eight cores shared with other runs (`e31ec2b`); 33.7 minutes and 67 CPU-minutes on two cores (`c89931c`); all 150 rows, empty compiler cache; missed (known issues) | `make mutants` |
 
 ## Known issues
 
@@ -195,26 +211,34 @@ Each line names the issue and its reason or best figure.
   whose RTL differs only in the write port's header check. With the encoder merged in, the
   top-level tests of both blocks, the round trip and the benches of every unit that either
   change touched passed (125 tests), as did `make lint`, `make elab`, `make formal` and
-  `make test-sim2` on both blocks. `make coverage` has not been run on that RTL.
+  `make test-sim2` on both blocks. `make coverage` has since passed on the data of a full
+  `make test` of the current RTL, which holds both changes.
 
-- The CI run misses its 20-minute aim after two attempts. `.ci/run` took 35 minutes on a
-  clean clone of the release with an empty HOME on an otherwise idle eight-core machine:
-  all 222 tests of `make test` passed in 11 minutes (4,826 CPU seconds), all 29 top-level
-  tests passed on the second simulator in about 19 minutes, and every proof of
-  `make formal` passed in about 7 (`wr_queue`'s induction step 201 s on eight solver
-  processes). The second simulator's run of every top-level test, and the models with the
-  full-width decoder (the top level, the core bench and the 384-lane decoder bench), each
-  built once for its bench, set the time. A two-core machine has not been tried. With the
-  encoder, `.ci/run` passed in 75 minutes on a clean clone on the same eight-core machine,
-  under a load average of 20 to 30 from other runs, and in 32 minutes on a clean clone of
-  `0f3c1ad` with no other run, so the half-hour aim is missed by 2 minutes. The encoder adds
-  its unit benches, 26 top-level tests (44 s on the second simulator after its build), the
-  round trip, which shares the decoder's top-level build, and two proofs. With the whole
-  mutant table in CI, `.ci/run` passed on a clean clone of `b3e1137` in 70 minutes and 340
-  CPU-minutes, 31 minutes and 135 CPU-minutes of them in `make mutants`, while a core
-  layout ran on four threads beside it for its first 50 minutes. It was not timed on an
-  idle machine. At 340 CPU-minutes a two-core machine would need nearly three hours, past
-  CI's limit of 120 minutes.
+- CI time. `.ci/run` runs coverage and the whole mutant table for both blocks, and passed
+  on a clean clone of `c89931c` with an empty HOME on two cores (`taskset -c 0,1`) in
+  60 minutes and 116 CPU-minutes, while other runs used the machine's other six cores. That
+  is within the 100 minutes that a two-core machine allows. On eight cores, of which other
+  runs used five (load average 3 to 26), it passed in 32.0 minutes on `c89931c` and, with
+  two top-level mutant rows at once, in 28.6 minutes and 150 CPU-minutes on `e31ec2b`, which
+  meets the half-hour aim. Neither eight-core run was on an idle machine. The two-core run
+  has not been repeated on `e31ec2b`, whose only change that touches two cores runs the two
+  blocks' checker runs on the second simulator side by side.
+  Of the 116 CPU-minutes, `make mutants` took 67, `make test` 37, `make formal` 6.5, the
+  second simulator 4 and lint 0.7. The run was cut from 340 CPU-minutes (`b3e1137`) by
+  removing repeated work: coverage is measured from `make test`'s own builds and runs,
+  the decoder's 29 top-level tests on the second simulator moved to the release target
+  `make test-sim2` while CI runs four of them and every encoder test there with the
+  proofs' checkers bound in, `make mutants` no longer runs again the tests that `make test`
+  passed (31 of the 48 that the rows name), and the proofs of M138 and M32 run at the depth
+  they need. The earlier figures were 35 minutes for the release on an idle eight-core
+  machine, 75 and 32 minutes with the encoder, and 70 minutes and 340 CPU-minutes with the
+  whole mutant table beside a core layout.
+- `make mutants` takes 67 CPU-minutes in CI on two cores and 15.1 minutes and 83
+  CPU-minutes on eight shared ones, which misses its aims of 60 CPU-minutes and 15 minutes
+  on eight cores. On two cores its
+  six top-level rows took 18 minutes of the rows' 64 (the first builds the top without help
+  from the compiler cache in six minutes, each of the others about two and a half), the 22
+  proofs 16 (M32 five minutes, M138 four) and the 13 rows of the decoder bench 9.
 - Coverage leaves 23 lines and 19 branches unreached, each listed with the case that would
   reach it in the coverage chapter. Two cannot be reached by construction at the built
   sizes (`bt_dpath` line 485, `bt_jobq_segment` line 325), and no assertion states that yet.
@@ -306,6 +330,13 @@ Each line names the issue and its reason or best figure.
   answers every write within 8 cycles, or covers any answer time only while fewer than 64
   writes are outstanding. `wr_queue` is the longest proof in CI, with its induction step
   checked one assertion at a time by the team's own script on the model that sby writes.
+- Formal: the reorder checker bound into the top followed the allocations on `bt_disp`'s
+  side of the registers between the two units, so `head_present` failed on the second
+  simulator in all four tests of `make -C formal sim-second`, which CI did not run then. It
+  is now bound at `bt_out`'s ports and counts the slots still in those registers for the
+  dispatch unit's offers (formal chapter, section Simulation). `make -C formal sim`, which
+  binds the same checker in Verilator, has not been run since. The encoder packer's
+  properties have no concurrent form, so they run in no simulator.
 - Mutants: `make mutants` judged every row of `dv/mutants/mutants.csv` on `b3e1137` in
   `.ci/run`: 128 killed, 19 proved equivalent, 2 waived and 1 known survivor, in 31 minutes
   and 135 CPU-minutes, which misses the aim of 15 minutes on eight cores and 60
@@ -315,16 +346,19 @@ Each line names the issue and its reason or best figure.
   top, so a fault whose lint error shows only under the parameters the top gives would be
   run instead of failing the target. Each killed row runs only the test that killed it
   when the row ran against its whole bench; that test alone was confirmed to kill it.
-  Every named test also runs once on an unmutated copy, which repeats work that `make test`
-  has done earlier in the same CI run.
-- Mutant surviving: M41 (`bt_jobq_sched` entry time written without the ready term,
-  `dv/unit/jobq`). It changes behaviour only if the job queue offers a job to a full
-  scheduler queue, which the scheduler's `enqueue_has_room` assertion rules out in every
-  simulation. No test can reach that. The proof of the assertion on the whole job queue
-  (`dv/mutants/sby/M41.sby`), now with a helper assertion that bounds the jobs held by the
-  identifiers in use and an assumption that the output unit frees only identifiers in use,
-  did not finish: k-induction's step had not returned after 10 minutes and PDR reached
-  frame 28 in 15. `make mutants` runs its test and reports it as a known survivor.
+  Every narrowed test (`BT_COCOTB_TESTS`) still runs once on an unmutated copy, because
+  it runs alone there and within its bench in `make test`. The first top-level row builds
+  the top without help from the compiler cache, because `make test`'s top is built with
+  coverage and the rows' copies are not.
+- Mutants: M41 (`bt_jobq_sched` entry time written without the ready term) is proved
+  equivalent by two proofs that `make mutants` runs for the row: on the scheduler alone,
+  that it never takes a job into a full queue while fewer than 16 jobs are held between its
+  input and its deliveries, and on the job queue that feeds it, that it keeps that bound
+  (test plan, section Mutants). The scheduler's proof takes the pick as free among the
+  queues that hold a job, which the scheduler's `pick_from_present` assertion checks in
+  simulation and no proof covers. It holds while the queue heads' entry times differ,
+  which the 32-bit time gives unless a job waits 2^32 cycles. The feed's proof assumes that the
+  output unit returns only identifiers of delivered jobs, as the earlier proof did.
 - Mutants: M16, M29, M43, M67, M143 and M151, each a loop run one element past a vector,
   are proved by merging the original and the mutated netlist cell for cell
   (`dv/mutants/sby`). The proof relies on the front end dropping the writes past the
