@@ -413,15 +413,16 @@ Code-block packing:
   it runs alone there and within its bench in `make test`. The first top-level row builds
   the top without help from the compiler cache, because `make test`'s top is built with
   coverage and the rows' copies are not.
-- Mutants: M41 (`bt_jobq_sched` entry time written without the ready term) is proved
-  equivalent by two proofs that `make mutants` runs for the row: on the scheduler alone,
-  that it never takes a job into a full queue while fewer than 16 jobs are held between its
-  input and its deliveries, and on the job queue that feeds it, that it keeps that bound
-  (test plan, section Mutants). The scheduler's proof takes the pick as free among the
+- Mutants: M41 (`bt_jobq_sched` entry time written without the ready term) was proved
+  equivalent with 16 job slots by two proofs: on the scheduler alone, that it never takes a
+  job into a full queue while fewer than `JOB_SLOTS` jobs are held between its input and its
+  deliveries, and on the job queue that feeds it, that it keeps that bound (test plan,
+  section Mutants). With the decoder's 64 job slots the scheduler's proof still passes, but
+  the feed's proof did not finish in 30 minutes, so M41 is listed as a known survivor again
+  (above, under code-block packing). The scheduler's proof takes the pick as free among the
   queues that hold a job, which the scheduler's `pick_from_present` assertion checks in
-  simulation and no proof covers. It holds while the queue heads' entry times differ,
-  which the 32-bit time gives unless a job waits 2^32 cycles. The feed's proof assumes that the
-  output unit returns only identifiers of delivered jobs, as the earlier proof did.
+  simulation and no proof covers. The feed's proof assumes that the output unit returns
+  only identifiers of delivered jobs.
 - Mutants: M16, M29, M43, M67, M143 and M151, each a loop run one element past a vector,
   are proved by merging the original and the mutated netlist cell for cell
   (`dv/mutants/sby`). The proof relies on the front end dropping the writes past the
