@@ -123,8 +123,9 @@ simulator and equivalence are named only in `tools/`, whose README gives their v
 which step each runs.
 
 The block is laid out unit by unit, from one config and one SDC, whose port budgets follow
-the clock tree from clock tree synthesis on. Five of the nine units laid out whole are
-clean, and the other four meet timing at both corners but miss by overflow in global routing
+the clock tree from clock tree synthesis on. The layouts and the whole top's synthesis below
+are of the RTL before code-block packing, and none has been run again since. Five of the
+nine units laid out whole are clean, and the other four meet timing at both corners but miss by overflow in global routing
 or by a few DRC violations. One core routes every net with 2 DRC violations, 329 tracks of
 overflow and a hold miss of 17 ps at BC. The whole top
 (about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out. The
