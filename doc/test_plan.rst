@@ -258,8 +258,9 @@ they start. Between two pulses, from eight cycles after the first, with i iterat
 running and the longest limit less i, times the iteration time (232 or 348), and it must be
 zero three cycles after the core goes idle. Every interval between two pulses of a pack
 must be within the iteration-time target (236 cycles on base graph 2, 379 on base graph 1),
-except the one in which a slot is aborted. ``test_packed_abort_slot`` is a known issue: the
-pass after a slot of that pack stops at its iteration limit takes 246 cycles.
+except the one in which a slot is aborted. ``test_packed_abort_slot`` first showed a pass of
+246 cycles after a slot stopped at its limit, while the scheduler held the pack for that
+slot's last result. Each slot now sits a pass out instead, and every interval is 232 cycles.
 
 The pack size S and the close reasons are covered inside ``bt_disp`` by ``cg_pack_open``
 and ``cg_pack_close`` (section Cover points), which every build of the unit collects, the
