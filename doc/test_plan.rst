@@ -260,7 +260,8 @@ zero three cycles after the core goes idle. Every interval between two pulses of
 must be within the iteration-time target (236 cycles on base graph 2, 379 on base graph 1),
 except the one in which a slot is aborted. ``test_packed_abort_slot`` first showed a pass of
 246 cycles after a slot stopped at its limit, while the scheduler held the pack for that
-slot's last result. Each slot now sits a pass out instead, and every interval is 232 cycles.
+slot's last result. Each slot now sits a pass out instead, and every interval is within the
+target.
 
 The pack size S and the close reasons are covered inside ``bt_disp`` by ``cg_pack_open``
 and ``cg_pack_close`` (section Cover points), which every build of the unit collects, the
