@@ -157,6 +157,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `.ci/run` on a clean clone, empty HOME, two cores (`taskset -c 0,1`, `nproc` 2) | `c89931c` | passed in 60 minutes and 116 CPU-minutes, with other runs on the machine's other six cores (load average 4 to 28, mean 18): `make lint` 0.7 minutes, `make test` 359 tests in 18.9 minutes and 37 CPU-minutes, `make elab` and `make coverage` under 5 s each, `make test-sim2-checkers` 2.2 minutes and 4 CPU-minutes, `make formal` 4.6 minutes and 6.5 CPU-minutes, `make mutants` 33.7 minutes and 67 CPU-minutes |
 | `.ci/run` on a clean clone, empty HOME, eight cores | `c89931c` | passed in 32.0 minutes and 135 CPU-minutes, sharing cores 3 to 7 with other runs (load average 3 to 20, mean 13): `make test` 10.6 minutes, `make test-sim2-checkers` 2.2, `make formal` 2.2, `make mutants` 16.0 with the top-level rows one at a time |
 | `.ci/run` on a clean clone, empty HOME, eight cores, second attempt | `e31ec2b` | passed in 28.6 minutes and 150 CPU-minutes, sharing cores 3 to 7 with other runs (load average 3 to 26, mean 15): `make lint` 0.8 minutes, `make test` 7.6 minutes and 48 CPU-minutes, `make elab` and `make coverage` under 5 s each, `make test-sim2-checkers` 2.7 minutes and 7 CPU-minutes, `make formal` 2.3 minutes and 12 CPU-minutes, `make mutants` 15.1 minutes and 83 CPU-minutes with two top-level rows at once; not measured on an idle machine |
+| `.ci/run` on a clean clone, empty HOME, eight cores, with code-block packing | `ae0cb26` | passed in 32.8 minutes and 156 CPU-minutes, with another CI run on two of the cores: `make lint` 0.8 minutes, `make test` 404 tests and 1 expected failure in 10.1 minutes and 58 CPU-minutes, `make coverage` passed (lines 99.4%, branches 99.0%, every cover point hit), `make test-sim2-checkers` 2.8 minutes, `make formal` 7.1 minutes, `make mutants` 11.8 minutes and 67 CPU-minutes (all 150 rows as their status says: 130 killed, 17 proved equivalent, 2 waived, 1 known survivor, no failure); not run on two cores |
 | `make coverage` (in the two-core `.ci/run`) | `c89931c` | passed on the data of `make test`: 189 bench tests, lines 99.4% (4,758 of 4,786) and branches 98.8% (1,776 of 1,798) over both blocks, every unit 97.6% or more, all 252 cover bins and cover properties hit |
 | `make mutants` (in the two-core `.ci/run`, two rows at once, empty compiler cache) | `c89931c` | all 150 rows as their status says: 128 killed, 20 proved equivalent, 2 waived, no survivor, no failure; 33.7 minutes and 67 CPU-minutes |
 
@@ -181,7 +182,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 14 proved equivalent, 2 waived, none surviving | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less (the release's aim), half an hour once every unit runs at the top level | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 70 minutes and 340 CPU-minutes on `b3e1137` with both blocks and the whole mutant table, beside a core layout; with coverage added and the repeated work removed, 32.0 minutes on `c89931c` and 28.6 minutes and 150 CPU-minutes on `e31ec2b`, each sharing five of the cores with other runs (known issues) | `.ci/run` |
-| CI run (`.ci/run`) on two cores | CI's limit of 120 minutes, with 100 minutes or less required | 60 minutes and 116 CPU-minutes on `c89931c`, with coverage and the whole mutant table, other runs on the other six cores | `.ci/run` under `taskset -c 0,1` |
+| CI run (`.ci/run`) on two cores | CI's limit of 120 minutes, with 100 minutes or less required | 60 minutes and 116 CPU-minutes on `c89931c`, with coverage and the whole mutant table, other runs on the other six cores; with code-block packing (`ae0cb26`) not run on two cores, 156 CPU-minutes on eight | `.ci/run` under `taskset -c 0,1` |
 
 ### Code-block packing
 
@@ -227,6 +228,10 @@ Each line names the issue and its reason or best figure.
 
 Code-block packing:
 
+- The two-core CI time was measured before code-block packing was merged (60 minutes,
+  116 CPU-minutes on `c89931c`). With packing, `.ci/run` passed on eight cores in 32.8
+  minutes and 156 CPU-minutes (`ae0cb26`), which at the same use of two cores would take
+  about 80 minutes, within the 100 that a two-core machine allows, but that run was not made.
 - `test_pack_small_jobs`, the small-jobs core-time rule scaled to 32 jobs, misses: the cores'
   busy cycles sum to 23,609 against a third of 32 single-block decodes (20,640), because the
   run opens with four single-block packs while the other cores are idle and some packs close
