@@ -149,6 +149,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | `make equiv-routed` (as `make equiv-routed EQUIV_ROUTED_UNITS=<unit>` for each unit) | settings of `da81c15` | all nine routed netlists proved equal to their RTL, the five clean ones and the four that miss |
 | `make model` | `39273d9` | no error in either model |
 | `.ci/run` on a clean clone, empty HOME, two cores (`taskset -c 0,1`, `nproc` 2) | `c89931c` | passed in 60 minutes and 116 CPU-minutes, with other runs on the machine's other six cores (load average 4 to 28, mean 18): `make lint` 0.7 minutes, `make test` 359 tests in 18.9 minutes and 37 CPU-minutes, `make elab` and `make coverage` under 5 s each, `make test-sim2-checkers` 2.2 minutes and 4 CPU-minutes, `make formal` 4.6 minutes and 6.5 CPU-minutes, `make mutants` 33.7 minutes and 67 CPU-minutes |
+| `.ci/run` on a clean clone, empty HOME, two cores, again | `e31ec2b` | passed in 65.5 minutes and 121 CPU-minutes, other runs on the other six cores (load average 3 to 18, mean 10): `make test` 22.8 minutes, `make test-sim2-checkers` 2.8, `make formal` 5.1, `make mutants` 33.8 and 67 CPU-minutes |
 | `.ci/run` on a clean clone, empty HOME, eight cores | `c89931c` | passed in 32.0 minutes and 135 CPU-minutes, sharing cores 3 to 7 with other runs (load average 3 to 20, mean 13): `make test` 10.6 minutes, `make test-sim2-checkers` 2.2, `make formal` 2.2, `make mutants` 16.0 with the top-level rows one at a time |
 | `.ci/run` on a clean clone, empty HOME, eight cores, second attempt | `e31ec2b` | passed in 28.6 minutes and 150 CPU-minutes, sharing cores 3 to 7 with other runs (load average 3 to 26, mean 15): `make lint` 0.8 minutes, `make test` 7.6 minutes and 48 CPU-minutes, `make elab` and `make coverage` under 5 s each, `make test-sim2-checkers` 2.7 minutes and 7 CPU-minutes, `make formal` 2.3 minutes and 12 CPU-minutes, `make mutants` 15.1 minutes and 83 CPU-minutes with two top-level rows at once; not measured on an idle machine |
 | `make coverage` (in the two-core `.ci/run`) | `c89931c` | passed on the data of `make test`: 189 bench tests, lines 99.4% (4,758 of 4,786) and branches 98.8% (1,776 of 1,798) over both blocks, every unit 97.6% or more, all 252 cover bins and cover properties hit |
@@ -175,7 +176,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
 | Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 14 proved equivalent, 2 waived, none surviving | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less (the release's aim), half an hour once every unit runs at the top level | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 70 minutes and 340 CPU-minutes on `b3e1137` with both blocks and the whole mutant table, beside a core layout; with coverage added and the repeated work removed, 32.0 minutes on `c89931c` and 28.6 minutes and 150 CPU-minutes on `e31ec2b`, each sharing five of the cores with other runs (known issues) | `.ci/run` |
-| CI run (`.ci/run`) on two cores | CI's limit of 120 minutes, with 100 minutes or less required | 60 minutes and 116 CPU-minutes on `c89931c`, with coverage and the whole mutant table, other runs on the other six cores | `.ci/run` under `taskset -c 0,1` |
+| CI run (`.ci/run`) on two cores | CI's limit of 120 minutes, with 100 minutes or less required | 60 minutes and 116 CPU-minutes on `c89931c` and 65.5 minutes and 121 CPU-minutes on `e31ec2b`, with coverage and the whole mutant table, other runs on the other six cores | `.ci/run` under `taskset -c 0,1` |
 
 ### Encoder
 
@@ -220,9 +221,10 @@ Each line names the issue and its reason or best figure.
   is within the 100 minutes that a two-core machine allows. On eight cores, of which other
   runs used five (load average 3 to 26), it passed in 32.0 minutes on `c89931c` and, with
   two top-level mutant rows at once, in 28.6 minutes and 150 CPU-minutes on `e31ec2b`, which
-  meets the half-hour aim. Neither eight-core run was on an idle machine. The two-core run
-  has not been repeated on `e31ec2b`, whose only change that touches two cores runs the two
-  blocks' checker runs on the second simulator side by side.
+  meets the half-hour aim. Neither eight-core run was on an idle machine. On two cores
+  `e31ec2b` passed again in 65.5 minutes and 121 CPU-minutes, with the same CPU time in each
+  target and `make test` 4 minutes slower in wall time, which leaves 35 minutes to the limit
+  of 100 and 10 to the aim of 75 that keeps room for later work.
   Of the 116 CPU-minutes, `make mutants` took 67, `make test` 37, `make formal` 6.5, the
   second simulator 4 and lint 0.7. The run was cut from 340 CPU-minutes (`b3e1137`) by
   removing repeated work: coverage is measured from `make test`'s own builds and runs,
