@@ -222,7 +222,7 @@ Each line names the issue and its reason or best figure.
   runs used five (load average 3 to 26), it passed in 32.0 minutes on `c89931c` and, with
   two top-level mutant rows at once, in 28.6 minutes and 150 CPU-minutes on `e31ec2b`, which
   meets the half-hour aim. Neither eight-core run was on an idle machine. On two cores
-  `e31ec2b` passed again in 65.5 minutes and 121 CPU-minutes, with the same CPU time in each
+  `e31ec2b` passed again in 65.5 minutes and 121 CPU-minutes, with 5 CPU-minutes more in all
   target and `make test` 4 minutes slower in wall time, which leaves 35 minutes to the limit
   of 100 and 10 to the aim of 75 that keeps room for later work.
   Of the 116 CPU-minutes, `make mutants` took 67, `make test` 37, `make formal` 6.5, the
