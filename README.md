@@ -293,7 +293,9 @@ Code-block packing:
   meets the half-hour aim. Neither eight-core run was on an idle machine. On two cores
   `e31ec2b` passed again in 65.5 minutes and 121 CPU-minutes, with 5 CPU-minutes more in all
   target and `make test` 4 minutes slower in wall time, which leaves 35 minutes to the limit
-  of 100 and 10 to the aim of 75 that keeps room for later work.
+  of 100 and 10 to the aim of 75 that keeps room for later work. These runs are of the CI
+  work before code-block packing was merged, which raised the CPU time to 156 minutes
+  (eight-core run on `ae0cb26`, above under code-block packing).
   Of the 116 CPU-minutes, `make mutants` took 67, `make test` 37, `make formal` 6.5, the
   second simulator 4 and lint 0.7. The run was cut from 340 CPU-minutes (`b3e1137`) by
   removing repeated work: coverage is measured from `make test`'s own builds and runs,
