@@ -40,7 +40,10 @@ define lint_build
 	)slang --quiet -Wextra -Werror $(addprefix --top ,$($(1)_TOPS)) $($(1)_FILES)
 endef
 
+# every SystemVerilog file opens with implicit nets turned off, so a misspelt connection fails
 lint:
+	@missing=$$(find rtl dv formal -name '*.sv' | xargs grep -L '^`default_nettype none'); \
+	  test -z "$$missing" || { echo "implicit nets allowed in: $$missing"; exit 1; }
 	$(foreach build,$(BUILDS),$(call lint_build,$(build))$(newline))
 
 # tests go out one or two at a time, longest first (dv/conftest.py), so the long ones spread over the workers

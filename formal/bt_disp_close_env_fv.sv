@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_disp_close_env_fv
   import bt_pkg::*;
 (
@@ -103,3 +104,4 @@ module bt_disp_close_env_fv
   );
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_disp_close_fv #(
     parameter int unsigned BOUND = 1
 ) (
@@ -55,3 +56,4 @@ module bt_disp_close_fv #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 bind bt_enc_hand bt_enc_hand_fv #(
     .BUFS (BUFS),
     .WIDTH(WIDTH)
@@ -16,3 +17,4 @@ bind bt_enc_hand bt_enc_hand_fv #(
     .i_next_rec (o_next_rec),
     .i_pop      (i_pop)
 );
+`default_nettype wire

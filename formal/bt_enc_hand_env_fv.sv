@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_hand_env_fv #(
     parameter  int unsigned BUFS  = 2,
     localparam int unsigned SEQ_W = 3,
@@ -98,3 +99,4 @@ module bt_enc_hand_env_fv #(
   end
 
 endmodule
+`default_nettype wire

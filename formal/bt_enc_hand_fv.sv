@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_hand_fv #(
     parameter  int unsigned BUFS  = 2,
     parameter  int unsigned WIDTH = 8,
@@ -108,3 +109,4 @@ module bt_enc_hand_fv #(
 `endif
 
 endmodule
+`default_nettype wire

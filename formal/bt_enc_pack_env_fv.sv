@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_pack_env_fv #(
     parameter  int unsigned IN_W    = 4,
     parameter  int unsigned OUT_W   = 16,
@@ -87,3 +88,4 @@ module bt_enc_pack_env_fv #(
   );
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_pack_fv #(
     parameter  int unsigned IN_W    = 4,
     parameter  int unsigned OUT_W   = 16,
@@ -182,3 +183,4 @@ module bt_enc_pack_fv #(
 `endif
 
 endmodule
+`default_nettype wire

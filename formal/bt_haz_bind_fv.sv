@@ -1,3 +1,4 @@
+`default_nettype none
 bind bt_harq bt_haz_fv haz_fv (
     .i_clk,
     .i_rst_n,
@@ -26,3 +27,4 @@ bind bt_harq bt_haz_fv haz_fv (
     .i_write_done_entry(writes.bq_head.entry),
     .i_write_retire(hazards.i_write_retire)
 );
+`default_nettype wire

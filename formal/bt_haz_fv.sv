@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_haz_fv
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -292,3 +293,4 @@ module bt_haz_fv
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_haz_pair_env_fv
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -134,3 +135,4 @@ module bt_haz_pair_env_fv
 `endif
 
 endmodule
+`default_nettype wire

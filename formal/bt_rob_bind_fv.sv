@@ -1,3 +1,4 @@
+`default_nettype none
 bind bt_top bt_rob_fv rob_fv (
     .i_clk,
     .i_rst_n,
@@ -19,3 +20,4 @@ bind bt_top bt_rob_fv rob_fv (
     .i_drained(u_out.blk_pop),
     .i_free_valid(u_out.o_rob_free_valid)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_rob_env_fv
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -612,3 +613,4 @@ module bt_rob_env_fv
 `endif
 
 endmodule
+`default_nettype wire

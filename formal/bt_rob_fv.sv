@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_rob_fv
   import bt_pkg::*;
 #(
@@ -298,3 +299,4 @@ module bt_rob_fv
 `endif
 
 endmodule
+`default_nettype wire

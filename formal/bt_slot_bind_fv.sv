@@ -1,3 +1,4 @@
+`default_nettype none
 bind bt_harq_slot bt_slot_fv slot_fv (
     .i_clk,
     .i_rst_n,
@@ -10,3 +11,4 @@ bind bt_harq_slot bt_slot_fv slot_fv (
     .i_waddr(ram_waddr),
     .i_wdata(ram_wdata)
 );
+`default_nettype wire

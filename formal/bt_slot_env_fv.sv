@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_slot_env_fv
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -118,3 +119,4 @@ module bt_slot_env_fv
 `endif
 
 endmodule
+`default_nettype wire

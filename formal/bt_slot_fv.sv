@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_slot_fv
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -184,3 +185,4 @@ module bt_slot_fv
 `endif
 
 endmodule
+`default_nettype wire

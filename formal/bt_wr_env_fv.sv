@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_wr_env_fv
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -464,3 +465,4 @@ module bt_wr_env_fv
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_cover_disp
   import bt_pkg::*;
 (
@@ -75,3 +76,4 @@ bind bt_disp tb_cover_disp u_cover (
     .own_core(own_core),
     .own_busy(i_core_busy[pack_core_r])
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_cover_dsched_fill
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -43,3 +44,4 @@ bind bt_dsched_fill tb_cover_dsched_fill u_cover (
     .ils(ils_r),
     .raw(i_rom_data)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_cover_enc
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -347,3 +348,4 @@ bind bt_enc_top tb_cover_enc u_cover_enc (
     .out_open(u_out.job_open_r),
     .out_job(u_out.job_r)
 );
+`default_nettype wire

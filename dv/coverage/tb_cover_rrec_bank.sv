@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_cover_rrec_bank
   import bt_pkg::*;
   import bt_rrec_pkg::*;
@@ -69,3 +70,4 @@ bind bt_rrec_bank tb_cover_rrec_bank u_cover (
     .s5_buf(s5_buf_r),
     .s5_row(s5_row_r)
 );
+`default_nettype wire

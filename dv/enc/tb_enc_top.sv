@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_enc_top
   import bt_pkg::*;
 (
@@ -91,3 +92,4 @@ module tb_enc_top
   );
 
 endmodule
+`default_nettype wire

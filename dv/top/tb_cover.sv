@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_cover
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -359,3 +360,4 @@ bind bt_top tb_cover u_cover (
     .abort_rsp_valid(abort_rsp_valid),
     .abort_rsp_found(abort_rsp_found)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_top
   import bt_pkg::*;
 (
@@ -156,3 +157,4 @@ module tb_top
   assign core_done_ready = u_top.done_ready;
 
 endmodule
+`default_nettype wire

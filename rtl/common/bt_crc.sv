@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_crc #(
     parameter int unsigned CRC_W = 24,
     parameter logic [CRC_W-1:0] POLY = 24'h864CFB,
@@ -44,3 +45,4 @@ module bt_crc #(
   end
 
 endmodule
+`default_nettype wire

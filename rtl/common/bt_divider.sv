@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_divider #(
     parameter int unsigned DIVIDEND_W = 32,
     parameter int unsigned DIVISOR_W  = 16
@@ -117,3 +118,4 @@ module bt_divider #(
 `endif
 
 endmodule
+`default_nettype wire

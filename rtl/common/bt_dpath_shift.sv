@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dpath_shift #(
     parameter int unsigned LANES = bt_pkg::LANES,
     parameter int unsigned WIDTH = bt_pkg::APP_W,
@@ -100,3 +101,4 @@ module bt_dpath_shift #(
   end
 
 endmodule
+`default_nettype wire

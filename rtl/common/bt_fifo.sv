@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_fifo #(
     parameter  int unsigned WIDTH   = 8,
     parameter  int unsigned DEPTH   = 4,
@@ -104,3 +105,4 @@ module bt_fifo #(
 `endif
 
 endmodule
+`default_nettype wire

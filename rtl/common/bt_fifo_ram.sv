@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_fifo_ram #(
     parameter  int unsigned WIDTH   = 8,
     parameter  int unsigned DEPTH   = 16,
@@ -167,3 +168,4 @@ module bt_fifo_ram #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_ram_1r1w #(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
@@ -176,3 +177,4 @@ module bt_ram_1r1w #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_ram_1rw #(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
@@ -147,3 +148,4 @@ module bt_ram_1rw #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_ram_macro_1r1w #(
     parameter  int unsigned MACRO_DEPTH = 64,
     parameter  int unsigned MACRO_WIDTH = 64,
@@ -54,3 +55,4 @@ module bt_ram_macro_1r1w #(
   end
 
 endmodule
+`default_nettype wire

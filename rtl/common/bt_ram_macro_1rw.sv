@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_ram_macro_1rw #(
     parameter  int unsigned MACRO_DEPTH = 256,
     parameter  int unsigned MACRO_WIDTH = 256,
@@ -151,3 +152,4 @@ module bt_ram_macro_1rw #(
   end
 
 endmodule
+`default_nettype wire

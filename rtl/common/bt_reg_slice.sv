@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_reg_slice #(
     parameter int unsigned WIDTH = 8
 ) (
@@ -83,3 +84,4 @@ module bt_reg_slice #(
 `endif
 
 endmodule
+`default_nettype wire

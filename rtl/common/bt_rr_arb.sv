@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_rr_arb #(
     parameter int unsigned N = 4,
     localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
@@ -79,3 +80,4 @@ module bt_rr_arb #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_shift_mod #(
     parameter  int unsigned VALUE_W     = bt_pkg::ZC_W,
     parameter  int unsigned TAG_W       = 1,
@@ -87,3 +88,4 @@ module bt_shift_mod #(
 `endif
 
 endmodule
+`default_nettype wire

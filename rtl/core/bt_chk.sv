@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_chk
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -613,3 +614,4 @@ module bt_chk
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_chk_bank
   import bt_pkg::*;
 #(
@@ -79,3 +80,4 @@ module bt_chk_bank
   end
 
 endmodule
+`default_nettype wire

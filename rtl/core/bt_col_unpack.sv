@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_col_unpack #(
     parameter int unsigned LANE_W = 8,
     parameter int unsigned COL_LANES = 384,
@@ -386,3 +387,4 @@ module bt_col_unpack #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_core
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -236,3 +237,4 @@ module bt_core
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_core_pack
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -391,3 +392,4 @@ module bt_core_pack
 `endif
 
 endmodule
+`default_nettype wire

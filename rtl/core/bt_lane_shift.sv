@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_lane_shift #(
     parameter int unsigned LANE_W = 8,
     parameter int unsigned IN_LANES = 64,
@@ -50,3 +51,4 @@ module bt_lane_shift #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_load
   import bt_pkg::*;
 (
@@ -698,3 +699,4 @@ module bt_load
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_csr
   import bt_pkg::*;
   import bt_csr_pkg::*;
@@ -339,3 +340,4 @@ module bt_csr
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_csr_count
   import bt_pkg::*;
 #(
@@ -107,3 +108,4 @@ module bt_csr_count
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_csr_hwb
   import bt_pkg::*;
 (
@@ -106,3 +107,4 @@ module bt_csr_hwb
 `endif
 
 endmodule
+`default_nettype wire

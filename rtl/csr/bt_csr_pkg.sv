@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_csr_pkg;
 
   import bt_pkg::*;
@@ -82,3 +83,4 @@ package bt_csr_pkg;
   endfunction
 
 endpackage
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_csr_regs
   import bt_pkg::*;
   import bt_csr_pkg::*;
@@ -278,3 +279,4 @@ module bt_csr_regs
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_csr_ring
   import bt_pkg::*;
   import bt_csr_pkg::*;
@@ -243,3 +244,4 @@ module bt_csr_ring
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_bg_rom
   import bt_dec_pkg::ROM_INDEX_W;
   import bt_dec_pkg::rom_word_t;
@@ -102,3 +103,4 @@ module bt_bg_rom
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dec
   import bt_pkg::COL_W, bt_pkg::PACK_SLOTS, bt_pkg::job_id_t, bt_pkg::lane_slot_t, bt_pkg::llr_t;
   import bt_pkg::pack_log_t, bt_pkg::work_t;
@@ -160,3 +161,4 @@ module bt_dec
   );
 
 endmodule
+`default_nettype wire

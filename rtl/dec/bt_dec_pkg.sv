@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_dec_pkg;
 
   import bt_pkg::*;
@@ -181,3 +182,4 @@ package bt_dec_pkg;
   } dec_end_t;
 
 endpackage
+`default_nettype wire

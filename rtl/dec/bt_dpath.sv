@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dpath
   import bt_pkg::APP_W, bt_pkg::COL_W, bt_pkg::MAG_W, bt_pkg::MAX_COLS, bt_pkg::MAX_ROWS;
   import bt_pkg::PACK_SLOTS, bt_pkg::PACK_W, bt_pkg::ROW_W, bt_pkg::llr_t, bt_pkg::pack_log_t;
@@ -762,3 +763,4 @@ module bt_dpath
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dpath_cnu
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -200,3 +201,4 @@ module bt_dpath_cnu
   end
 
 endmodule
+`default_nettype wire

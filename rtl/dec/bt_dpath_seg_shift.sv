@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dpath_seg_shift
   import bt_pkg::PACK_SLOTS, bt_pkg::PACK_W, bt_pkg::pack_log_t;
   import bt_dec_pkg::SHIFT_W, bt_dec_pkg::shift_t, bt_dec_pkg::slot_shift_t;
@@ -162,3 +163,4 @@ module bt_dpath_seg_shift
 `endif
 
 endmodule
+`default_nettype wire

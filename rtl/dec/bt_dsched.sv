@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dsched
   import bt_pkg::COL_W;
   import bt_pkg::ILS_W;
@@ -273,3 +274,4 @@ module bt_dsched
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dsched_ctrl
   import bt_pkg::ILS_W;
   import bt_pkg::ITER_CYCLES_BG1;
@@ -619,3 +620,4 @@ module bt_dsched_ctrl
 `endif
 
 endmodule
+`default_nettype wire

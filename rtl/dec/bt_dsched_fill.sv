@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dsched_fill
   import bt_pkg::ILS_W;
   import bt_pkg::PACK_SLOTS;
@@ -183,3 +184,4 @@ module bt_dsched_fill
 `endif
 
 endmodule
+`default_nettype wire

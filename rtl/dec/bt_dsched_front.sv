@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dsched_front
   import bt_pkg::PACK_SLOTS;
   import bt_pkg::pack_log_t;
@@ -166,3 +167,4 @@ module bt_dsched_front
 `endif
 
 endmodule
+`default_nettype wire

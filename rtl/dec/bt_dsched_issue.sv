@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dsched_issue
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -621,3 +622,4 @@ module bt_dsched_issue
 `endif
 
 endmodule
+`default_nettype wire

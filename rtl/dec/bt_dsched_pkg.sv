@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_dsched_pkg;
 
   import bt_pkg::LANES;
@@ -59,3 +60,4 @@ package bt_dsched_pkg;
   endfunction
 
 endpackage
+`default_nettype wire

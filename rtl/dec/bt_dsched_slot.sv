@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_dsched_slot
   import bt_pkg::ITER_W;
   import bt_pkg::NORM_ENTRIES;
@@ -435,3 +436,4 @@ module bt_dsched_slot
 `endif
 
 endmodule
+`default_nettype wire

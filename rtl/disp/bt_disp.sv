@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_disp
   import bt_pkg::*;
 (
@@ -561,3 +562,4 @@ module bt_disp
 `endif
 
 endmodule
+`default_nettype wire

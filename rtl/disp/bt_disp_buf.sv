@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_disp_buf
   import bt_pkg::*;
 (
@@ -154,3 +155,4 @@ module bt_disp_buf
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_disp_done
   import bt_pkg::*;
 (
@@ -163,3 +164,4 @@ module bt_disp_done
 `endif
 
 endmodule
+`default_nettype wire

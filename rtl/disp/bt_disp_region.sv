@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_disp_region
   import bt_pkg::*;
 #(
@@ -95,3 +96,4 @@ module bt_disp_region
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_csr
   import bt_pkg::*;
   import bt_csr_pkg::*;
@@ -237,3 +238,4 @@ module bt_enc_csr
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_hand #(
     parameter  int unsigned BUFS  = 2,
     parameter  int unsigned WIDTH = 8,
@@ -85,3 +86,4 @@ module bt_enc_hand #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_jobq
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -232,3 +233,4 @@ module bt_enc_jobq
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_jobq_emit
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -148,3 +149,4 @@ module bt_enc_jobq_emit
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_ldpc
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -440,3 +441,4 @@ module bt_enc_ldpc
 `endif
 
 endmodule
+`default_nettype wire

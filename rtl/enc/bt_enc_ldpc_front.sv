@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_ldpc_front
   import bt_pkg::*;
   import bt_bg_pkg::BG_SETS;
@@ -161,3 +162,4 @@ module bt_enc_ldpc_front
 `endif
 
 endmodule
+`default_nettype wire

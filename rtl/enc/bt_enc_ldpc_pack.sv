@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_ldpc_pack
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -143,3 +144,4 @@ module bt_enc_ldpc_pack
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_enc_ldpc_pkg;
 
   import bt_bg_pkg::*;
@@ -201,3 +202,4 @@ package bt_enc_ldpc_pkg;
   localparam step_list_t BG2_STEP_LIST = step_list(1'b1);
 
 endpackage
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_out
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -395,3 +396,4 @@ module bt_enc_out
 `endif
 
 endmodule
+`default_nettype wire

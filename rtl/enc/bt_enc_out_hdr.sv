@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_out_hdr
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -171,3 +172,4 @@ module bt_enc_out_hdr
 `endif
 
 endmodule
+`default_nettype wire

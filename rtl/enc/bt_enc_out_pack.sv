@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_out_pack #(
     parameter  int unsigned IN_W    = 64,
     parameter  int unsigned OUT_W   = 256,
@@ -180,3 +181,4 @@ module bt_enc_out_pack #(
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_enc_out_pkg;
 
   import bt_pkg::*;
@@ -36,3 +37,4 @@ package bt_enc_out_pkg;
   } hdr_wait_t;
 
 endpackage
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_enc_pkg;
 
   import bt_pkg::*;
@@ -69,3 +70,4 @@ package bt_enc_pkg;
   } enc_hdr_t;
 
 endpackage
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_rm
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -263,3 +264,4 @@ module bt_enc_rm
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_rm_fetch
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -166,3 +167,4 @@ module bt_enc_rm_fetch
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_rm_pack
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -77,3 +78,4 @@ module bt_enc_rm_pack
   assign o_bits = woven & valid_mask;
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_enc_rm_pkg;
 
   import bt_pkg::*;
@@ -60,3 +61,4 @@ package bt_enc_rm_pkg;
   endfunction
 
 endpackage
+`default_nettype wire

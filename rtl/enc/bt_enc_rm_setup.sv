@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_rm_setup
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -266,3 +267,4 @@ module bt_enc_rm_setup
 `endif
 
 endmodule
+`default_nettype wire

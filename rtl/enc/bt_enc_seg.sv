@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_seg
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -553,3 +554,4 @@ module bt_enc_seg
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_seg_pack
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -157,3 +158,4 @@ module bt_enc_seg_pack
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_seg_tbcrc
   import bt_pkg::*;
 (
@@ -116,3 +117,4 @@ module bt_enc_seg_tbcrc
 `endif
 
 endmodule
+`default_nettype wire

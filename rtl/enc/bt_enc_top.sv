@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_enc_top
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -527,3 +528,4 @@ module bt_enc_top
 `endif
 
 endmodule
+`default_nettype wire

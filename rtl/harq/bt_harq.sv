@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_harq
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -777,3 +778,4 @@ module bt_harq
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_harq_comb
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -204,3 +205,4 @@ module bt_harq_comb
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_harq_haz
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -123,3 +124,4 @@ module bt_harq_haz
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_harq_pkg;
 
   import bt_pkg::*;
@@ -131,3 +132,4 @@ package bt_harq_pkg;
   endfunction
 
 endpackage
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_harq_read
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -218,3 +219,4 @@ module bt_harq_read
 `endif
 
 endmodule
+`default_nettype wire

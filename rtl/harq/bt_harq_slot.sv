@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_harq_slot
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -221,3 +222,4 @@ module bt_harq_slot
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_harq_wb
   import bt_pkg::*;
   import bt_harq_pkg::*;
@@ -509,3 +510,4 @@ module bt_harq_wb
 `endif
 
 endmodule
+`default_nettype wire

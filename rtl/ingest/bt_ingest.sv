@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_ingest
   import bt_pkg::*;
   import bt_ingest_pkg::*;
@@ -216,3 +217,4 @@ module bt_ingest
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_ingest_issue
   import bt_pkg::*;
   import bt_ingest_pkg::*;
@@ -164,3 +165,4 @@ module bt_ingest_issue
 `endif
 
 endmodule
+`default_nettype wire

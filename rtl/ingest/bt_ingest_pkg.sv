@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_ingest_pkg;
 
   import bt_pkg::*;
@@ -25,3 +26,4 @@ package bt_ingest_pkg;
   } block_info_t;
 
 endpackage
+`default_nettype wire

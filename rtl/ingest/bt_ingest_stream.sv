@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_ingest_stream
   import bt_pkg::*;
   import bt_ingest_pkg::*;
@@ -316,3 +317,4 @@ module bt_ingest_stream
   end
 
 endmodule
+`default_nettype wire

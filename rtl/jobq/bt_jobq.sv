@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_jobq
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -203,3 +204,4 @@ module bt_jobq
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_jobq_fetch
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -383,3 +384,4 @@ module bt_jobq_fetch
 `endif
 
 endmodule
+`default_nettype wire

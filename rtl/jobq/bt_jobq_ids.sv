@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_jobq_ids
   import bt_pkg::*;
 #(
@@ -209,3 +210,4 @@ module bt_jobq_ids
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_jobq_parse
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -126,3 +127,4 @@ module bt_jobq_parse
 `endif
 
 endmodule
+`default_nettype wire

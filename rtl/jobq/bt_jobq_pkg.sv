@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_jobq_pkg;
 
   import bt_pkg::*;
@@ -212,3 +213,4 @@ package bt_jobq_pkg;
   } queued_t;
 
 endpackage
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_jobq_sched
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -273,3 +274,4 @@ module bt_jobq_sched
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_jobq_segment
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -574,3 +575,4 @@ module bt_jobq_segment
 `endif
 
 endmodule
+`default_nettype wire

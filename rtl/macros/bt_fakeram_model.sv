@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_fakeram_model #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 256,
@@ -31,3 +32,4 @@ module bt_fakeram_model #(
   assign rd_out = rdata_r;
 
 endmodule
+`default_nettype wire

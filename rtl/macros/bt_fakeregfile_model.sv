@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_fakeregfile_model #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
@@ -40,3 +41,4 @@ module bt_fakeregfile_model #(
   assign rdata_out = rdata_r;
 
 endmodule
+`default_nettype wire

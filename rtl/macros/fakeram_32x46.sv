@@ -1,3 +1,4 @@
+`default_nettype none
 module fakeram_32x46 (
     input  logic        clk,
     input  logic        ce_in,
@@ -20,3 +21,4 @@ module fakeram_32x46 (
   );
 
 endmodule
+`default_nettype wire

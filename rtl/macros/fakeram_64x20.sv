@@ -1,3 +1,4 @@
+`default_nettype none
 module fakeram_64x20 (
     input  logic        clk,
     input  logic        ce_in,
@@ -20,3 +21,4 @@ module fakeram_64x20 (
   );
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module fakeregfile_64x64 (
     input  logic        rclk,
     input  logic        wclk,
@@ -26,3 +27,4 @@ module fakeregfile_64x64 (
   );
 
 endmodule
+`default_nettype wire

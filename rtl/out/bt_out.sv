@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_out
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -406,3 +407,4 @@ module bt_out
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_out_burst
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -125,3 +126,4 @@ module bt_out_burst
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_out_drain
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -481,3 +482,4 @@ module bt_out_drain
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_out_hdr
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -233,3 +234,4 @@ module bt_out_hdr
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_out_pkg;
 
   import bt_pkg::*;
@@ -156,3 +157,4 @@ package bt_out_pkg;
   endfunction
 
 endpackage
+`default_nettype wire

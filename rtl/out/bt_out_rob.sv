@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_out_rob
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -249,3 +250,4 @@ module bt_out_rob
 `endif
 
 endmodule
+`default_nettype wire

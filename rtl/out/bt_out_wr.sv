@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_out_wr
   import bt_pkg::*;
   import bt_out_pkg::*;
@@ -285,3 +286,4 @@ module bt_out_wr
 `endif
 
 endmodule
+`default_nettype wire

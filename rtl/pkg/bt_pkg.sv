@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_pkg;
 
   // block sizes
@@ -304,3 +305,4 @@ package bt_pkg;
   endfunction
 
 endpackage
+`default_nettype wire

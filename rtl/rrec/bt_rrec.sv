@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_rrec
   import bt_pkg::*;
   import bt_rrec_pkg::*;
@@ -302,3 +303,4 @@ module bt_rrec
 `endif
 
 endmodule
+`default_nettype wire

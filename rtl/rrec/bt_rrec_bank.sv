@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_rrec_bank
   import bt_pkg::*;
   import bt_rrec_pkg::*;
@@ -212,3 +213,4 @@ module bt_rrec_bank
 `endif
 
 endmodule
+`default_nettype wire

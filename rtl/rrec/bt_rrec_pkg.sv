@@ -1,3 +1,4 @@
+`default_nettype none
 package bt_rrec_pkg;
 
   import bt_pkg::*;
@@ -50,3 +51,4 @@ package bt_rrec_pkg;
   } buf_state_e;
 
 endpackage
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_rrec_place
   import bt_pkg::*;
   import bt_rrec_pkg::*;
@@ -371,3 +372,4 @@ module bt_rrec_place
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_rrec_setup
   import bt_pkg::*;
   import bt_rrec_pkg::*;
@@ -257,3 +258,4 @@ module bt_rrec_setup
 `endif
 
 endmodule
+`default_nettype wire

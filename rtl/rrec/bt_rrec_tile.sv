@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_rrec_tile
   import bt_pkg::*;
   import bt_rrec_pkg::*;
@@ -186,3 +187,4 @@ module bt_rrec_tile
 `endif
 
 endmodule
+`default_nettype wire

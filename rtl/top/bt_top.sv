@@ -1,3 +1,4 @@
+`default_nettype none
 module bt_top
   import bt_pkg::*;
   import bt_dec_pkg::ROM_INDEX_W;
@@ -1267,3 +1268,4 @@ module bt_top
 `endif
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module m128_check (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,3 +25,4 @@ bind bt_enc_seg m128_check u_m128_check (
     .i_rst_n,
     .drain(state_r == DRAIN)
 );
+`default_nettype wire

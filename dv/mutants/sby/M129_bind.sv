@@ -1,3 +1,4 @@
+`default_nettype none
 module m129_check (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,3 +33,4 @@ bind bt_enc_seg m129_check u_m129_check (
     .idle(state_r == IDLE),
     .info_push(o_info_push)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module m137_check (
     input logic i_clk,
     input logic i_rst_n,
@@ -33,3 +34,4 @@ bind bt_enc_ldpc m137_check u_m137_check (
     .x1_reads_info(x1_reads_info_r),
     .x1_parity(x1_tag_r.kind == STEP_PARITY_A || x1_tag_r.kind == STEP_PARITY_0)
 );
+`default_nettype wire

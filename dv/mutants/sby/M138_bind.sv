@@ -1,3 +1,4 @@
+`default_nettype none
 module m138_check
   import bt_enc_ldpc_pkg::*;
 #(
@@ -128,3 +129,4 @@ bind bt_enc_ldpc m138_check u_m138_check (
     .x2_valid(x2_valid_r),
     .x2_kind(x2_tag_r.kind)
 );
+`default_nettype wire

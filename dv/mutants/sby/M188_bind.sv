@@ -1,3 +1,4 @@
+`default_nettype none
 module m188_ring_select
   import bt_pkg::*;
   import bt_csr_pkg::*;
@@ -30,3 +31,4 @@ bind bt_csr_regs m188_ring_select u_m188_ring_select (
     .o_ring_write,
     .o_ring_reg
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module m41_feed_bound
   import bt_pkg::*;
 #(
@@ -74,3 +75,4 @@ bind bt_jobq m41_feed_bound u_m41_feed_bound (
     .pick_valid    (pick_valid),
     .job_free_valid(i_job_free_valid)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module m41_sched_bound
   import bt_pkg::*;
 #(
@@ -70,3 +71,4 @@ bind bt_jobq_sched m41_sched_bound u_m41_sched_bound (
     .queue_valid(queue_valid),
     .queue_count(queue_count)
 );
+`default_nettype wire

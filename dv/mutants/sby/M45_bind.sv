@@ -1,3 +1,4 @@
+`default_nettype none
 module m45_check (
     input logic i_clk,
     input logic i_rst_n,
@@ -37,3 +38,4 @@ bind bt_ingest_stream m45_check u_m45_check (
     .info_valid(i_info_valid),
     .info_empty(i_info.beats == '0)
 );
+`default_nettype wire

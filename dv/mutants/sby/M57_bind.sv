@@ -1,3 +1,4 @@
+`default_nettype none
 module m57_check #(
     parameter int unsigned COL_BITS = 8
 ) (
@@ -43,3 +44,4 @@ bind bt_load m57_check #(
     .merge_valid_r,
     .assembly_r
 );
+`default_nettype wire

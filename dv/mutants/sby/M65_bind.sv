@@ -1,3 +1,4 @@
+`default_nettype none
 module m65_check (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,3 +23,4 @@ bind bt_dpath m65_check u_m65_check (
     .count_a_valid_r,
     .rf_valid_r
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 (* techmap_celltype = "$equiv" *)
 module equiv_assert (
     input  A,
@@ -10,3 +11,4 @@ module equiv_assert (
   always @* assert (A == B);
 
 endmodule
+`default_nettype wire

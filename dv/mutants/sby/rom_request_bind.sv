@@ -1,3 +1,4 @@
+`default_nettype none
 module rom_request_check
   import bt_dec_pkg::ROM_INDEX_W;
 (
@@ -28,3 +29,4 @@ bind bt_dsched_fill rom_request_check u_request_check (
     .o_rom_bg2,
     .o_rom_index
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_bg_dump;
   import bt_bg_pkg::*;
 
@@ -34,3 +35,4 @@ module tb_bg_dump;
   end
 
 endmodule
+`default_nettype wire

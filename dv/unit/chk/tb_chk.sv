@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_chk
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -128,3 +129,4 @@ module tb_chk
   );
 
 endmodule
+`default_nettype wire

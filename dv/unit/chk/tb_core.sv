@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_core
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -186,3 +187,4 @@ module tb_core
   );
 
 endmodule
+`default_nettype wire

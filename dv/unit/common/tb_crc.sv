@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_crc #(
     localparam int unsigned WIDTHS   = 5,
     localparam int unsigned DATA_MAX = 256
@@ -47,3 +48,4 @@ module tb_crc #(
   end
 
 endmodule
+`default_nettype wire

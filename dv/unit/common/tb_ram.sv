@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_ram #(
     localparam int unsigned CONFIGS   = 20,
     localparam int unsigned WIDTH_MAX = 5760,
@@ -84,3 +85,4 @@ module tb_ram #(
   assign o_width = CONFIG_WIDTH[i_select];
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_bt_csr
   import bt_pkg::*;
 (
@@ -134,3 +135,4 @@ module tb_bt_csr
   );
 
 endmodule
+`default_nettype wire

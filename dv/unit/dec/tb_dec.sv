@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_dec
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -185,3 +186,4 @@ module tb_dec
   assign o_end_aborted = end_record.aborted;
 
 endmodule
+`default_nettype wire

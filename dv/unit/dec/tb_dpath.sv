@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_dpath
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -147,3 +148,4 @@ module tb_dpath
   assign o_layer_unsat = layer_unsat;
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_bt_disp
   import bt_pkg::*;
 (
@@ -208,3 +209,4 @@ module tb_bt_disp
   );
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_dsched
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -158,3 +159,4 @@ module tb_dsched
   assign other_unused = rom_gnt[1] ^ rom_valid[1];
 
 endmodule
+`default_nettype wire

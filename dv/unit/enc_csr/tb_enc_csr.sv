@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_enc_csr
   import bt_pkg::*;
 (
@@ -110,3 +111,4 @@ module tb_enc_csr
   );
 
 endmodule
+`default_nettype wire

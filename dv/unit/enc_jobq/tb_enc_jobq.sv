@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_enc_jobq
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -154,3 +155,4 @@ module tb_enc_jobq
   assign pick_job = dut.pick.job.job;
 
 endmodule
+`default_nettype wire

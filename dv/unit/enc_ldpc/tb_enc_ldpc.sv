@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_enc_ldpc
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -131,3 +132,4 @@ module tb_enc_ldpc
   assign info_re = u_dut.info_re;
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_enc_out
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -194,3 +195,4 @@ module tb_enc_out
   );
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_enc_rm
   import bt_pkg::*;
   import bt_enc_pkg::*;
@@ -115,3 +116,4 @@ module tb_enc_rm
   assign o_blk_drop = blk.drop;
 
 endmodule
+`default_nettype wire

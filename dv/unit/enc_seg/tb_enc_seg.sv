@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_enc_seg
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -134,3 +135,4 @@ module tb_enc_seg
   assign rec_bus_err = rec.bus_err;
 
 endmodule
+`default_nettype wire

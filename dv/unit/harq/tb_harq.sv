@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_harq
   import bt_pkg::*;
 (
@@ -249,3 +250,4 @@ module tb_harq
   );
 
 endmodule
+`default_nettype wire

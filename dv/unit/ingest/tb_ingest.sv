@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_ingest
   import bt_pkg::*;
   import bt_ingest_pkg::*;
@@ -94,3 +95,4 @@ module tb_ingest
   );
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_jobq
   import bt_pkg::*;
   import bt_jobq_pkg::*;
@@ -225,3 +226,4 @@ module tb_jobq
   assign job_norm = task_info.job.norm;
 
 endmodule
+`default_nettype wire

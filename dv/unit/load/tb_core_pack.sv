@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_core_pack
   import bt_pkg::*;
   import bt_dec_pkg::*;
@@ -151,3 +152,4 @@ module tb_core_pack
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_load
   import bt_pkg::*;
 (
@@ -74,3 +75,4 @@ module tb_load
   );
 
 endmodule
+`default_nettype wire

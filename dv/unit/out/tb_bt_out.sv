@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_bt_out
   import bt_pkg::*;
 (
@@ -228,3 +229,4 @@ module tb_bt_out
   );
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module tb_rrec
   import bt_pkg::*;
 (
@@ -64,3 +65,4 @@ module tb_rrec
   );
 
 endmodule
+`default_nettype wire
