@@ -52,6 +52,7 @@ any of these holds:
 * ``G`` not a multiple of ``NL * Qm``, or ``G' < C``,
 * an iteration limit outside 1 to 31,
 * ``Ncb < K - 2 Zc``, or ``E_r > 16 * (Ncb - F)`` for any ``r``,
+* a soft-buffer format of 3, or a scale above 4 with format 1 or 2,
 * an address that breaks its alignment rule.
 
 Circular buffer
@@ -81,12 +82,40 @@ Combining
 ---------
 
 For every position ``0 <= k < Ncb`` the combined value is
-``h_k = sat(p_k + s_k)``, where ``sat`` clamps to -127 .. 127 and ``p_k`` is the stored
-soft bit from HARQ memory when the block combines (a stored -128 is read as -127) and 0
-otherwise. Saturation is applied once per transmission, after the exact sum. Filler
-positions take ``h_k = 127`` whatever was stored. The HARQ write-back stores ``h_k`` at
-byte ``k`` of the block's region, and bytes ``Ncb`` to ``S - 1`` of the region are
-written as 0.
+``h_k = sat(p_k + s_k)``, where ``sat`` clamps to -127 .. 127 and ``p_k`` is the
+decompressed stored code of position ``k`` when the block combines and 0 otherwise.
+Saturation is applied once per transmission, after the exact sum. Filler positions take
+``h_k = 127`` whatever was stored. The HARQ write-back stores ``compress(h_k)`` at
+position ``k`` of the block's soft buffer in the job's format (interface chapter, Data in
+memory), and positions ``Ncb`` to the end of the last storage unit are written as 0.
+The decoder always works on ``h_k``, whatever the format.
+
+Soft-buffer compression
+-----------------------
+
+A job's format gives the code width ``b`` (8, 6 or 4) and its scale ``k`` (0 to 4, taken
+as 0 in format 0) the step. With ``M = 2^(b-1) - 1`` (127, 31 or 7):
+
+* ``compress(x)`` of a combined value ``x`` in -127 .. 127 has the sign of ``x`` and the
+  magnitude ``min(M, (|x| + h) >> k)``, where ``h = 2^(k-1)`` for ``k > 0`` and 0 for
+  ``k = 0``. This rounds halves away from zero and saturates symmetrically, so no code is
+  ``-M - 1``.
+* ``decompress(c)`` of a stored code ``c`` has the sign of ``c`` and the magnitude
+  ``min(127, |c| << k)``, where ``|c|`` of a code ``-M - 1``, which the block never
+  writes, is ``M + 1`` (a stored -128 is therefore read as -127 in format 0).
+
+Format 0 is the identity both ways. Filler positions therefore hold ``compress(127)``,
+for example 16 in format 1 at ``k = 3`` and 7 in format 2 at ``k = 0``. The value is
+requantized once per transmission, at write-back, so each position ``k`` of a compressed
+job's buffer holds ``compress(sat(decompress(c_k) + s_k))``, where ``c_k`` is the code it
+held before this transmission (or 0 when the block combines nothing) and ``s_k`` the exact
+sum of this transmission's soft bits mapped to it, whatever the pipeline timing. In format
+0 this is the saturated sum of every soft bit mapped to the position over all
+transmissions, as before.
+
+The recommended scale depends on the soft bits' quantization. For soft bits at 4 steps
+per unit of LLR, as the testbench and the accuracy test produce them, it is 1 for format 1
+and 2 for format 2.
 
 Decoder input
 -------------

@@ -96,6 +96,8 @@ Descriptor
 ----------
 
 The descriptor is 64 bytes, little endian, 64-byte aligned. Reserved fields are ignored.
+The soft-buffer format and scale occupy bits that were reserved before version 1.1 (see
+``VERSION``), so software written for release 1.0 must write them as 0.
 
 ====== ====== ================= ===========================================================
 Offset Bits   Field             Meaning
@@ -113,6 +115,8 @@ Offset Bits   Field             Meaning
 0x0C   6:4    layers            layer count ``NL``, 1 to 4
 0x0C   9:8    rv                redundancy version
 0x0C   20:16  iter_limit        iteration limit ``T``, 1 to 31
+0x0C   25:24  harq_fmt          soft-buffer format: 0 8-bit, 1 6-bit, 2 4-bit, 3 reserved
+0x0C   30:28  harq_scale        soft-buffer scale ``k``, 0 to 4, for formats 1 and 2
 0x10   31:0   tbs_lbrm          ``TBS_LBRM`` for limited-buffer rate matching, 0 disables
 0x18   39:0   soft_addr         first soft bit, any byte alignment
 0x20   39:0   out_addr          decoded bits, 32-byte aligned
@@ -124,7 +128,9 @@ Offset Bits   Field             Meaning
 
 Address bits 63:40 are ignored. A descriptor that breaks a rule of the decoder arithmetic
 chapter, or an alignment above, completes with the descriptor-error status, is not
-decoded and touches no HARQ state.
+decoded and touches no HARQ state. ``harq_fmt = 3``, and ``harq_scale`` above 4 with
+format 1 or 2, are such errors whether or not ``harq_en`` is set. Format 0 takes the scale
+as 0 wherever the scale is used or recorded, whatever ``harq_scale`` holds.
 
 Data in memory
 --------------
@@ -133,9 +139,30 @@ Soft bits are 8-bit two's complement, one byte per rate-matched bit, a positive 
 favouring bit 0. Block ``r`` starts at ``soft_addr + E_0 + ... + E_(r-1)``. A byte of
 -128 is read as -127.
 
-Block ``r``'s soft buffer occupies ``S`` bytes from ``harq_addr + r * S``, where ``S`` is
-``Ncb`` rounded up to a multiple of 64. Byte ``k`` holds circular-buffer position ``k``.
-Filler positions hold 127 and bytes ``Ncb`` to ``S - 1`` hold 0.
+Soft buffers are stored in one of three formats, chosen per job by ``harq_fmt``. Each
+position holds a ``b``-bit two's complement code, and the codes are grouped in storage
+units of ``P`` positions in ``B`` beats of 64 bytes:
+
+====== ===== ===== ===== ================
+Format ``b`` ``P`` ``B`` Code range
+====== ===== ===== ===== ================
+0      8     64    1     -127 to 127
+1      6     256   3     -31 to 31
+2      4     128   1     -7 to 7
+====== ===== ===== ===== ================
+
+Block ``r``'s soft buffer occupies ``S = ceil(Ncb / P) * B * 64`` bytes from
+``harq_addr + r * S``. Its reads and write-backs move ``ceil(Ncb / P) * B`` beats, its
+storage beats. Unit ``u`` of the buffer starts at byte ``64 * B * u``. Position
+``P * u + i`` occupies bits ``b * i`` to ``b * i + b - 1`` of the unit, where bit ``n``
+of the unit is bit ``n mod 8`` of the unit's byte ``floor(n / 8)``, so the code's least
+significant bit comes first. In format 0 byte ``k`` therefore holds position ``k``, as in
+release 1.0. In format 1 positions 85 and 170 of each unit straddle a beat boundary
+(bits 510 to 515 and 1020 to 1025).
+
+Each position holds the compressed combined value of the decoder arithmetic chapter.
+Filler positions hold the code of 127 (127 in format 0) and positions ``Ncb`` to the end
+of the last unit hold 0.
 
 Decoded bits ``a_0 .. a_(A-1)`` are written from ``out_addr``, most significant bit first,
 so ``a_k`` is bit ``7 - (k mod 8)`` of byte ``floor(k / 8)``. Exactly ``A / 8`` bytes are
@@ -201,21 +228,20 @@ HARQ soft buffer
 ----------------
 
 The block keeps a table of 256 slots (``HARQ_SLOTS``). Each holds a generation number, a
-record of the ``C`` and ``Ncb`` of its soft buffer with a valid bit, a bitmap of the code
+record of the ``C``, ``Ncb``, format and scale of its soft buffer with a valid bit, a bitmap of the code
 blocks whose soft bits are stored, and a state for software (EMPTY, HELD, DONE, INVALID). Every
 combining decision is taken in one in-order stage of the HARQ unit, the read stage, which
 every dispatched block of a HARQ-enabled job passes in dispatch order.
 
 * When the first block of a job reaches the read stage, a new-data job, or a combining
-  job whose slot has no valid record, a record with another ``C`` or ``Ncb``, or the state
-  INVALID, increments the generation, clears the bitmap, writes the record and sets the
-  state to HELD. A combining job that takes this path is restarted and combines nothing.
+  job whose slot has no valid record, a record with another ``C``, ``Ncb``, format or
+  scale, or the state INVALID, increments the generation, clears the bitmap, writes the
+  record and sets the state to HELD. A combining job that takes this path is restarted and combines nothing.
   Otherwise the generation is kept and the state set to HELD. The job runs under the
   resulting generation.
 * A combining block waits at the read stage until no older write of an overlapping
-  address range is active. It then combines when its bitmap bit is set, and reads
-  ``ceil(Ncb / 64)`` beats. Younger blocks wait behind it, so reads are issued in dispatch
-  order.
+  address range is active. It then combines when its bitmap bit is set, and reads its
+  storage beats. Younger blocks wait behind it, so reads are issued in dispatch order.
 * When a block finishes decoding, its write-back starts when no older read or write of an
   overlapping range is active. A job with ``C = 1`` whose block passed cancels its
   write-back instead. Every block of a job with ``C > 1`` is written back.
@@ -227,8 +253,10 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   and whose slot is not INVALID sets the state to DONE if the transport block passed and
   HELD otherwise.
 * INVALID clears the record valid bit and the bitmap. It holds until the next generation.
-* An error response on a HARQ read gives 0 for the stored value of the 64 positions of that
-  beat and flags the block. It, and an error response on a soft-bit read of a block, make
+* An error response on a HARQ read gives 0 for the stored value of every position with any
+  bit in that beat (64 positions in format 0, 128 in format 2, and in format 1 the 86 or
+  85 positions of the beat, positions 85 and 170 of a unit included in both beats they
+  touch) and flags the block. It, and an error response on a soft-bit read of a block, make
   the slot INVALID when that block's last beat is combined, which is after the block has
   left the read stage, under the generation rule.
 * An abort makes the slot INVALID once every dispatched block of the job has left the read
@@ -241,7 +269,11 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
 
 Because a new generation is taken at the read stage, in dispatch order, an older
 combining block always decides before a younger job can clear the bitmap, and an older
-write-back that retires after a younger job's new generation is dropped. Two write-backs of
+write-back that retires after a younger job's new generation is dropped. A job that
+changes a process's format or scale therefore restarts it and never reads the older
+job's codes: when the older job's write-back is still in flight, the younger job's
+write-back of an overlapping region is issued after it, so the buffer ends in the new
+format, and the older retire is dropped. Two write-backs of
 one region are issued in dispatch order. Regions of different slots may overlap by
 software's choice of addresses, and the address compare keeps them ordered all the same.
 
@@ -276,11 +308,12 @@ Errors
 Case                                         Result
 ============================================ ================================================
 descriptor field out of range                header with desc_err, nothing else written
+reserved harq_fmt, or harq_scale above 4     header with desc_err, nothing else written
 error response on a descriptor read          ring halted, RING_STATUS.desc_rd_err, interrupt
 error response on a soft-bit read            block decoded from the bytes as returned,
                                              bus_err in block and header, slot INVALID
-error response on a HARQ read                stored value 0 for that beat, harq_rd_err,
-                                             slot INVALID
+error response on a HARQ read                stored value 0 for every position with a
+                                             bit in that beat, harq_rd_err, slot INVALID
 error response on a HARQ write               slot INVALID, HARQ_ERR and interrupt (the job's
                                              status may already be written)
 error response on an output, status or head  bus_err in the header where it is not yet
@@ -309,7 +342,8 @@ Global registers:
 Offset Name         Access Fields
 ====== ============ ====== ============================================================
 0x000  ID           RO     0x4254_4C44
-0x004  VERSION      RO     0x0001_0000, [31:16] major, [15:0] minor (release 1.0)
+0x004  VERSION      RO     0x0001_0001, [31:16] major, [15:0] minor (1.1, soft-buffer
+                           formats)
 0x008  CTRL         RW     [0] enable, descriptors are fetched while set (reset 0)
 0x00C  STATUS       RO     [0] idle (no job in flight), [7:4] ring halted
 0x010  AGE_LIMIT    RW     [31:0] cycles a lower ring's head may wait (reset 4096)
@@ -320,7 +354,8 @@ Offset Name         Access Fields
 0x024  ABORT_STATUS RO     [0] busy, [1] found, [2] done
 0x028  SLOT_SEL     RW     [7:0] HARQ slot shown by SLOT_INFO and SLOT_RECORD
 0x02C  SLOT_INFO    RO     [1:0] state, [14:8] generation, [16] record valid
-0x030  SLOT_RECORD  RO     [7:0] record C, [30:16] record Ncb
+0x030  SLOT_RECORD  RO     [7:0] record C, [9:8] record format, [14:12] record scale,
+                           [30:16] record Ncb
 0x034  SLOT_CMD     WO     [0] clear the selected slot
 0x038  CNT_CTRL     WO     [0] clear every counter
 0x03C  PACK_CTRL    RW     [0] enable packing (reset 1), [5:4] most slots in a pack as
@@ -404,6 +439,9 @@ slot in one cycle
 job end and a write-back error on its slot in    INVALID wins
 one cycle
 HARQ regions of two jobs that overlap            accesses ordered by dispatch, as above
+a job that changes a process's format or scale   the younger job restarts, its write-back
+while the older write-back is in flight          follows the older one, whose retire is
+                                                 dropped
 output or status regions of two jobs that        contents free, because a younger job's data
 overlap                                          may be written before an older job's header
 two cores finishing in one cycle                 order free, the output order is by dispatch

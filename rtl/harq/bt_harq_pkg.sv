@@ -36,6 +36,8 @@ package bt_harq_pkg;
     cb_t r;
     cb_t c;
     pos_t ncb;
+    harq_fmt_e fmt;
+    harq_scale_t scale;
     logic new_data;
     logic pass;
     logic force_invalid;
@@ -47,6 +49,8 @@ package bt_harq_pkg;
     logic rec_valid;
     cb_t rec_c;
     pos_t rec_ncb;
+    harq_fmt_e rec_fmt;
+    harq_scale_t rec_scale;
   } slot_info_t;
 
   typedef struct packed {

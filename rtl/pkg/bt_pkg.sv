@@ -115,6 +115,19 @@ package bt_pkg;
   typedef logic [PACK_COUNT_W-1:0] pack_count_t;
   typedef logic [WORK_W-1:0] work_t;
 
+  // soft-buffer storage formats: positions of a unit and its beats
+  localparam int unsigned SCALE_W = 3;
+  localparam int unsigned HARQ_SCALE_MAX = 4;
+
+  typedef enum logic [1:0] {
+    HARQ_FMT_8 = 2'd0,
+    HARQ_FMT_6 = 2'd1,
+    HARQ_FMT_4 = 2'd2,
+    HARQ_FMT_RESERVED = 2'd3
+  } harq_fmt_e;
+
+  typedef logic [SCALE_W-1:0] harq_scale_t;
+
   // vectors
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -134,7 +147,11 @@ package bt_pkg;
     logic [63:0] soft_addr;
     logic [31:0] reserved_14;
     logic [31:0] tbs_lbrm;
-    logic [10:0] reserved_0c_hi;
+    logic reserved_0c_top;
+    logic [SCALE_W-1:0] harq_scale;
+    logic [1:0] reserved_0c_fmt;
+    harq_fmt_e harq_fmt;
+    logic [2:0] reserved_0c_hi;
     logic [4:0] iter_limit;
     logic [5:0] reserved_0c_mid;
     logic [1:0] rv;
@@ -179,6 +196,9 @@ package bt_pkg;
     logic [E_W-1:0] e_lo;
     cb_t r_split;
     logic [HBEAT_W-1:0] harq_beats;
+    logic [HBEAT_W-1:0] harq_groups;
+    harq_fmt_e harq_fmt;
+    harq_scale_t harq_scale;
     addr_t soft_addr;
     addr_t out_addr;
     addr_t status_addr;
