@@ -195,6 +195,7 @@ package bt_pkg;
     logic [QM_W-1:0] qm;
     logic [E_W-1:0] e_lo;
     cb_t r_split;
+    // storage beats, and 64-position groups of the stream to and from the core
     logic [HBEAT_W-1:0] harq_beats;
     logic [HBEAT_W-1:0] harq_groups;
     harq_fmt_e harq_fmt;
