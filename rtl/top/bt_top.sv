@@ -348,6 +348,8 @@ module bt_top
   logic                                                      slot_rec_valid;
   cb_t                                                       slot_rec_c;
   logic        [                 NCB_W-1:0]                  slot_rec_ncb;
+  harq_fmt_e                                                 slot_rec_fmt;
+  harq_scale_t                                               slot_rec_scale;
   logic                                                      slot_clear_valid;
   slot_t                                                     slot_clear_slot;
   logic                                                      harq_err_valid;
@@ -404,6 +406,8 @@ module bt_top
       .i_slot_rec_valid   (slot_rec_valid),
       .i_slot_rec_c       (slot_rec_c),
       .i_slot_rec_ncb     (slot_rec_ncb),
+      .i_slot_rec_fmt     (slot_rec_fmt),
+      .i_slot_rec_scale   (slot_rec_scale),
       .o_slot_clear_valid (slot_clear_valid),
       .o_slot_clear_slot  (slot_clear_slot),
       .i_harq_err_valid   (harq_err_valid),
@@ -630,6 +634,8 @@ module bt_top
       .o_slot_rec_valid   (slot_rec_valid),
       .o_slot_rec_c       (slot_rec_c),
       .o_slot_rec_ncb     (slot_rec_ncb),
+      .o_slot_rec_fmt     (slot_rec_fmt),
+      .o_slot_rec_scale   (slot_rec_scale),
       .i_slot_clear       (slot_clear_valid),
       .i_slot_clear_slot  (slot_clear_slot),
       .o_harq_wr_err_valid(harq_err_valid),
