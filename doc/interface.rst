@@ -254,9 +254,9 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   HELD otherwise.
 * INVALID clears the record valid bit and the bitmap. It holds until the next generation.
 * An error response on a HARQ read gives 0 for the stored value of every position with any
-  bit in that beat (64 positions in format 0, 128 in format 2, and in format 1 the 86 or
-  85 positions of the beat, positions 85 and 170 of a unit included in both beats they
-  touch) and flags the block. It, and an error response on a soft-bit read of a block, make
+  bit in that beat (64 positions in format 0, 128 in format 2, and in format 1 the 86
+  positions that the beat touches, positions 85 and 170 of a unit included in both beats
+  they straddle) and flags the block. It, and an error response on a soft-bit read of a block, make
   the slot INVALID when that block's last beat is combined, which is after the block has
   left the read stage, under the generation rule.
 * An abort makes the slot INVALID once every dispatched block of the job has left the read
