@@ -32,6 +32,7 @@ module bt_jobq_parse
   seg_in_t seg;
   logic    field_err;
   logic    qm_ok;
+  logic    format_err;
   logic    decoder_err;
 
   logic    valid_r;
@@ -47,7 +48,9 @@ module bt_jobq_parse
       4'd1, 4'd2, 4'd4, 4'd6, 4'd8: qm_ok = 1'b1;
       default: qm_ok = 1'b0;
     endcase
-    decoder_err = (desc.iter_limit == '0) || (desc.harq_addr[5:0] != '0);
+    format_err = (desc.harq_fmt == HARQ_FMT_RESERVED)
+        || (desc.harq_fmt != HARQ_FMT_8 && desc.harq_scale > SCALE_W'(HARQ_SCALE_MAX));
+    decoder_err = (desc.iter_limit == '0) || (desc.harq_addr[5:0] != '0) || format_err;
     field_err = (desc.tbs < TBS_W'(24)) || (desc.tbs[2:0] != '0) || !qm_ok
         || (desc.layers == '0) || (desc.layers > NL_W'(4))
         || (desc.out_addr[4:0] != '0) || (desc.status_addr[4:0] != '0)
@@ -75,6 +78,8 @@ module bt_jobq_parse
       job.et_en = desc.et_en;
       job.adapt_en = desc.adapt_en;
       job.iter_limit = desc.iter_limit;
+      job.harq_fmt = desc.harq_fmt;
+      job.harq_scale = (desc.harq_fmt == HARQ_FMT_8) ? '0 : desc.harq_scale;
       for (int entry = 0; entry < NORM_ENTRIES; entry++) begin
         job.norm[entry] = norm_t'(desc.norm[4*entry+:4]) + 1'b1;
       end

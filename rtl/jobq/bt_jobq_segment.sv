@@ -448,6 +448,23 @@ module bt_jobq_segment
     endcase
   end
 
+  logic [HBEAT_W-1:0] harq_units;
+  logic [HBEAT_W-1:0] harq_beats;
+  logic [HBEAT_W-1:0] harq_groups_r;
+
+  // storage beats: 64 positions in a beat, 256 in three beats or 128 in one
+  always_comb begin
+    harq_units = '0;
+    case (job_r.harq_fmt)
+      HARQ_FMT_6: begin
+        harq_units = HBEAT_W'(((NCB_W + 1)'(ncb_r) + (NCB_W + 1)'(255)) >> 8);
+        harq_beats = (harq_units << 1) + harq_units;
+      end
+      HARQ_FMT_4: harq_beats = HBEAT_W'(((NCB_W + 1)'(ncb_r) + (NCB_W + 1)'(127)) >> 7);
+      default: harq_beats = HBEAT_W'(((NCB_W + 1)'(ncb_r) + (NCB_W + 1)'(63)) >> 6);
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= IDLE;
@@ -503,7 +520,8 @@ module bt_jobq_segment
       f_r <= (seg_r.bg2 ? K_W'(10 * zc_r) : K_W'(22 * zc_r)) - kp_r;
     end
     if (state_r == NCB_CHECK) begin
-      harq_beats_r <= HBEAT_W'(((NCB_W + 1)'(ncb_r) + (NCB_W + 1)'(63)) >> 6);
+      harq_beats_r <= harq_beats;
+      harq_groups_r <= HBEAT_W'(((NCB_W + 1)'(ncb_r) + (NCB_W + 1)'(63)) >> 6);
       e_limit_r <= E_LIMIT_W'(ncb_r - NCB_W'(f_r)) << 4;
       k0_r <= '0;
       k0_dividend_r <= k0_dividend;
@@ -544,6 +562,9 @@ module bt_jobq_segment
     o_queued.job.e_lo = err_r ? '0 : E_W'(e_lo_r);
     o_queued.job.r_split = err_r ? '0 : r_split_r;
     o_queued.job.harq_beats = err_r ? '0 : harq_beats_r;
+    o_queued.job.harq_groups = err_r ? '0 : harq_groups_r;
+    o_queued.job.harq_fmt = err_r ? HARQ_FMT_8 : job_r.harq_fmt;
+    o_queued.job.harq_scale = err_r ? '0 : job_r.harq_scale;
     o_queued.e_hi = err_r ? '0 : E_W'(e_hi_r);
   end
 
