@@ -67,6 +67,7 @@ module bt_jobq_fetch
   slot_t                   alloc_ptr_r;
   slot_t                   rsp_ptr_r;
   slot_t                   pop_ptr_r;
+  logic    [DESC_READS-1:0] pop_sel_r;
   logic    [  COUNT_W-1:0] used_r;
   logic                    beat_r;
   logic                    beat_err_r;
@@ -197,9 +198,17 @@ module bt_jobq_fetch
     end
   end
 
-  // head of the slots
-  assign head_ready = (used_r != '0) && slot_done_r[pop_ptr_r];
-  assign head_drop = slot_stale_r[pop_ptr_r] || slot_err_r[pop_ptr_r];
+  // Head of the slots. Its flags are chosen by a one-hot copy of the pointer, because the
+  // binary one selects the descriptor words and is late behind their fan-out.
+  always_comb begin
+    head_ready = 1'b0;
+    head_drop  = 1'b0;
+    for (int slot = 0; slot < DESC_READS; slot++) begin
+      head_ready = head_ready || (pop_sel_r[slot] && slot_done_r[slot]);
+      head_drop  = head_drop || (pop_sel_r[slot] && (slot_stale_r[slot] || slot_err_r[slot]));
+    end
+    head_ready = head_ready && (used_r != '0);
+  end
   assign o_fetched_valid = head_ready && !head_drop;
   assign o_fetched.desc = desc_t'(slot_data_r[pop_ptr_r]);
   assign o_fetched.ring = slot_ring_r[pop_ptr_r];
@@ -218,6 +227,7 @@ module bt_jobq_fetch
       alloc_ptr_r <= '0;
       rsp_ptr_r <= '0;
       pop_ptr_r <= '0;
+      pop_sel_r <= DESC_READS'(1);
       used_r <= '0;
       beat_r <= 1'b0;
       beat_err_r <= 1'b0;
@@ -267,6 +277,7 @@ module bt_jobq_fetch
 
       if (pop) begin
         pop_ptr_r <= pop_ptr_r + 1'b1;
+        pop_sel_r <= {pop_sel_r[DESC_READS-2:0], pop_sel_r[DESC_READS-1]};
         slot_done_r[pop_ptr_r] <= 1'b0;
         slot_busy_r[pop_ptr_r] <= 1'b0;
       end
@@ -331,6 +342,10 @@ module bt_jobq_fetch
   assign o_desc_rd_err_ring = rd_err_ring_r;
 
 `ifndef SYNTHESIS
+  pop_select_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_sel_r == DESC_READS'(1) << pop_ptr_r)
+  else $error("one-hot head pointer out of step");
+
   logic [COUNT_W-1:0] waiting;
   always_comb begin
     waiting = '0;

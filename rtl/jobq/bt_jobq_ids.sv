@@ -50,14 +50,6 @@ module bt_jobq_ids
   ring_t   [JOB_COUNT-1:0]             ring_r;
   logic    [JOB_COUNT-1:0][RIDX_W-1:0] index_r;
 
-  logic                                abort_valid_r;
-  ring_t                               abort_ring_r;
-  logic    [   RIDX_W-1:0]             abort_index_r;
-  logic    [JOB_COUNT-1:0]             match;
-  logic    [JOB_COUNT-1:0]             leaving;
-  logic    [JOB_COUNT-1:0]             completing;
-  job_id_t                             match_job;
-
   // identifiers within this queue's own count
   typedef logic [ID_W-1:0] id_t;
   id_t take_id;
@@ -65,6 +57,22 @@ module bt_jobq_ids
   id_t drop_id;
   id_t free_id;
   id_t issue_id;
+
+  // the three lowest identifiers of a set, and how many it holds up to three
+  localparam int unsigned PICKS = 3;
+  typedef struct packed {
+    logic [1:0] count;
+    id_t [PICKS-1:0] pick;
+  } lowest_t;
+
+  logic                                abort_valid_r;
+  logic    [JOB_COUNT-1:0]             match;
+  logic    [JOB_COUNT-1:0]             match_r;
+  lowest_t                             lowest           [ID_W+1][JOB_COUNT];
+  lowest_t                             found;
+  logic    [          2:0]             sum;
+  logic    [    PICKS-2:0]             removed;
+  id_t                                 chosen;
 
   assign take_id  = id_t'(o_id);
   assign live_id  = id_t'(i_live_job);
@@ -130,41 +138,72 @@ module bt_jobq_ids
       ring_r[take_id]  <= i_take_ring;
       index_r[take_id] <= i_take_index;
     end
-    if (i_abort_req_valid) begin
-      abort_ring_r  <= i_abort_req_ring;
-      abort_index_r <= i_abort_req_index;
+  end
+
+  // Abort lookup. The request is matched against the jobs that will be live and not complete
+  // in the answer cycle, and the matches are registered. The answer cycle finds their three
+  // lowest identifiers. A return and a header issue in that cycle can each remove one of
+  // them, so the lowest one left is named, and the ports of the answer cycle only reach the
+  // last choice.
+  always_comb begin
+    for (int job = 0; job < JOB_COUNT; job++) begin
+      match[job] = i_abort_req_valid && live_nxt[job] && !complete_r[job]
+          && !(i_hdr_issue_valid && issue_id == id_t'(job))
+          && ring_r[job] == i_abort_req_ring && index_r[job] == i_abort_req_index;
     end
   end
 
-  // abort lookup over the live jobs. a job whose header is issued in the answer cycle or before
-  // is complete and not found, because the header image has already taken its abort bit. a job
-  // returned in the answer cycle is not found either, so the broadcast never names a free
-  // identifier.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_r <= '0;
+    end else begin
+      match_r <= match;
+    end
+  end
+
+  // lowest identifiers, merged in pairs level by level with the lower half first
   always_comb begin
-    leaving = '0;
-    completing = '0;
-    if (i_job_free_valid) begin
-      leaving[free_id] = 1'b1;
-    end
-    if (i_hdr_issue_valid) begin
-      completing[issue_id] = 1'b1;
-    end
+    sum = '0;
     for (int job = 0; job < JOB_COUNT; job++) begin
-      match[job] = live_r[job] && !complete_r[job] && !completing[job] && !leaving[job]
-          && ring_r[job] == abort_ring_r && index_r[job] == abort_index_r;
+      lowest[0][job].count = {1'b0, match_r[job]};
+      lowest[0][job].pick = match_r[job] ? {PICKS{id_t'(job)}} : '0;
     end
-    match_job = '0;
-    for (int job = JOB_COUNT - 1; job >= 0; job--) begin
-      if (match[job]) begin
-        match_job = job_id_t'(job);
+    for (int level = 1; level <= ID_W; level++) begin
+      for (int node = 0; node < JOB_COUNT; node++) begin
+        lowest[level][node] = '0;
+        if (node < (JOB_COUNT >> level)) begin
+          lowest[level][node] = lowest[level-1][2*node];
+          for (int pick = 0; pick < PICKS; pick++) begin
+            for (int taken = 0; taken <= pick; taken++) begin
+              if (lowest[level-1][2*node].count == 2'(taken)) begin
+                lowest[level][node].pick[pick] = lowest[level-1][2*node+1].pick[pick-taken];
+              end
+            end
+          end
+          sum = 3'(lowest[level-1][2*node].count) + 3'(lowest[level-1][2*node+1].count);
+          lowest[level][node].count = (sum > 3'(PICKS)) ? 2'(PICKS) : sum[1:0];
+        end
       end
     end
   end
 
+  assign found = lowest[ID_W][0];
+
+  // returns and header issues of the answer cycle, which can remove the lower two
+  always_comb begin
+    for (int pick = 0; pick < PICKS - 1; pick++) begin
+      removed[pick] = (i_job_free_valid && free_id == found.pick[pick])
+          || (i_hdr_issue_valid && issue_id == found.pick[pick]);
+    end
+  end
+
+  // With three matches one is always left. The identifier counts only with o_abort_valid.
   assign o_abort_rsp_valid = abort_valid_r;
-  assign o_abort_rsp_found = abort_valid_r && (match != '0);
-  assign o_abort_valid = abort_valid_r && (match != '0);
-  assign o_abort_job = match_job;
+  assign o_abort_rsp_found = (found.count != '0 && !removed[0])
+      || (found.count > 2'd1 && !removed[1]) || (found.count == 2'(PICKS));
+  assign o_abort_valid = o_abort_rsp_found;
+  assign chosen = !removed[0] ? found.pick[0] : !removed[1] ? found.pick[1] : found.pick[2];
+  assign o_abort_job = job_id_t'(chosen);
 
 `ifndef SYNTHESIS
   take_free_id :

@@ -105,9 +105,10 @@ module bt_jobq_parse
     end
   end
 
-  // the descriptor fields are data, loaded with valid_r and held while it is set
+  // The descriptor fields are data, held while valid_r is set. They load whenever the stage
+  // can take a job, so that the fetch's slot choice does not drive the wide load enable.
   always_ff @(posedge i_clk) begin
-    if (o_fetched_ready && i_fetched_valid) begin
+    if (o_fetched_ready) begin
       job_r <= job;
       seg_r <= seg;
     end

@@ -24,6 +24,7 @@ module bt_jobq_sched
 
   localparam int unsigned QUEUES = NUM_RINGS;
   localparam int unsigned COUNT_W = $clog2(JOB_COUNT + 1);
+  localparam int unsigned HALF_W = STAMP_W / 2;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -37,7 +38,9 @@ module bt_jobq_sched
 
   state_e                            state_r;
   state_e                            state_nxt;
+  // cycle count, and the count of the next cycle for the waits
   logic   [STAMP_W-1:0]              now_r;
+  logic   [STAMP_W-1:0]              next_r;
   logic   [STAMP_W-1:0]              stamp_r        [JOB_COUNT];
 
   logic   [ QUEUES-1:0]              queue_in_ready;
@@ -53,7 +56,11 @@ module bt_jobq_sched
   // snapshot of the heads and their waits
   logic   [ QUEUES-1:0]              present_r;
   id_t    [ QUEUES-1:0]              head_r;
-  logic   [ QUEUES-1:0][STAMP_W-1:0] head_stamp_r;
+  logic   [ QUEUES-1:0][STAMP_W-1:0] head_stamp;
+  logic   [ QUEUES-1:0][ HALF_W-1:0] wait_low_r;
+  logic   [ QUEUES-1:0]              wait_borrow_r;
+  logic   [ QUEUES-1:0][ HALF_W-1:0] wait_high_r;
+  logic   [ QUEUES-1:0][ HALF_W-1:0] wait_high_less_r;
   logic   [ QUEUES-1:0][STAMP_W-1:0] wait_r;
   logic   [ QUEUES-1:0]              aged_r;
   logic   [ QUEUES-1:0][ QUEUES-1:0] older_r;
@@ -156,10 +163,12 @@ module bt_jobq_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= IDLE;
-      now_r   <= '0;
+      now_r <= '0;
+      next_r <= STAMP_W'(1'b1);
     end else begin
       state_r <= state_nxt;
-      now_r   <= now_r + 1'b1;
+      now_r <= now_r + 1'b1;
+      next_r <= next_r + 1'b1;
     end
   end
 
@@ -190,6 +199,16 @@ module bt_jobq_sched
     end
   end
 
+  // The wait of each head is counted to the AGE cycle, whose count next_r holds during the
+  // snapshot. A 32-bit subtraction behind the stamp read does not fit one cycle with margin, so
+  // the snapshot takes both halves of it, the upper half for either borrow, and AGE picks
+  // the upper half by the borrow of the lower.
+  always_comb begin
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      head_stamp[queue] = stamp_r[queue_head[queue]];
+    end
+  end
+
   // The entry times and waits are data without reset. A stamp is written when its job is
   // queued and read only for a queue head (head_stamped), and the waits are formed from the
   // snapshot before they are compared.
@@ -199,12 +218,16 @@ module bt_jobq_sched
     end
     if (state_r == IDLE) begin
       for (int queue = 0; queue < QUEUES; queue++) begin
-        head_stamp_r[queue] <= stamp_r[queue_head[queue]];
+        {wait_borrow_r[queue], wait_low_r[queue]} <= {1'b0, next_r[HALF_W-1:0]}
+            - {1'b0, head_stamp[queue][HALF_W-1:0]};
+        wait_high_r[queue] <= next_r[STAMP_W-1:HALF_W] - head_stamp[queue][STAMP_W-1:HALF_W];
+        wait_high_less_r[queue] <= next_r[STAMP_W-1:HALF_W] + ~head_stamp[queue][STAMP_W-1:HALF_W];
       end
     end
     if (state_r == AGE) begin
       for (int queue = 0; queue < QUEUES; queue++) begin
-        wait_r[queue] <= now_r - head_stamp_r[queue];
+        wait_r[queue] <= {wait_borrow_r[queue] ? wait_high_less_r[queue] : wait_high_r[queue],
+                          wait_low_r[queue]};
       end
     end
   end
