@@ -25,7 +25,7 @@
 #define BT_PACK_CTRL             0x03Cu
 
 #define BT_ID_VALUE              0x42544C44u
-#define BT_VERSION_VALUE         0x00010000u
+#define BT_VERSION_VALUE         0x00010001u
 #define BT_VERSION_MAJOR_SHIFT   16u
 #define BT_VERSION_MAJOR_MASK    0xFFFF0000u
 #define BT_VERSION_MINOR_SHIFT   0u
@@ -87,6 +87,10 @@
 
 #define BT_SLOT_RECORD_C_SHIFT   0u
 #define BT_SLOT_RECORD_C_MASK    0x000000FFu
+#define BT_SLOT_RECORD_FMT_SHIFT   8u
+#define BT_SLOT_RECORD_FMT_MASK    0x00000300u
+#define BT_SLOT_RECORD_SCALE_SHIFT 12u
+#define BT_SLOT_RECORD_SCALE_MASK  0x00007000u
 #define BT_SLOT_RECORD_NCB_SHIFT 16u
 #define BT_SLOT_RECORD_NCB_MASK  0x7FFF0000u
 
@@ -159,6 +163,12 @@
 
 /* descriptor and status record sizes in memory */
 #define BT_DESC_BYTES            64u
+
+/* soft-buffer formats of the descriptor and the slot record, and the largest scale */
+#define BT_HARQ_FMT_8            0u
+#define BT_HARQ_FMT_6            1u
+#define BT_HARQ_FMT_4            2u
+#define BT_HARQ_SCALE_MAX        4u
 #define BT_HEADER_BYTES          32u
 #define BT_BLOCK_WORD(r)         (BT_HEADER_BYTES + 4u * (r))
 

@@ -48,6 +48,8 @@ module bt_csr
     input  logic                    i_slot_rec_valid,
     input  cb_t                     i_slot_rec_c,
     input  logic        [NCB_W-1:0] i_slot_rec_ncb,
+    input  harq_fmt_e               i_slot_rec_fmt,
+    input  harq_scale_t             i_slot_rec_scale,
     output logic                    o_slot_clear_valid,
     output slot_t                   o_slot_clear_slot,
     input  logic                    i_harq_err_valid,
@@ -210,7 +212,11 @@ module bt_csr
       slot_rdata = (32'(i_slot_rec_valid) << SLOT_INFO_VALID_BIT)
           | (32'(i_slot_gen) << SLOT_INFO_GEN_LSB) | 32'(i_slot_state);
     end
-    if (record_read_r) slot_rdata = {1'b0, i_slot_rec_ncb, 8'd0, i_slot_rec_c};
+    if (record_read_r) begin
+      slot_rdata = (32'(i_slot_rec_ncb) << SLOT_RECORD_NCB_LSB)
+          | (32'(i_slot_rec_scale) << SLOT_RECORD_SCALE_LSB)
+          | (32'(i_slot_rec_fmt) << SLOT_RECORD_FMT_LSB) | 32'(i_slot_rec_c);
+    end
   end
 
   // SLOT_SEL is written in the setup phase, because the slot view of bt_harq arrives two

@@ -48,7 +48,8 @@ package bt_csr_pkg;
   localparam int unsigned RING_REGS = 11;
 
   localparam logic [31:0] ID_VALUE = 32'h4254_4C44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  // release 1.1, soft-buffer formats
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [31:0] AGE_LIMIT_RESET = 32'd4096;
 
   // PACK_CTRL fields
@@ -57,9 +58,12 @@ package bt_csr_pkg;
   localparam logic PACK_ENABLE_RESET = 1'b1;
   localparam pack_log_t PACK_MAX_RESET = pack_log_t'(PACK_W);
 
-  // SLOT_INFO fields
+  // SLOT_INFO and SLOT_RECORD fields
   localparam int unsigned SLOT_INFO_GEN_LSB = 8;
   localparam int unsigned SLOT_INFO_VALID_BIT = 16;
+  localparam int unsigned SLOT_RECORD_FMT_LSB = 8;
+  localparam int unsigned SLOT_RECORD_SCALE_LSB = 12;
+  localparam int unsigned SLOT_RECORD_NCB_LSB = 16;
 
   // interrupt status bits
   localparam int unsigned IRQ_DONE_LSB = 0;

@@ -13,7 +13,7 @@ NUM_CORES = 4
 # offset, access, reset value, writable bits (register map of the interface chapter)
 GLOBAL = {
     "ID": (0x000, "RO", 0x4254_4C44, 0),
-    "VERSION": (0x004, "RO", 0x0001_0000, 0),
+    "VERSION": (0x004, "RO", 0x0001_0001, 0),
     "CTRL": (0x008, "RW", 0, 0x1),
     "STATUS": (0x00C, "RO", 0x1, 0),
     "AGE_LIMIT": (0x010, "RW", 4096, 0xFFFF_FFFF),
@@ -32,7 +32,10 @@ GLOBAL = {
 COUNTERS = ("BUSY_CYCLES", "ITERATIONS", "BLOCKS", "PACKS")
 UNMAPPED = (0x040, 0x07C, 0x0C0, 0x0FC, 0x12C, 0x13C, 0x1EC, 0x200, 0x400, 0x8000, 0xFFFC,
             0x001, 0x00A, 0x103)
-SLOT_INPUTS = ("slot_state", "slot_gen", "slot_rec_valid", "slot_rec_c", "slot_rec_ncb", "harq_err_slot")
+SLOT_INPUTS = ("slot_state", "slot_gen", "slot_rec_valid", "slot_rec_c", "slot_rec_ncb", "slot_rec_fmt",
+               "slot_rec_scale", "harq_err_slot")
+# slot view of an unused slot: state, generation, record valid, C, Ncb, format and scale
+EMPTY_VIEW = (3, 0, 0, 0, 0, 0, 0)
 
 
 def reg(name):
@@ -51,7 +54,7 @@ class DecoderPeer(csr_bench.Peer):
     def __init__(self, dut):
         super().__init__(dut, GLOBAL)
         self.slots = {}
-        self.slot_view = (3, 0, 0, 0, 0)
+        self.slot_view = EMPTY_VIEW
         self.slot_clears = []
         self.busy = 0
         self.iter_pulse = 0
@@ -69,7 +72,7 @@ class DecoderPeer(csr_bench.Peer):
 
     def sample_unit(self):
         dut = self.dut
-        self.slot_view = self.slots.get(int(dut.slot_sel.value), (3, 0, 0, 0, 0))
+        self.slot_view = self.slots.get(int(dut.slot_sel.value), EMPTY_VIEW)
         if int(dut.slot_clear_valid.value):
             self.slot_clears.append((self.cycle, int(dut.slot_clear_slot.value)))
 
@@ -83,12 +86,14 @@ class DecoderPeer(csr_bench.Peer):
 
     def after_edge(self):
         dut = self.dut
-        state, gen, valid, c, ncb = self.slot_view
+        state, gen, valid, c, ncb, fmt, scale = self.slot_view
         dut.slot_state.value = state
         dut.slot_gen.value = gen
         dut.slot_rec_valid.value = valid
         dut.slot_rec_c.value = c
         dut.slot_rec_ncb.value = ncb
+        dut.slot_rec_fmt.value = fmt
+        dut.slot_rec_scale.value = scale
 
 
 async def start(dut):
@@ -141,7 +146,7 @@ async def test_access_types(dut):
         errors.append(f"STATUS {got:#x}, expected all rings halted and idle")
 
     # slot view and command
-    peer.slots[0x33] = (2, 0x15, 1, 0x98, 0x6100)
+    peer.slots[0x33] = (2, 0x15, 1, 0x98, 0x6100, 0, 0)
     await apb.write(reg("SLOT_SEL"), 0x33)
     await wait_cycles(dut, 2)
     if int(dut.slot_sel.value) != 0x33:
@@ -159,7 +164,7 @@ async def test_access_types(dut):
         errors.append(f"slot clears {peer.slot_clears}")
 
     # the generation fills bits 14:8
-    peer.slots[0x34] = (1, 0x7F, 0, 0, 0)
+    peer.slots[0x34] = (1, 0x7F, 0, 0, 0, 0, 0)
     await apb.write(reg("SLOT_SEL"), 0x34)
     await wait_cycles(dut, 2)
     got = await read(apb, reg("SLOT_INFO"))
@@ -354,4 +359,37 @@ async def test_first_cycle_after_reset(dut):
     apb, peer = await start(dut)
     errors = []
     await check_first_write(dut, apb, GLOBAL, errors)
+    finish(peer, errors)
+
+
+def slot_record(c, fmt, scale, ncb):
+    """SLOT_RECORD as the interface chapter places its fields."""
+    return c | fmt << 8 | scale << 12 | ncb << 16
+
+
+@cocotb.test()
+async def test_slot_record_fields(dut):
+    """SLOT_RECORD's format and scale beside C and Ncb, and the release in VERSION."""
+    apb, peer = await start(dut)
+    errors = []
+    got = await read(apb, reg("VERSION"))
+    if (got >> 16, got & 0xFFFF) != (1, 1):
+        errors.append(f"VERSION {got:#x}, expected release 1.1")
+
+    # every format code and scale, each field at both ends, the others walking
+    rng = random.Random(31)
+    views = [(0xFF, 3, 7, 0x7FFF), (0x01, 0, 0, 0), (0x80, 3, 0, 0x4000), (0, 0, 7, 0)]
+    views += [(rng.randrange(256), fmt, scale, rng.randrange(1 << 15))
+              for fmt in range(4) for scale in range(8)]
+    for slot, (c, fmt, scale, ncb) in enumerate(views):
+        peer.slots[slot] = (1, slot & 0x7F, 1, c, ncb, fmt, scale)
+        await apb.write(reg("SLOT_SEL"), slot)
+        await wait_cycles(dut, 2)
+        got = await read(apb, reg("SLOT_RECORD"))
+        if got != slot_record(c, fmt, scale, ncb):
+            errors.append(f"slot {slot} SLOT_RECORD {got:#010x}, expected "
+                          f"{slot_record(c, fmt, scale, ncb):#010x}")
+        got = await read(apb, reg("SLOT_INFO"))
+        if got != (1 << 16) | ((slot & 0x7F) << 8) | 1:
+            errors.append(f"slot {slot} SLOT_INFO {got:#x} beside a format and scale")
     finish(peer, errors)

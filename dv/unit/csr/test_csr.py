@@ -9,7 +9,7 @@ if str(HERE) not in sys.path:
 
 
 def test_csr():
-    run_unit_bench("csr", HERE, 13)
+    run_unit_bench("csr", HERE, 14)
 
 
 # register fields of the interface chapter, as (macro prefix, mask)
@@ -33,6 +33,8 @@ FIELDS = {
     "BT_SLOT_INFO_GEN": 0x7F00,
     "BT_SLOT_INFO_VALID": 0x10000,
     "BT_SLOT_RECORD_C": 0xFF,
+    "BT_SLOT_RECORD_FMT": 0x300,
+    "BT_SLOT_RECORD_SCALE": 0x7000,
     "BT_SLOT_RECORD_NCB": 0x7FFF0000,
     "BT_SLOT_CMD_CLEAR": 0x1,
     "BT_CNT_CTRL_CLEAR": 0x1,

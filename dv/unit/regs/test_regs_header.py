@@ -45,6 +45,8 @@ FIELDS = {
     ("SLOT_INFO", "14:8"): "BT_SLOT_INFO_GEN",
     ("SLOT_INFO", "16"): "BT_SLOT_INFO_VALID",
     ("SLOT_RECORD", "7:0"): "BT_SLOT_RECORD_C",
+    ("SLOT_RECORD", "9:8"): "BT_SLOT_RECORD_FMT",
+    ("SLOT_RECORD", "14:12"): "BT_SLOT_RECORD_SCALE",
     ("SLOT_RECORD", "30:16"): "BT_SLOT_RECORD_NCB",
     ("SLOT_CMD", "0"): "BT_SLOT_CMD_CLEAR",
     ("CNT_CTRL", "0"): "BT_CNT_CTRL_CLEAR",
@@ -78,9 +80,16 @@ def chapter_registers():
     """Rows of the register tables: name, offset, instance base, fields and the row text."""
     registers = {}
     table = None
+    last = None
     for line in INTERFACE.read_text().splitlines():
         match = ROW.match(line.strip())
         if match is None:
+            # a row's fields may go on in the field column of the lines below it
+            if last is not None and line.startswith(" ") and line.strip():
+                last["fields"] += FIELD.findall(line)
+                last["text"] += " " + line.strip()
+            else:
+                last = None
             continue
         offset, name, _, text = match.groups()
         if name in TABLES:
@@ -90,6 +99,7 @@ def chapter_registers():
         fields = FIELD.findall(text)
         registers[name] = {"offset": int(offset, 16), "table": table, "fields": fields,
                            "text": text}
+        last = registers[name]
     return registers
 
 
