@@ -67,6 +67,8 @@ module bt_csr_ring
   logic [3:1] clear_mask;
   logic write_tail;
   logic tail_bad;
+  logic [RIDX_W-1:0] tail_merged;
+  logic tail_bad_r;
   logic enable_rise;
   logic wr_err;
   logic [PENDING_W-1:0] counted;
@@ -98,7 +100,7 @@ module bt_csr_ring
   assign merged = merge(current, i_wdata, i_wstrb);
   assign clear_mask = i_wdata[3:1] & {3{i_wstrb[0]}};
   assign write_tail = i_write && i_reg == RING_TAIL;
-  assign tail_bad = merged[RIDX_W-1:0] >= size_r;
+  assign tail_bad = tail_bad_r;
   assign enable_rise = i_write && i_reg == RING_CTRL && merged[0] && !enable_r;
   assign wr_err = i_wr_err || (i_wb_done && i_wb_err);
 
@@ -234,7 +236,20 @@ module bt_csr_ring
   assign o_tail = tail_r;
   assign o_halted = halted_r;
 
+  // The doorbell's range check is taken in every cycle and used one cycle later, so that the
+  // write data does not pass the compare in the access phase. APB holds the data and strobes
+  // from the setup phase on, and the tail and the size change only in the access phase of a
+  // write, so the check of the setup phase stands.
+  assign tail_merged = RIDX_W'(merge(32'(tail_r), i_wdata, i_wstrb));
+
+  always_ff @(posedge i_clk) begin
+    tail_bad_r <= tail_merged >= size_r;
+  end
+
 `ifndef SYNTHESIS
+  a_tail_check_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_tail |-> tail_bad == (merged[RIDX_W-1:0] >= size_r));
   a_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> o_wb_req);
   a_done_in_flight :
