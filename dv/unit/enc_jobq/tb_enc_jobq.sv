@@ -7,6 +7,7 @@ module tb_enc_jobq
     input logic clk,
     input logic rst_n,
 
+    // rings
     input  logic         enable,
     input  logic [  3:0] ring_enable,
     input  logic [159:0] ring_base,
@@ -19,6 +20,7 @@ module tb_enc_jobq
     output logic [  1:0] desc_rd_err_ring,
     output logic         idle,
 
+    // descriptor reads
     output logic         desc_req_valid,
     input  logic         desc_req_ready,
     output logic [ 39:0] desc_req_addr,
@@ -27,14 +29,17 @@ module tb_enc_jobq
     input  logic         desc_rsp_last,
     input  logic         desc_rsp_err,
 
+    // transport-block reads
     output logic        tb_req_valid,
     input  logic        tb_req_ready,
     output logic [39:0] tb_req_addr,
     output logic [18:0] tb_req_bytes,
 
+    // returns and headers
     input logic             hdr_issue_valid,
     input logic [JOB_W-1:0] hdr_issue_job,
 
+    // abort
     input  logic                 abort_req_valid,
     input  logic [          1:0] abort_req_ring,
     input  logic [         15:0] abort_req_index,
@@ -42,9 +47,12 @@ module tb_enc_jobq
     output logic                 abort_rsp_found,
     output logic [JOB_SLOTS-1:0] aborted,
 
+    // jobs
     output logic             job_valid,
     input  logic             job_ready,
     output logic             job_read,
+
+    // job record
     output logic [     15:0] job_tag,
     output logic [      1:0] job_ring,
     output logic [     15:0] job_ring_index,
@@ -69,6 +77,8 @@ module tb_enc_jobq
     output logic [     39:0] job_out_addr,
     output logic [     39:0] job_status_addr,
     output logic             job_decoder_fields,
+
+    // scheduler picks, for the read decision
     output logic             pick_valid,
     output logic [JOB_W-1:0] pick_job
 );
@@ -77,6 +87,7 @@ module tb_enc_jobq
   logic started = 1'b0;
   logic dut_rst_n;
   enc_job_t job;
+  job_t job_info;
 
   always_ff @(posedge clk) started <= 1'b1;
   assign dut_rst_n = rst_n && started;
@@ -120,37 +131,40 @@ module tb_enc_jobq
   );
 
   assign job_read = job.read;
-  assign job_tag = job.queued.job.tag;
-  assign job_ring = job.queued.job.ring;
-  assign job_ring_index = job.queued.job.ring_index;
-  assign job_job = job.queued.job.job;
-  assign job_desc_err = job.queued.job.desc_err;
-  assign job_bg2 = job.queued.job.bg2;
-  assign job_crc16 = job.queued.job.crc16;
-  assign job_a = job.queued.job.a;
-  assign job_c = job.queued.job.c;
-  assign job_kp = job.queued.job.kp;
-  assign job_zc = job.queued.job.zc;
-  assign job_ils = job.queued.job.ils;
-  assign job_kb = job.queued.job.kb;
-  assign job_f = job.queued.job.f;
-  assign job_ncb = job.queued.job.ncb;
-  assign job_k0 = job.queued.job.k0;
-  assign job_qm = job.queued.job.qm;
-  assign job_e_lo = job.queued.job.e_lo;
-  assign job_r_split = job.queued.job.r_split;
+
+  // job record
+  assign job_info = job.queued.job;
+  assign job_tag = job_info.tag;
+  assign job_ring = job_info.ring;
+  assign job_ring_index = job_info.ring_index;
+  assign job_job = job_info.job;
+  assign job_desc_err = job_info.desc_err;
+  assign job_bg2 = job_info.bg2;
+  assign job_crc16 = job_info.crc16;
+  assign job_a = job_info.a;
+  assign job_c = job_info.c;
+  assign job_kp = job_info.kp;
+  assign job_zc = job_info.zc;
+  assign job_ils = job_info.ils;
+  assign job_kb = job_info.kb;
+  assign job_f = job_info.f;
+  assign job_ncb = job_info.ncb;
+  assign job_k0 = job_info.k0;
+  assign job_qm = job_info.qm;
+  assign job_e_lo = job_info.e_lo;
+  assign job_r_split = job_info.r_split;
   assign job_e_hi = job.queued.e_hi;
-  assign job_soft_addr = job.queued.job.soft_addr;
-  assign job_out_addr = job.queued.job.out_addr;
-  assign job_status_addr = job.queued.job.status_addr;
+  assign job_soft_addr = job_info.soft_addr;
+  assign job_out_addr = job_info.out_addr;
+  assign job_status_addr = job_info.status_addr;
 
   // the decoder's fields, which an encoder job must carry as 0
-  assign job_decoder_fields = |{job.queued.job.harq_addr, job.queued.job.slot,
-                                job.queued.job.new_data, job.queued.job.harq_en,
-                                job.queued.job.et_en, job.queued.job.adapt_en,
-                                job.queued.job.iter_limit, job.queued.job.norm};
+  assign job_decoder_fields = |{job_info.harq_fmt, job_info.harq_scale, job_info.harq_addr,
+                                job_info.slot, job_info.new_data, job_info.harq_en,
+                                job_info.et_en, job_info.adapt_en, job_info.iter_limit,
+                                job_info.norm};
 
-  // the scheduler's picks, which the bench uses to time the read decision
+  // scheduler picks
   assign pick_valid = dut.pick_valid;
   assign pick_job = dut.pick.job.job;
 

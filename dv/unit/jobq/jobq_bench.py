@@ -1,5 +1,6 @@
 import random
 from collections import deque
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
@@ -7,16 +8,37 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiReadBus
 
 from env.desc import Descriptor
-from jobq_model import SchedulerModel, expected_job, py3gpp_check
+from jobq_model import SchedulerModel, expected_job, format_error, py3gpp_check
 from latency_ram import LatencyRamRead
 
 RINGS = 4
 MEM_SIZE = 1 << 22
 RING_AREA = 0x10000
 JOB_FIELDS = ("tag", "ring", "ring_index", "desc_err", "bg2", "crc16", "a", "c", "kp", "zc",
-              "ils", "kb", "f", "ncb", "k0", "qm", "e_lo", "r_split", "harq_beats", "soft_addr",
-              "out_addr", "status_addr", "harq_addr", "slot", "new_data", "harq_en", "et_en",
-              "adapt_en", "iter_limit", "norm")
+              "ils", "kb", "f", "ncb", "k0", "qm", "e_lo", "r_split", "harq_beats",
+              "harq_groups", "harq_fmt", "harq_scale", "soft_addr", "out_addr", "status_addr",
+              "harq_addr", "slot", "new_data", "harq_en", "et_en", "adapt_en", "iter_limit",
+              "norm")
+# reserved bits of the word at 0x0C beside the soft-buffer format and scale
+FORMAT_RESERVED = (1 << 26) | (1 << 27) | (1 << 31)
+
+
+@dataclass
+class FormatDescriptor(Descriptor):
+    """A descriptor with the soft-buffer format and scale, and junk in the reserved bits beside them."""
+
+    harq_fmt: int = 0
+    harq_scale: int = 0
+    reserved_junk: bool = False
+
+    def pack(self):
+        raw = bytearray(super().pack())
+        word = int.from_bytes(raw[12:16], "little")
+        word |= (self.harq_fmt & 3) << 24 | (self.harq_scale & 7) << 28
+        if self.reserved_junk:
+            word |= FORMAT_RESERVED
+        raw[12:16] = word.to_bytes(4, "little")
+        return bytes(raw)
 
 
 class Ring:
@@ -55,6 +77,10 @@ class JobqBench:
         self.sched = SchedulerModel(RINGS)
         self.by_id = {}
         self.frees = deque()
+        self.headers = deque()
+        self.issued = set()
+        self.header_lead = None
+        self.timed_aborts = {}
         self.current = None
         self.emitted = []
         self.completed = []
@@ -76,7 +102,7 @@ class JobqBench:
         self.memory.set_stall(ar_stall, r_stall)
         for name in ("enable", "ring_enable", "ring_base", "ring_size", "ring_tail",
                      "ring_halted", "ring_restart", "job_free_valid", "job_free_id",
-                     "abort_req_valid", "abort_req_ring", "abort_req_index", "task_ready"):
+                     "hdr_issue_valid", "hdr_issue_job", "abort_req_valid", "abort_req_ring", "abort_req_index", "task_ready"):
             getattr(dut, name).value = 0
         dut.age_limit.value = age_limit
         cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start(start_high=False))
@@ -95,6 +121,9 @@ class JobqBench:
         self.sched.clear()
         self.by_id.clear()
         self.frees.clear()
+        self.headers.clear()
+        self.issued.clear()
+        self.timed_aborts.clear()
         self.current = None
         self.aborts.clear()
         self.pending_answer = None
@@ -134,7 +163,10 @@ class JobqBench:
         ring.live += 1
         ring.tail = (index + 1) % ring.size
         if job["desc_err"]:
-            reason = "alignment" if not seg.errors else seg.errors[0]
+            if seg.errors:
+                reason = seg.errors[0]
+            else:
+                reason = "format" if format_error(desc) else "alignment"
             self.error_reasons[reason] = self.error_reasons.get(reason, 0) + 1
         return index
 
@@ -207,6 +239,13 @@ class JobqBench:
             due = self.cycle + self.rng.randint(*self.free_delay)
             if self.frees:
                 due = max(due, self.frees[-1][0] + 1)
+            if self.header_lead is not None:
+                # the header goes out a few cycles before the identifier returns, or with it
+                issue = max(due - self.rng.randint(*self.header_lead), self.cycle + 1)
+                if self.headers:
+                    issue = max(issue, self.headers[-1][0] + 1)
+                due = max(due, issue)
+                self.headers.append((issue, current_id))
             self.frees.append((due, current_id, number))
             self.current = None
 
@@ -232,6 +271,7 @@ class JobqBench:
             if self.in_reset:
                 showing = None
                 dut.job_free_valid.value = 0
+                dut.hdr_issue_valid.value = 0
                 dut.abort_req_valid.value = 0
                 dut.task_ready.value = 0
                 self._drive_rings()
@@ -245,12 +285,16 @@ class JobqBench:
                 number, index, asked = self.pending_answer
                 assert answer, "abort not answered in the cycle after the request"
                 found = int(dut.abort_rsp_found.value)
-                live = [job_id for job_id, key in self.by_id.items() if key == (number, index)]
-                self.abort_answers.append((asked, number, index, found))
+                # jobs of that ring and index whose header is not issued, the lowest named
+                live = sorted(job_id for job_id, key in self.by_id.items()
+                              if key == (number, index) and job_id not in self.issued)
+                named = int(dut.abort_job.value)
+                self.abort_answers.append((asked, number, index, found, named if found else None))
                 if live:
                     assert found and int(dut.abort_valid.value), \
                         f"abort of ring {number} index {index} not found"
-                    assert int(dut.abort_job.value) == live[0], "abort names the wrong job"
+                    assert named == live[0], \
+                        f"abort names job {named}, expected {live[0]} of {live}"
                 else:
                     assert not found and not int(dut.abort_valid.value), \
                         f"abort of ring {number} index {index} found a job not in flight"
@@ -264,6 +308,8 @@ class JobqBench:
                 if due == self.cycle + 1 + self.abort_before_free[0]:
                     self.aborts.appendleft(self.by_id[job_id])
                     self.abort_before_free.rotate()
+            if self.cycle in self.timed_aborts and self.pending_answer is None:
+                self.aborts.appendleft(self.timed_aborts.pop(self.cycle))
             if self.aborts and self.pending_answer is None:
                 number, index = self.aborts.popleft()
                 dut.abort_req_valid.value = 1
@@ -299,13 +345,20 @@ class JobqBench:
             else:
                 dut.task_ready.value = int(self.rng.random() < self.ready_rate)
 
-            # identifiers returned by the back end
+            # headers issued and identifiers returned by the back end
+            dut.hdr_issue_valid.value = 0
+            if self.headers and self.headers[0][0] <= self.cycle:
+                _, job_id = self.headers.popleft()
+                dut.hdr_issue_valid.value = 1
+                dut.hdr_issue_job.value = job_id
+                self.issued.add(job_id)
             dut.job_free_valid.value = 0
             if self.frees and self.frees[0][0] <= self.cycle:
                 _, job_id, number = self.frees.popleft()
                 dut.job_free_valid.value = 1
                 dut.job_free_id.value = job_id
                 del self.by_id[job_id]
+                self.issued.discard(job_id)
                 ring = self.rings[number]
                 ring.head = (ring.head + 1) % ring.size
                 ring.live -= 1
@@ -335,14 +388,24 @@ class JobqBench:
     async def drain(self, limit=400_000):
         def done():
             return all(not ring.posted or ring.halted for ring in self.rings) \
-                and self.current is None and not self.frees and int(self.dut.idle.value)
+                and self.current is None and not self.frees and not self.headers \
+                and int(self.dut.idle.value)
         await self.wait_for(done, limit, "jobs not emitted")
         await self.cycles(10)
 
 
-def random_descriptor(rng, tag):
-    """A descriptor that is valid most of the time and out of range now and then."""
-    desc = Descriptor(tag=tag & 0xFFFF, harq_slot=rng.randrange(256), bg2=int(rng.random() < 0.4))
+def random_descriptor(rng, tag, formats=None):
+    """A descriptor that is valid most of the time and out of range now and then.
+
+    With `formats`, a generator of its own, the descriptor also takes a soft-buffer format and
+    scale, reserved ones now and then, and junk in the reserved bits beside them.
+    """
+    desc = FormatDescriptor(tag=tag & 0xFFFF, harq_slot=rng.randrange(256),
+                            bg2=int(rng.random() < 0.4))
+    if formats is not None:
+        desc.harq_fmt = formats.choice([0, 1, 1, 2, 2, 3])
+        desc.harq_scale = formats.choice([0, 1, 2, 3, 4, 0, 1, 2, 3, 4, 5, 6, 7])
+        desc.reserved_junk = formats.random() < 0.5
     desc.new_data = rng.randrange(2)
     desc.harq_en = rng.randrange(2)
     desc.et_en = rng.randrange(2)

@@ -9,7 +9,13 @@ from btmodel.segment import segment
 
 ADDR_MASK = (1 << 40) - 1
 RV_START = {False: (0, 17, 33, 56), True: (0, 13, 25, 43)}
-DERIVED = ("crc16", "c", "kp", "zc", "ils", "kb", "f", "ncb", "k0", "e_lo", "r_split", "harq_beats")
+DERIVED = ("crc16", "c", "kp", "zc", "ils", "kb", "f", "ncb", "k0", "e_lo", "r_split", "harq_beats",
+           "harq_groups", "harq_fmt", "harq_scale")
+
+# soft-buffer formats: positions of a storage unit and its beats of 64 bytes
+UNIT_POSITIONS = {0: 64, 1: 256, 2: 128}
+UNIT_BEATS = {0: 1, 1: 3, 2: 1}
+SCALE_MAX = 4
 
 
 def alignment_error(desc):
@@ -17,11 +23,21 @@ def alignment_error(desc):
                 or (desc.harq_addr & ADDR_MASK) % 64)
 
 
+def format_error(desc):
+    fmt = getattr(desc, "harq_fmt", 0)
+    return fmt not in UNIT_POSITIONS or (fmt != 0 and getattr(desc, "harq_scale", 0) > SCALE_MAX)
+
+
+def buffer_bytes(fmt, ncb):
+    """S, the bytes of one block's soft buffer: whole storage units of the format."""
+    return -(-ncb // UNIT_POSITIONS[fmt]) * UNIT_BEATS[fmt] * 64
+
+
 def expected_job(desc, ring, index):
     """Job fields and task list the queue must emit for one descriptor."""
     seg = segment(desc.tbs, desc.bg2, desc.g, desc.qm, desc.layers, desc.rv, desc.tbs_lbrm,
                   desc.iter_limit)
-    error = seg.desc_error or alignment_error(desc)
+    error = seg.desc_error or alignment_error(desc) or format_error(desc)
     norm = 0
     for entry, factor in enumerate(desc.norm):
         norm |= factor << (5 * entry)
@@ -42,14 +58,17 @@ def expected_job(desc, ring, index):
     job.update({
         "crc16": int(seg.crc == "16"), "c": seg.c, "kp": seg.kp, "zc": seg.zc, "ils": seg.ils,
         "kb": seg.kb, "f": seg.f, "ncb": seg.ncb, "k0": seg.k0, "e_lo": seg.e[0],
-        "r_split": larger[0] if larger else seg.c, "harq_beats": -(-seg.ncb // 64),
+        "r_split": larger[0] if larger else seg.c,
     })
+    fmt = getattr(desc, "harq_fmt", 0)
+    size = buffer_bytes(fmt, seg.ncb)
+    job.update({"harq_beats": size // 64, "harq_groups": -(-seg.ncb // 64), "harq_fmt": fmt,
+                "harq_scale": getattr(desc, "harq_scale", 0) if fmt else 0})
     tasks = []
     soft = job["soft_addr"]
-    stride = 64 * job["harq_beats"]
     for r, e in enumerate(seg.e):
         tasks.append((r, int(r == 0), int(r == seg.c - 1), e, soft & ADDR_MASK,
-                      (job["harq_addr"] + r * stride) & ADDR_MASK))
+                      (job["harq_addr"] + r * size) & ADDR_MASK))
         soft += e
     return job, tasks, seg
 

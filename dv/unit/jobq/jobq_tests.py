@@ -4,12 +4,12 @@ from collections import deque
 import cocotb
 
 from btmodel.segment import segment
-from env.desc import Descriptor
-from jobq_bench import JobqBench, random_descriptor
+from jobq_bench import FormatDescriptor, JobqBench, random_descriptor
+from jobq_model import buffer_bytes
 
 
 def valid_descriptor(**fields):
-    desc = Descriptor(tbs=1000, g=3000, qm=2, layers=1, rv=0, iter_limit=8, tbs_lbrm=0,
+    desc = FormatDescriptor(tbs=1000, g=3000, qm=2, layers=1, rv=0, iter_limit=8, tbs_lbrm=0,
                       soft_addr=0x12345, out_addr=0x2000, status_addr=0x3000, harq_addr=0x4000)
     for name, value in fields.items():
         setattr(desc, name, value)
@@ -516,3 +516,233 @@ async def test_multi_block_jobs(dut):
     await bench.drain(limit=50_000)
     assert len(bench.emitted) == len(jobs)
     assert sum(bench.error_reasons.values()) == 0, bench.error_reasons
+
+
+# soft-buffer formats and their limits
+FORMATS = (0, 1, 2)
+SCALES = range(8)
+
+
+def posted_job(bench, tag):
+    """The job record that the queue emitted for the descriptor with this tag."""
+    jobs = [entry[4] for entry in bench.completed if entry[4]["tag"] == tag]
+    assert len(jobs) == 1, f"tag {tag} emitted {len(jobs)} times"
+    return jobs[0]
+
+
+@cocotb.test()
+async def test_soft_buffer_formats(dut):
+    """Every format and scale: storage beats, position groups, buffer size and block addresses."""
+    bench = JobqBench(dut, seed=1101, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=0.8,
+                      free_delay=(1, 4), sizes=(64, 8, 8, 8))
+    await bench.reset()
+    bench.enable_ring(0)
+
+    # Ncb of 1,400 (BG2, Zc 28), limited Ncb of 25,000 with one block and with three, and a
+    # two-block job at full Ncb
+    shapes = {
+        "ncb_1400": dict(bg2=1, tbs=144, g=2 * 1000),
+        "ncb_25000": dict(tbs=8000, g=2 * 12_000, tbs_lbrm=16_667),
+        "limited_three": dict(tbs=3 * 8000, g=2 * 3 * 12_000, tbs_lbrm=3 * 16_667, rv=3),
+        "two_blocks": dict(tbs=2 * 8424 - 24, g=2 * 2 * 9000, rv=2),
+    }
+    cases = []
+    for name, fields in shapes.items():
+        for fmt in FORMATS:
+            for scale in SCALES:
+                if fmt and scale > 4:
+                    continue
+                cases.append((name, fmt, scale))
+    tags = {}
+    for tag, (name, fmt, scale) in enumerate(cases):
+        desc = valid_descriptor(tag=tag, harq_fmt=fmt, harq_scale=scale, harq_en=tag % 2,
+                                reserved_junk=bool(tag % 3), **shapes[name])
+        while bench.rings[0].space() == 0 or bench.outstanding() > 40:
+            await bench.cycles(1)
+        bench.post(0, desc)
+        tags[tag] = (name, fmt, scale)
+    await bench.drain()
+    assert len(bench.emitted) == len(cases)
+    assert sum(bench.error_reasons.values()) == 0, bench.error_reasons
+
+    # the figures of the specification, beside the model's own
+    want = {("ncb_1400", 0): (1400, 22, 22), ("ncb_1400", 1): (1400, 18, 22),
+            ("ncb_1400", 2): (1400, 11, 22), ("ncb_25000", 0): (25_000, 391, 391),
+            ("ncb_25000", 1): (25_000, 294, 391), ("ncb_25000", 2): (25_000, 196, 391)}
+    sizes = set()
+    for tag, (name, fmt, scale) in tags.items():
+        job = posted_job(bench, tag)
+        assert job["harq_fmt"] == fmt and job["harq_scale"] == (scale if fmt else 0), \
+            f"{name} format {fmt} scale {scale}: record {job['harq_fmt']} {job['harq_scale']}"
+        assert 64 * job["harq_beats"] == buffer_bytes(fmt, job["ncb"])
+        if (name, fmt) in want:
+            assert (job["ncb"], job["harq_beats"], job["harq_groups"]) == want[(name, fmt)], \
+                f"{name} format {fmt}: {job['ncb']} {job['harq_beats']} {job['harq_groups']}"
+        if name == "limited_three":
+            assert job["c"] == 3 and job["ncb"] == 25_000
+        sizes.add((fmt, job["harq_beats"]))
+    dut._log.info("%d jobs over three formats and their scales, storage beats %s", len(cases),
+                  sorted(sizes))
+
+
+@cocotb.test()
+async def test_format_errors(dut):
+    """Format 3 and a scale above 4 with format 1 or 2 are descriptor errors, with HARQ on or off."""
+    bench = JobqBench(dut, seed=1201, latency=30, ready_rate=0.8, sizes=(8, 64, 8, 8))
+    await bench.reset()
+    bench.enable_ring(1)
+    cases = []
+    for harq_en in (0, 1):
+        for scale in SCALES:
+            cases.append((3, scale, harq_en, True))
+        for fmt in (1, 2):
+            for scale in (4, 5, 6, 7):
+                cases.append((fmt, scale, harq_en, scale > 4))
+        for scale in SCALES:
+            cases.append((0, scale, harq_en, False))
+    for tag, (fmt, scale, harq_en, _) in enumerate(cases):
+        desc = valid_descriptor(tag=tag, harq_fmt=fmt, harq_scale=scale, harq_en=harq_en,
+                                new_data=tag % 2, tbs=3 * 8000, g=2 * 3 * 12_000)
+        while bench.rings[1].space() == 0:
+            await bench.cycles(1)
+        bench.post(1, desc)
+
+    # an error job beside other errors keeps one status
+    bench.post(1, valid_descriptor(tag=len(cases), harq_fmt=3, iter_limit=0))
+    bench.post(1, valid_descriptor(tag=len(cases) + 1, harq_fmt=2, harq_scale=7, tbs=16))
+    await bench.drain()
+    assert len(bench.emitted) == len(cases) + 2
+    for tag, (fmt, scale, harq_en, error) in enumerate(cases):
+        job = posted_job(bench, tag)
+        assert job["desc_err"] == int(error), f"format {fmt} scale {scale} harq_en {harq_en}"
+        if error:
+            assert job["harq_beats"] == job["harq_groups"] == job["harq_fmt"] == 0
+        elif fmt == 0:
+            assert job["harq_scale"] == 0 and job["harq_beats"] == job["harq_groups"]
+    dut._log.info("%d format cases, reasons %s", len(cases) + 2, bench.error_reasons)
+    assert bench.error_reasons.get("format") == 2 * (8 + 6)
+
+
+@cocotb.test()
+async def test_format_sweep(dut):
+    """Seeded descriptors of every shape with random formats, scales and reserved bits."""
+    bench = JobqBench(dut, seed=1301, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      free_delay=(1, 4), sizes=(512, 8, 8, 8))
+    await bench.reset()
+    bench.enable_ring(0)
+    rng = random.Random(1302)
+    formats = random.Random(1303)
+    count = 300
+    posted = 0
+    while posted < count:
+        if bench.rings[0].space() > 0 and bench.outstanding() < 40:
+            bench.post(0, random_descriptor(rng, posted, formats))
+            posted += 1
+        else:
+            await bench.cycles(1)
+    await bench.drain(limit=1_000_000)
+    assert len(bench.emitted) == count
+    kinds = {(job["harq_fmt"], job["harq_scale"]) for job in (entry[4] for entry in bench.completed)
+             if not job["desc_err"]}
+    dut._log.info("%d jobs, formats and scales decoded %s, errors %s", count, sorted(kinds),
+                  bench.error_reasons)
+    assert {fmt for fmt, _ in kinds} == set(FORMATS)
+    assert bench.error_reasons.get("format", 0) >= 30
+
+
+@cocotb.test()
+async def test_abort_headers(dut):
+    """Lookups around header issues: a job whose header is issued by the answer cycle is not found."""
+    bench = JobqBench(dut, seed=1401, latency=40, ar_stall=0.0, r_stall=0.0, ready_rate=0.5,
+                      free_delay=(20, 80), sizes=(16, 16, 16, 16))
+    bench.header_lead = (0, 12)
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    rng = random.Random(1402)
+    posted = 0
+    while posted < 120:
+        number = rng.randrange(4)
+        if bench.rings[number].space() > 0:
+            bench.post(number, random_descriptor(rng, posted))
+            posted += 1
+        # lookups aimed at a header now and then
+        if bench.headers and rng.random() < 0.5:
+            issue, job_id = bench.headers[0]
+            when = issue - 1 - rng.randrange(2)
+            if when > bench.cycle + 1 and job_id in bench.by_id:
+                bench.timed_aborts.setdefault(when, bench.by_id[job_id])
+        else:
+            bench.abort(rng.randrange(4), rng.randrange(16))
+        await bench.cycles(rng.randint(1, 12))
+    await bench.drain()
+    found = sum(answer[3] for answer in bench.abort_answers)
+    dut._log.info("%d abort lookups, %d found", len(bench.abort_answers), found)
+    assert found > 20 and len(bench.abort_answers) - found > 20
+
+
+@cocotb.test()
+async def test_abort_duplicates(dut):
+    """Three jobs in flight at one ring index after restarts: the lowest identifier left is named."""
+    bench = JobqBench(dut, seed=1501, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      free_delay=(1 << 30, 1 << 30), sizes=(4, 4, 4, 4))
+    await bench.reset()
+
+    async def post_at_zero(tag):
+        bench.disable_ring(0)
+        await bench.cycles(3)
+        bench.enable_ring(0)
+        await bench.cycles(2)
+        bench.post(0, valid_descriptor(tag=tag))
+        await bench.wait_for(lambda: any(entry[4]["tag"] == tag for entry in bench.completed),
+                             5000, f"job {tag} not emitted")
+
+    def plan(frees=(), headers=(), abort=None):
+        """Returns and headers at cycle offsets, and a lookup whose answer comes at offset 0."""
+        start = bench.cycle + 10
+        moved = {job_id for _, job_id in frees}
+        kept = [entry for entry in bench.frees if entry[1] not in moved]
+        bench.frees = deque(sorted(kept + [(start + offset, job_id, 0) for offset, job_id in frees]))
+        for offset, job_id in headers:
+            bench.headers.append((start + offset, job_id))
+        bench.timed_aborts[start - 1] = abort
+        return start
+
+    for tag in range(3):
+        await post_at_zero(tag)
+    ids = sorted(job_id for job_id, key in bench.by_id.items() if key == (0, 0))
+    assert ids == [0, 1, 2], f"jobs at ring 0 index 0: {ids}"
+
+    steps = [
+        # all three are found, and the lowest is named
+        dict(abort=(0, 0)),
+        # the lowest returns and the next has its header issued in the answer cycle
+        dict(frees=[(0, 0)], headers=[(0, 1)], abort=(0, 0)),
+    ]
+    for step in steps:
+        start = plan(**step)
+        await bench.wait_for(lambda: bench.cycle > start + 3, 100, "plan not run")
+
+    # a fourth job takes the returned identifier 0 at the same index
+    await post_at_zero(3)
+    more = [
+        dict(abort=(0, 0)),
+        # the lowest has its header issued in the answer cycle
+        dict(headers=[(0, 0)], abort=(0, 0)),
+        # a return and a header in the request cycle
+        dict(frees=[(-1, 2)], abort=(0, 0)),
+    ]
+    for step in more:
+        start = plan(**step)
+        await bench.wait_for(lambda: bench.cycle > start + 3, 100, "plan not run")
+
+    named = [answer[4] for answer in bench.abort_answers]
+    dut._log.info("lookups named %s", named)
+    assert named == [0, 2, 0, 2, None], f"lookups named {named}"
+
+    # the rest return after their headers
+    bench.headers.extend((bench.cycle + 5 + step, job_id)
+                         for step, job_id in enumerate(sorted(set(bench.by_id) - bench.issued)))
+    last = bench.headers[-1][0] if bench.headers else bench.cycle
+    bench.frees = deque((last + 1 + step, job_id, 0) for step, job_id in enumerate(sorted(bench.by_id)))
+    await bench.drain()

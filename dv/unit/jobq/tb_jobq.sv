@@ -6,6 +6,7 @@ module tb_jobq
     input logic clk,
     input logic rst_n,
 
+    // rings
     input  logic             enable,
     input  logic [      3:0] ring_enable,
     input  logic [    159:0] ring_base,
@@ -21,9 +22,8 @@ module tb_jobq
     output logic [     15:0] fetch_index,
     output logic [JOB_W-1:0] fetch_job,
     output logic             idle,
-    output logic             enq_valid,
-    output logic [JOB_W-1:0] enq_job,
 
+    // descriptor reads
     output logic [  SYS_ID_W-1:0] sys_arid,
     output logic [    ADDR_W-1:0] sys_araddr,
     output logic [           7:0] sys_arlen,
@@ -38,9 +38,13 @@ module tb_jobq
     input  logic                  sys_rvalid,
     output logic                  sys_rready,
 
+    // returns and headers
     input logic             job_free_valid,
     input logic [JOB_W-1:0] job_free_id,
+    input logic             hdr_issue_valid,
+    input logic [JOB_W-1:0] hdr_issue_job,
 
+    // abort
     input  logic             abort_req_valid,
     input  logic [      1:0] abort_req_ring,
     input  logic [     15:0] abort_req_index,
@@ -49,6 +53,7 @@ module tb_jobq
     output logic             abort_valid,
     output logic [JOB_W-1:0] abort_job,
 
+    // tasks
     output logic             task_valid,
     input  logic             task_ready,
     output logic [      7:0] task_r,
@@ -57,6 +62,8 @@ module tb_jobq
     output logic [     18:0] task_e,
     output logic [     39:0] task_soft_addr,
     output logic [     39:0] task_harq_addr,
+
+    // job record
     output logic [     15:0] job_tag,
     output logic [      1:0] job_ring,
     output logic [     15:0] job_ring_index,
@@ -77,6 +84,9 @@ module tb_jobq
     output logic [     18:0] job_e_lo,
     output logic [      7:0] job_r_split,
     output logic [      8:0] job_harq_beats,
+    output logic [      8:0] job_harq_groups,
+    output logic [      1:0] job_harq_fmt,
+    output logic [      2:0] job_harq_scale,
     output logic [     39:0] job_soft_addr,
     output logic [     39:0] job_out_addr,
     output logic [     39:0] job_status_addr,
@@ -87,18 +97,22 @@ module tb_jobq
     output logic             job_et_en,
     output logic             job_adapt_en,
     output logic [      4:0] job_iter_limit,
-    output logic [     79:0] job_norm
+    output logic [     79:0] job_norm,
+
+    // queue entries, for the scheduler model
+    output logic             enq_valid,
+    output logic [JOB_W-1:0] enq_job
 );
 
-  // the simulator may see a clock edge while inputs still hold random start values, so the
-  // design stays in reset until the bench has driven the first edge
+  // the design stays in reset until the bench has driven the first edge
   logic started = 1'b0;
   logic dut_rst_n;
+  task_t task_info;
+  job_t job_info;
 
   always_ff @(posedge clk) started <= 1'b1;
   assign dut_rst_n = rst_n && started;
 
-  task_t task_info;
   logic desc_req_valid;
   logic desc_req_ready;
   addr_t desc_req_addr;
@@ -107,7 +121,7 @@ module tb_jobq
   logic desc_rsp_last;
   logic desc_rsp_err;
 
-  bt_jobq u_jobq (
+  bt_jobq dut (
       .i_clk              (clk),
       .i_rst_n            (dut_rst_n),
       .i_enable           (enable),
@@ -134,8 +148,8 @@ module tb_jobq
       .i_desc_rsp_err     (desc_rsp_err),
       .i_job_free_valid   (job_free_valid),
       .i_job_free_id      (job_free_id),
-      .i_hdr_issue_valid  (1'b0),
-      .i_hdr_issue_job    ('0),
+      .i_hdr_issue_valid  (hdr_issue_valid),
+      .i_hdr_issue_job    (hdr_issue_job),
       .o_task_valid       (task_valid),
       .i_task_ready       (task_ready),
       .o_task             (task_info),
@@ -147,10 +161,6 @@ module tb_jobq
       .o_abort_valid      (abort_valid),
       .o_abort_job        (abort_job)
   );
-
-  // queue entry times for the scheduler model
-  assign enq_valid = u_jobq.segmented_valid && u_jobq.segmented_ready;
-  assign enq_job   = u_jobq.segmented.job.job;
 
   bt_ingest u_ingest (
       .i_clk           (clk),
@@ -193,37 +203,47 @@ module tb_jobq
   assign task_e = task_info.e;
   assign task_soft_addr = task_info.soft_addr;
   assign task_harq_addr = task_info.harq_addr;
-  assign job_tag = task_info.job.tag;
-  assign job_ring = task_info.job.ring;
-  assign job_ring_index = task_info.job.ring_index;
-  assign job_job = task_info.job.job;
-  assign job_desc_err = task_info.job.desc_err;
-  assign job_bg2 = task_info.job.bg2;
-  assign job_crc16 = task_info.job.crc16;
-  assign job_a = task_info.job.a;
-  assign job_c = task_info.job.c;
-  assign job_kp = task_info.job.kp;
-  assign job_zc = task_info.job.zc;
-  assign job_ils = task_info.job.ils;
-  assign job_kb = task_info.job.kb;
-  assign job_f = task_info.job.f;
-  assign job_ncb = task_info.job.ncb;
-  assign job_k0 = task_info.job.k0;
-  assign job_qm = task_info.job.qm;
-  assign job_e_lo = task_info.job.e_lo;
-  assign job_r_split = task_info.job.r_split;
-  assign job_harq_beats = task_info.job.harq_beats;
-  assign job_soft_addr = task_info.job.soft_addr;
-  assign job_out_addr = task_info.job.out_addr;
-  assign job_status_addr = task_info.job.status_addr;
-  assign job_harq_addr = task_info.job.harq_addr;
-  assign job_slot = task_info.job.slot;
-  assign job_new_data = task_info.job.new_data;
-  assign job_harq_en = task_info.job.harq_en;
-  assign job_et_en = task_info.job.et_en;
-  assign job_adapt_en = task_info.job.adapt_en;
-  assign job_iter_limit = task_info.job.iter_limit;
-  assign job_norm = task_info.job.norm;
+
+  // job record
+  assign job_info = task_info.job;
+  assign job_tag = job_info.tag;
+  assign job_ring = job_info.ring;
+  assign job_ring_index = job_info.ring_index;
+  assign job_job = job_info.job;
+  assign job_desc_err = job_info.desc_err;
+  assign job_bg2 = job_info.bg2;
+  assign job_crc16 = job_info.crc16;
+  assign job_a = job_info.a;
+  assign job_c = job_info.c;
+  assign job_kp = job_info.kp;
+  assign job_zc = job_info.zc;
+  assign job_ils = job_info.ils;
+  assign job_kb = job_info.kb;
+  assign job_f = job_info.f;
+  assign job_ncb = job_info.ncb;
+  assign job_k0 = job_info.k0;
+  assign job_qm = job_info.qm;
+  assign job_e_lo = job_info.e_lo;
+  assign job_r_split = job_info.r_split;
+  assign job_harq_beats = job_info.harq_beats;
+  assign job_harq_groups = job_info.harq_groups;
+  assign job_harq_fmt = job_info.harq_fmt;
+  assign job_harq_scale = job_info.harq_scale;
+  assign job_soft_addr = job_info.soft_addr;
+  assign job_out_addr = job_info.out_addr;
+  assign job_status_addr = job_info.status_addr;
+  assign job_harq_addr = job_info.harq_addr;
+  assign job_slot = job_info.slot;
+  assign job_new_data = job_info.new_data;
+  assign job_harq_en = job_info.harq_en;
+  assign job_et_en = job_info.et_en;
+  assign job_adapt_en = job_info.adapt_en;
+  assign job_iter_limit = job_info.iter_limit;
+  assign job_norm = job_info.norm;
+
+  // queue entries
+  assign enq_valid = dut.segmented_valid && dut.segmented_ready;
+  assign enq_job = dut.segmented.job.job;
 
 endmodule
 `default_nettype wire

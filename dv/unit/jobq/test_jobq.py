@@ -31,6 +31,11 @@ TESTS = [
     "test_reset_mid_traffic",
     "test_sixty_four_jobs",
     "test_multi_block_jobs",
+    "test_soft_buffer_formats",
+    "test_format_errors",
+    "test_format_sweep",
+    "test_abort_headers",
+    "test_abort_duplicates",
 ]
 
 
