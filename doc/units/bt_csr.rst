@@ -52,6 +52,12 @@ descriptor read error, an error response on one of the ring's output writes, and
 response on its head write each set their ``RING_STATUS`` bit, halt the ring and raise the
 ring's error bit. The halt stays until the next enable.
 
+The doorbell's compare is made in every cycle on PWDATA and PSTRB merged into the current
+tail, and the access phase uses the result of the cycle before it, its setup phase, so the
+write data does not pass the compare on its way to the tail. This relies on the APB rule
+that PWDATA and PSTRB hold from the setup phase to the end of the transfer, and on the tail
+and size changing only in the access phase of a write.
+
 Each completion (``i_job_done_valid``, in ring order) advances ``RING_HEAD`` by one, to 0
 after ``RING_SIZE - 1``.
 
@@ -95,7 +101,12 @@ cleared, and every HARQ write error sets ``IRQ_STATUS`` bit 8.
 from registers. ``bt_disp`` samples them when a pack opens.
 
 ``SLOT_INFO`` carries the slot state in bits 1:0, the generation (``gen_t``, 7 bits) in
-bits 14:8 and the record-valid bit in bit 16.
+bits 14:8 and the record-valid bit in bit 16. ``SLOT_RECORD`` carries the record's ``C``,
+soft-buffer format, scale and ``Ncb`` from ``i_slot_rec_c``, ``i_slot_rec_fmt``,
+``i_slot_rec_scale`` and ``i_slot_rec_ncb``, in the fields of the interface chapter.
+
+``VERSION`` reads 0x0001_0001 (release 1.1, which added the soft-buffer formats). The
+value is ``VERSION_VALUE`` of ``bt_csr_pkg``, and the encoder passes its own.
 
 The counters wrap at 32 bits. ``BUSY_CYCLES`` counts the cycles with ``i_core_busy`` set,
 ``ITERATIONS`` and ``BLOCKS`` count the pulses of the core, and ``PACKS`` counts the pulses of
@@ -139,6 +150,8 @@ i_slot_gen             in     7
 i_slot_rec_valid       in     1
 i_slot_rec_c           in     8
 i_slot_rec_ncb         in     15
+i_slot_rec_fmt         in     harq_fmt_e    record format, 2 bits
+i_slot_rec_scale       in     3             record scale
 o_slot_clear_valid     out    1             one-cycle pulse
 o_slot_clear_slot      out    8
 i_harq_err_valid       in     1             HARQ write error
@@ -176,6 +189,13 @@ unit supplies the global words it owns on ``i_global_image`` and the access-phas
 on ``i_late_rdata``. ``bt_csr_count`` takes the number of counter groups as ``CORES`` and keeps the pack counter
 only when ``PACKS`` is set, which the encoder clears.
 
+Timing
+------
+
+``make synth-csr`` builds the unit in 9,278 cells, 1,794 of them registers. At the slow
+corner the estimate of synthesis leaves 277 ps and the netlist's timing with fan-out wire
+loads 357 ps. ``make equiv-run EQUIV_UNIT=csr`` proves the netlist equal to the RTL.
+
 Verification
 ------------
 
@@ -190,6 +210,8 @@ reset. ``test_pack_ctrl`` checks the reset value of ``PACK_CTRL``, every field v
 the reserved bits written, the outputs, a write without its byte strobe and a counter
 clear. ``test_pack_counters`` drives random pulses on every counter input of every core and
 compares all 16 counters with the peer's count, then a clear in the cycle of a pack start.
-A generation of 0x7F is read through ``SLOT_INFO``. ``test_register_header`` compiles ``sw/bt_regs.h`` and compares its offsets, shifts
-and masks with the register map. ``make test`` runs the thirteen cocotb tests and the header
-test.
+A generation of 0x7F is read through ``SLOT_INFO``. ``test_slot_record_fields`` reads
+``VERSION`` as release 1.1 and ``SLOT_RECORD`` for every format code and scale, each field
+also at both ends of its range, with ``SLOT_INFO`` beside it. ``test_register_header``
+compiles ``sw/bt_regs.h`` and compares its offsets, shifts and masks with the register
+map. ``make test`` runs the fourteen cocotb tests and the header test.

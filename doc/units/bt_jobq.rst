@@ -47,6 +47,9 @@ identifier, so the queues never overflow.
 A descriptor counts as fetched when its slot is complete and the parser takes it. The
 parser then receives the ring, the index and the identifier with it, ``o_fetch_valid``
 reports them for one cycle, and from the next cycle the job can be found by an abort.
+The oldest slot is read through a binary pointer, which selects its descriptor words, and
+its flags through a one-hot copy of that pointer, which keeps ``o_fetch_valid`` clear of the
+fan-out of the word select.
 
 A rising ring enable reaches the unit as ``i_ring_restart``, which sets the fetch pointer
 to 0, clears the local halt and drops every read of that ring still in flight.
@@ -70,14 +73,21 @@ Field checks and segmentation
 -----------------------------
 
 The parser checks the fields that need no arithmetic: ``A`` below 24 or not a multiple of
-8, ``Qm`` not 1, 2, 4, 6 or 8, layers outside 1 to 4, an iteration limit of 0, and the
-alignment of ``out_addr`` and ``status_addr`` (32 bytes) and ``harq_addr`` (64 bytes, also
-when HARQ is disabled). Address bits 63:40 and reserved fields are ignored.
+8, ``Qm`` not 1, 2, 4, 6 or 8, layers outside 1 to 4, an iteration limit of 0, the
+alignment of ``out_addr`` and ``status_addr`` (32 bytes) and ``harq_addr`` (64 bytes), and
+the soft-buffer format: ``harq_fmt`` of 3, or ``harq_scale`` above 4 with format 1 or 2.
+The HARQ address and format are checked also when HARQ is disabled. Address bits 63:40 and
+reserved fields are ignored. Format 0 takes the scale as 0, so the job's ``harq_scale`` is
+0 whatever the descriptor holds.
 
 The parameter ``ENCODER`` (default 0) gives the encoder's rules. With it set, the iteration
-limit and ``harq_addr`` are not checked, and the decoder's own fields of the job (HARQ
-address and slot, the flags at 0x00 bits 25 to 28, the iteration limit and the
-normalization table) are 0, because the encoder reserves them.
+limit, ``harq_addr`` and the format are not checked, and the decoder's own fields of the job
+(HARQ address, slot, format and scale, the flags at 0x00 bits 25 to 28, the iteration limit
+and the normalization table) are 0, because the encoder reserves them.
+
+The descriptor fields are loaded into the parser's output register in every cycle in which
+the stage can take a job, whether or not one is offered. The wide load enable then depends
+on the stage's own state only, not on the fetch's choice of slot.
 
 ``bt_jobq_segment`` then computes the parameters of the decoder arithmetic chapter with one
 ``bt_divider`` (26-bit dividend, 15-bit divisor, 28 cycles per division). The divisions,
@@ -107,9 +117,24 @@ the queue keeps beside ``job_t``. ``r_split`` is ``C - (G' mod C)``, so it equal
 when every block has the same length. A job takes 15 cycles without divisions and about
 190 cycles with all six.
 
+Once ``Ncb`` is known, the soft-buffer counts of each block are formed by shifts, since the
+positions ``P`` of a storage unit are a power of two:
+
+======== ===================================== ==================
+Format   ``harq_beats`` (storage beats)        ``harq_groups``
+======== ===================================== ==================
+0        ``ceil(Ncb / 64)``                    ``ceil(Ncb / 64)``
+1        ``3 ceil(Ncb / 256)``                 ``ceil(Ncb / 64)``
+2        ``ceil(Ncb / 128)``                   ``ceil(Ncb / 64)``
+======== ===================================== ==================
+
+A block's soft buffer is ``S = 64 harq_beats`` bytes. A 6-bit job with ``Ncb`` of 1,400, for
+example, has 18 storage beats and 22 groups.
+
 A job that fails any check is queued with ``desc_err`` set. Its descriptor fields are
 kept, and every derived field (``crc16``, ``c``, ``kp``, ``zc``, ``ils``, ``kb``, ``f``,
-``ncb``, ``k0``, ``e_lo``, ``r_split``, ``harq_beats``) is 0.
+``ncb``, ``k0``, ``e_lo``, ``r_split``, ``harq_beats``, ``harq_groups``) is 0, as are
+``harq_fmt`` and ``harq_scale``.
 
 Queues and scheduling
 ---------------------
@@ -125,13 +150,21 @@ snapshot. The first task appears five cycles after the
 snapshot, and six cycles after the job was queued when the queues were empty. Waits are
 measured modulo 2^32 cycles (about 10.7 s at 400 MHz).
 
+The wait is formed in two halves. The snapshot cycle reads each head's entry time and
+subtracts it from the count of the following cycle, the lower 16 bits once and the upper 16
+bits both with and without a borrow, and the next cycle picks the upper half by the borrow
+of the lower. The cycle count is kept in two registers, one a cycle ahead of the other, so
+that the ahead copy, which starts the subtraction, does not carry the load of the 64 entry
+times.
+
 Task emission
 -------------
 
 The emitter sends the tasks of one job, ``r = 0`` to ``C - 1``, before it becomes idle.
 ``e`` is ``E_r``, ``soft_addr`` starts at the job's soft-bit address and grows by each
 block's ``E``, and ``harq_addr`` starts at the job's HARQ address and grows by
-``64 harq_beats`` (``harq_beats = ceil(Ncb / 64)``). A descriptor-error job is one task
+``S = 64 harq_beats``, so block ``r``'s soft buffer starts at ``harq_addr + r S``. The
+task carries the job's format, scale, storage beats and groups. A descriptor-error job is one task
 with ``r = 0``, ``first = last = 1`` and ``e = 0``. Tasks of aborted jobs are emitted
 like any other.
 
@@ -140,11 +173,20 @@ Abort lookup
 
 ``i_abort_req_valid`` is registered, and the answer follows in the next cycle with
 ``o_abort_rsp_valid``. The job is found when a job of that ring and index was handed to the
-parser before the request cycle and ``bt_out`` has not issued its header by the end of the
-answer cycle (``i_hdr_issue_valid``), so a header issued in the answer cycle means not
-found. A job whose identifier is returned in the answer cycle is not found either. When
-found, ``o_abort_valid`` and ``o_abort_job`` are raised in the answer cycle. Should two jobs in
-flight share a ring and index, which software prevents, the lower identifier is named.
+parser by the end of the request cycle and ``bt_out`` has not issued its header by the end
+of the answer cycle (``i_hdr_issue_valid``), so a header issued in the answer cycle means
+not found. A job whose identifier is returned in the answer cycle is not found either. When
+found, ``o_abort_valid`` is raised in the answer cycle with the job in ``o_abort_job``,
+which holds no meaning without it. Should several jobs in flight share a ring and index,
+which software prevents but a ring restart with jobs in flight can cause, the lowest
+identifier left is named.
+
+In the request cycle the ring and index are compared with those of every job that will be
+live and not complete in the answer cycle, and the matches are registered. The answer cycle
+takes the three lowest matching identifiers from that register. A return and a header issue
+in the answer cycle can each remove one of them, so one of the three is always left when
+there are three. The ports of the answer cycle then pass only the compare with the three
+identifiers and the final choice.
 
 Ports
 -----
@@ -188,8 +230,22 @@ i_abort_req_index         in     16
 o_abort_rsp_valid         out    1            answer, one cycle after the request
 o_abort_rsp_found         out    1
 o_abort_valid             out    1            broadcast to the units holding blocks
-o_abort_job               out    6
+o_abort_job               out    6            the job found, valid with ``o_abort_valid``
 ========================= ====== ============ ==============================================
+
+Timing
+------
+
+``make synth-jobq`` builds the unit in 44,548 cells, 10,443 of them registers, and the job
+store (64 words of 480 bits) in 8 ``fakeregfile_64x64`` macros, 94 % filled. At the slow
+corner the estimate of synthesis leaves 17 ps and the netlist's timing with fan-out wire
+loads 94 ps, short of the 125 ps margin asked of the unit. The worst paths are those of the
+abort answer, from the registered matches through the search for the lowest identifiers to
+``o_abort_job``, and from ``i_job_free_id`` and ``i_hdr_issue_job`` to ``o_abort_valid``,
+then the subtraction of the head wait. Each holds counts or sums, which synthesis builds as
+small as the time left allows, so their slack stays small. The port paths of the answer
+cycle cannot leave the cycle, because a return or header issue in the answer cycle decides
+the answer. ``make equiv-run EQUIV_UNIT=jobq`` proves the netlist equal to the RTL.
 
 Verification
 ------------
@@ -198,7 +254,11 @@ The testbench ``dv/unit/jobq`` (run by ``make test``) connects ``bt_jobq`` throu
 ``bt_ingest`` to a cocotbext-axi read memory with a configurable latency and random
 stalls. Every task is compared with the job and block lengths of ``btmodel.segment``, and
 ``C``, ``K'``, ``Zc``, ``F``, ``E_r`` and, without limited-buffer rate matching, ``k0`` are
-compared with py3gpp as well. A model of the queues checks every scheduling choice.
+compared with py3gpp as well. The bench's own model gives each job's format, scale,
+storage beats, groups and buffer size ``S`` by the rules of the interface chapter, and the
+block addresses from ``S``. A model of the queues checks every scheduling choice. The bench
+can issue headers ahead of the returns, and every lookup is checked against the lowest
+identifier of that ring and index whose header has not been issued.
 
 ============================== ==============================================================
 Test                           Content
@@ -223,4 +283,21 @@ test_reset_mid_traffic         reset with reads in flight, then traffic right af
 test_sixty_four_jobs           96 jobs on four rings with returns held back: exactly 64
                                identifiers in flight at once, every one used, and a lookup of
                                each of the 64 jobs finds it
+test_multi_block_jobs          jobs of two and three blocks on both base graphs, drained under
+                               a cycle limit
+test_soft_buffer_formats       every format with every scale (format 0 also with scales 1 to
+                               7) on ``Ncb`` of 1,400, limited ``Ncb`` of 25,000 in one block
+                               and in three, and a two-block job at full ``Ncb``, reserved
+                               bits beside the fields set, the counts checked also against
+                               the figures of the interface chapter
+test_format_errors             format 3 with every scale and formats 1 and 2 with scales 4
+                               to 7, with HARQ enabled and disabled, and a format error
+                               together with another error
+test_format_sweep              300 seeded descriptors of the sweep's shapes with random
+                               formats, scales and reserved bits
+test_abort_headers             lookups aimed at header issues, in the answer cycle and one
+                               cycle after it
+test_abort_duplicates          three jobs at one ring index after ring restarts, lookups with
+                               a return and a header issue in the answer cycle and a return
+                               in the request cycle
 ============================== ==============================================================
