@@ -1,7 +1,18 @@
 from .crc import crc_attach, crc_remainder, crc_remainder_bits
 from .decoder import BlockResult, decode_batch, decode_block, float_decode, syndrome_zero
 from .packing import joins, pack_counters, pack_slots
-from .ratematch import buffer_positions, combine, decoder_input, deinterleave, harq_region, interleave, rate_recover
+from .ratematch import (
+    buffer_positions,
+    combine,
+    decoder_input,
+    deinterleave,
+    harq_region,
+    interleave,
+    rate_recover,
+    stored_values,
+)
+from . import softbuf
+from .softbuf import compress, decompress, footprint, pack_codes, unpack_codes
 from .segment import MAX_CB, Segmentation, segment
 from .tables import LIFTING_SIZES, base_graph, layer_order, set_index
 from .system import (

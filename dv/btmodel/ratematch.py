@@ -1,5 +1,7 @@
 import numpy as np
 
+from . import softbuf
+
 LLR_MAX = 127
 ACC_MAX = 2047
 
@@ -52,7 +54,11 @@ def rate_recover(soft, seg, r):
 
 
 def combine(prev, s, seg):
-    """Combined soft buffer h (length Ncb); prev is the stored region or None."""
+    """Combined soft buffer h (length Ncb).
+
+    prev holds the stored values p_k, from stored_values, or None when the block combines
+    nothing. A format-0 buffer's bytes may be passed as they are.
+    """
     s = np.asarray(s, dtype=np.int64)[: seg.ncb]
     if prev is None:
         h = sat(s)
@@ -64,10 +70,20 @@ def combine(prev, s, seg):
 
 
 def harq_region(h, seg):
-    """The S bytes written back for one block: h, then zeros up to S."""
-    region = np.zeros(seg.harq_bytes, dtype=np.int8)
-    region[: seg.ncb] = np.asarray(h)[: seg.ncb]
-    return region
+    """The S bytes written back for one block, as int8: compress(h) in the job's format, then zero codes."""
+    data = softbuf.write_buffer(h, seg.harq_fmt, seg.harq_scale, seg.ncb)
+    return np.frombuffer(data, dtype=np.int8).copy()
+
+
+def stored_values(region, seg, error_beats=()):
+    """Stored values p_k (k < Ncb) of a block's soft buffer in the job's format.
+
+    Every position with a bit in one of error_beats (beat indices from the buffer's start)
+    reads as 0, as after an error response on that beat.
+    """
+    if not isinstance(region, (bytes, bytearray)):
+        region = np.asarray(region).astype(np.int8).tobytes()
+    return softbuf.read_buffer(region, seg.harq_fmt, seg.harq_scale, seg.ncb, error_beats)
 
 
 def decoder_input(h, seg):

@@ -1,10 +1,10 @@
 from dataclasses import dataclass, field
 
+from . import softbuf
 from .tables import INFO_COLS, LIFTING_SIZES, set_index
 
 MAX_CB = 152
 QM_VALUES = (1, 2, 4, 6, 8)
-HARQ_ALIGN = 64
 RV_START = {False: (0, 17, 33, 56), True: (0, 13, 25, 43)}
 RV_DENOM = {False: 66, True: 50}
 
@@ -32,6 +32,8 @@ class Segmentation:
     ncb: int = 0
     k0: int = 0
     e: list = field(default_factory=list)
+    harq_fmt: int = 0
+    harq_scale: int = 0
     harq_bytes: int = 0
     errors: list = field(default_factory=list)
 
@@ -57,15 +59,32 @@ class Segmentation:
         return self.k - 2 * self.zc
 
     @property
+    def harq_beats(self):
+        """Storage beats of one block's soft buffer, which its HARQ read and write-back move."""
+        return self.harq_bytes // softbuf.BEAT_BYTES
+
+    @property
+    def harq_groups(self):
+        """64-position groups of one block's combine stream and write-back read-out."""
+        return softbuf.position_groups(self.ncb)
+
+    @property
     def info_bits(self):
         """Transport-block bits carried per block (block CRC removed)."""
         return self.kp - 24 if self.c > 1 else self.kp
 
 
-def segment(a, bg2, g, qm, nl, rv, tbs_lbrm, iter_limit=None):
+def segment(a, bg2, g, qm, nl, rv, tbs_lbrm, iter_limit=None, harq_fmt=0, harq_scale=0):
+    """Job parameters of a descriptor; harq_fmt and harq_scale set the soft buffer's size S (harq_bytes).
+
+    seg.harq_scale is the scale the job uses and records, 0 in format 0.
+    """
     bg2 = bool(bg2)
     seg = Segmentation(a=int(a), bg2=bg2, g=int(g), qm=int(qm), nl=int(nl), rv=int(rv), tbs_lbrm=int(tbs_lbrm))
     errors = seg.errors
+    errors += softbuf.format_errors(harq_fmt, harq_scale)
+    seg.harq_fmt = int(harq_fmt)
+    seg.harq_scale = softbuf.effective_scale(harq_fmt, harq_scale)
 
     if a < 24:
         errors.append("A below 24")
@@ -122,7 +141,8 @@ def segment(a, bg2, g, qm, nl, rv, tbs_lbrm, iter_limit=None):
     if 0 <= seg.rv <= 3:
         start = RV_START[bg2][seg.rv]
         seg.k0 = (start * seg.ncb) // (RV_DENOM[bg2] * seg.zc) * seg.zc
-    seg.harq_bytes = -(-seg.ncb // HARQ_ALIGN) * HARQ_ALIGN
+    if seg.harq_fmt in softbuf.FORMATS:
+        seg.harq_bytes = softbuf.buffer_bytes(seg.ncb, seg.harq_fmt)
 
     # rate-matched lengths
     step = seg.nl * seg.qm

@@ -6,14 +6,13 @@ import numpy as np
 
 from .crc import crc_remainder_bits
 from .decoder import decode_block
-from .ratematch import combine, decoder_input, harq_region, rate_recover
+from .ratematch import combine, decoder_input, harq_region, rate_recover, stored_values
 from .segment import segment
 
 HARQ_SLOTS = 256
 # one bit more than counts JOB_SLOTS (64) jobs in flight
 GEN_BITS = 7
 ADDR_MASK = (1 << 40) - 1
-HARQ_BEAT = 64
 HEADER_BYTES = 32
 
 SLOT_EMPTY, SLOT_HELD, SLOT_DONE, SLOT_INVALID = 0, 1, 2, 3
@@ -37,7 +36,11 @@ DESC_LAYOUT = (
     ("rv", 0x0C, 8, 2),
     ("reserved_0c_mid", 0x0C, 10, 6),
     ("iter_limit", 0x0C, 16, 5),
-    ("reserved_0c_hi", 0x0C, 21, 11),
+    ("reserved_0c_hi", 0x0C, 21, 3),
+    ("harq_fmt", 0x0C, 24, 2),
+    ("reserved_0c_fmt", 0x0C, 26, 2),
+    ("harq_scale", 0x0C, 28, 3),
+    ("reserved_0c_top", 0x0C, 31, 1),
     ("tbs_lbrm", 0x10, 0, 32),
     ("reserved_14", 0x14, 0, 32),
     ("soft_addr", 0x18, 0, 64),
@@ -201,8 +204,14 @@ class Slot:
     record_valid: bool = False
     record_c: int = 0
     record_ncb: int = 0
+    record_fmt: int = 0
+    record_scale: int = 0
     bitmap: set = field(default_factory=set)
     state: int = SLOT_INVALID
+
+    def record(self):
+        """C, Ncb, format and scale of the stored soft buffer."""
+        return self.record_c, self.record_ncb, self.record_fmt, self.record_scale
 
     def invalidate(self):
         self.state = SLOT_INVALID
@@ -212,6 +221,13 @@ class Slot:
 
 @dataclass
 class Job:
+    """A job and the faults its traffic meets.
+
+    harq_read_errors maps a block r to the storage beats, counted from the start of its soft
+    buffer, whose HARQ read answers with an error; harq_write_errors lists blocks whose
+    write-back fails.
+    """
+
     desc: dict
     ring: int = 0
     ring_index: int = 0
@@ -223,6 +239,8 @@ class Job:
 
 @dataclass
 class BlockPrediction:
+    """One block's status; harq_write is (address, S bytes in the job's format) or None, h the combined values."""
+
     r: int
     status: dict
     word: int
@@ -280,6 +298,8 @@ class SystemModel:
             "record_valid": int(slot.record_valid),
             "record_c": slot.record_c if slot.record_valid else 0,
             "record_ncb": slot.record_ncb if slot.record_valid else 0,
+            "record_fmt": slot.record_fmt if slot.record_valid else 0,
+            "record_scale": slot.record_scale if slot.record_valid else 0,
         }
 
     def run(self, jobs):
@@ -295,7 +315,7 @@ class SystemModel:
         harq_addr = desc["harq_addr"] & ADDR_MASK
         seg = segment(
             desc["tbs"], desc["bg2"], desc["g"], desc["qm"], desc["layers"], desc["rv"], desc["tbs_lbrm"],
-            iter_limit=desc["iter_limit"],
+            iter_limit=desc["iter_limit"], harq_fmt=desc.get("harq_fmt", 0), harq_scale=desc.get("harq_scale", 0),
         )
         errors = list(seg.errors)
         if out_addr % 32:
@@ -332,11 +352,13 @@ class SystemModel:
 
         # slot decision at the first block's read stage
         if harq_en:
-            matches = slot.record_valid and slot.record_c == seg.c and slot.record_ncb == seg.ncb
+            record = (seg.c, seg.ncb, seg.harq_fmt, seg.harq_scale)
+            matches = slot.record_valid and slot.record() == record
             if not combining or not matches or slot.state == SLOT_INVALID:
                 slot.generation = (slot.generation + 1) % (1 << GEN_BITS)
                 slot.bitmap.clear()
-                slot.record_valid, slot.record_c, slot.record_ncb = True, seg.c, seg.ncb
+                slot.record_valid = True
+                slot.record_c, slot.record_ncb, slot.record_fmt, slot.record_scale = record
                 restarted = combining
             slot.state = SLOT_HELD
         generation = slot.generation if harq_en else NO_HARQ_GENERATION
@@ -363,11 +385,9 @@ class SystemModel:
             combined = combining and not restarted and r in slot.bitmap and slot.generation == generation
             prev = None
             if combined:
-                prev = np.frombuffer(self.harq_memory.read(region, seg.ncb), dtype=np.int8).copy()
-                beats = job.harq_read_errors.get(r, ())
+                beats = tuple(job.harq_read_errors.get(r, ()))
+                prev = stored_values(self.harq_memory.read(region, seg.harq_bytes), seg, beats)
                 if beats:
-                    for beat in beats:
-                        prev[beat * HARQ_BEAT : (beat + 1) * HARQ_BEAT] = 0
                     status["harq_rd_err"] = 1
                     job_harq_rd_err = True
                     exact_from = min(exact_from, r + 1)

@@ -151,7 +151,8 @@ def test_clear_and_reset():
     _load_soft(soft_memory, _descriptor(g=1500), 7, 1.2)
     model.run_job(_descriptor(g=1500))
     model.clear_slot(5)
-    assert model.slot_info(5) == dict(state=0, generation=2, record_valid=0, record_c=0, record_ncb=0)
+    assert model.slot_info(5) == dict(state=0, generation=2, record_valid=0, record_c=0, record_ncb=0, record_fmt=0,
+                                      record_scale=0)
     result = model.run_job(_descriptor(new_data=0, g=1500))
     assert result.header["restarted"] and result.generation == 3
     model.reset()
