@@ -18,6 +18,8 @@ class Descriptor:
     layers: int = 1
     rv: int = 0
     iter_limit: int = 8
+    harq_fmt: int = 0
+    harq_scale: int = 0
     tbs_lbrm: int = 0
     soft_addr: int = 0
     out_addr: int = 0
@@ -27,6 +29,11 @@ class Descriptor:
 
     def pack(self):
         return btmodel.pack_descriptor(self)
+
+    def segment(self):
+        """The model's job parameters, with the soft buffer's format and size (seg.harq_bytes is S)."""
+        return btmodel.segment(self.tbs, self.bg2, self.g, self.qm, self.layers, self.rv, self.tbs_lbrm,
+                               iter_limit=self.iter_limit, harq_fmt=self.harq_fmt, harq_scale=self.harq_scale)
 
 
 def unpack_block_status(word):

@@ -33,6 +33,7 @@ class Scoreboard:
         self.known = {}
         self.harq_write_regions = []
         self.harq_read_regions = []
+        self.harq_buffers = []
         self.harq_aw_seen = 0
         self.harq_ar_seen = 0
         self.sys_ar_seen = 0
@@ -50,7 +51,10 @@ class Scoreboard:
             self.messages.append(text)
 
     def preload_harq(self, address, data):
-        """Gives the block's HARQ memory and the model's copy the same starting contents."""
+        """Gives the block's HARQ memory and the model's copy the same starting contents.
+
+        data is packed in the format of the job that will read it (stimulus.harq_buffer builds it).
+        """
         self.tb.harq.write(address, data)
         self.harq_model.write(address, data)
         self._mark(address, len(data), True)
@@ -195,7 +199,8 @@ class Scoreboard:
     def _model_job(self, job):
         abort_from = job.abort_from
         seg = btmodel.segment(job.desc.tbs, job.desc.bg2, job.desc.g, job.desc.qm, job.desc.layers, job.desc.rv,
-                              job.desc.tbs_lbrm)
+                              job.desc.tbs_lbrm, harq_fmt=getattr(job.desc, "harq_fmt", 0),
+                              harq_scale=getattr(job.desc, "harq_scale", 0))
         if abort_from == ABORT_FROM_DUT:
             abort_from = None
             if not seg.desc_error:
@@ -365,6 +370,7 @@ class Scoreboard:
         unknown = {address for address, _ in prediction.harq_unknown}
         for address, data in prediction.harq_writes:
             self.harq_write_regions.append((address, address + len(data)))
+            self.harq_buffers.append((address, address + len(data), seg))
             if address in unknown:
                 continue
             self._mark(address, len(data), True)
@@ -377,7 +383,7 @@ class Scoreboard:
             region = job.desc.harq_addr + block.r * seg.harq_bytes
             if block.status.get("combined"):
                 self.harq_read_regions.append((region, region + seg.harq_bytes))
-                self.expected_read_beats += -(-seg.ncb // HARQ_BEAT)
+                self.expected_read_beats += seg.harq_beats
             if not block.exact or block.status.get("aborted"):
                 self.harq_read_regions.append((region, region + seg.harq_bytes))
                 self.harq_counts_exact = False
@@ -435,6 +441,7 @@ class Scoreboard:
         self.harq_counts_exact = True
 
     def _check_harq_memory(self):
+        """Every known HARQ byte against the model's, which holds each buffer packed in its job's format."""
         for page, mask in sorted(self.known.items()):
             if not mask.any():
                 continue
@@ -445,7 +452,23 @@ class Scoreboard:
             if wrong.size:
                 first = int(wrong[0])
                 self.fail(f"HARQ byte {address + first:#x} is {seen[first]}, expected {wanted[first]} "
-                          f"({wrong.size} bytes of the page differ)")
+                          f"({wrong.size} bytes of the page differ){self._describe_code(address + first)}")
+
+    def _describe_code(self, address):
+        """The position and codes behind a wrong byte of a compressed buffer, from the last write-back over it."""
+        found = [entry for entry in self.harq_buffers if entry[0] <= address < entry[1]]
+        if not found:
+            return ""
+        start, end, seg = found[-1]
+        if seg.harq_fmt == 0:
+            return ""
+        bits = btmodel.softbuf.code_bits(seg.harq_fmt)
+        position = (address - start) * 8 // bits
+        seen = btmodel.unpack_codes(self.tb.harq.read(start, end - start), seg.harq_fmt)
+        wanted = btmodel.unpack_codes(self.harq_model.read(start, end - start), seg.harq_fmt)
+        differ = np.flatnonzero(seen != wanted)
+        return (f"; buffer at {start:#x} in format {seg.harq_fmt} scale {seg.harq_scale}: position {position} "
+                f"holds code {seen[position]}, expected {wanted[position]}, {differ.size} positions differ")
 
     async def check_slot(self, slot):
         seen = await self.tb.slot_info(slot)
@@ -464,7 +487,7 @@ class Scoreboard:
     def _slot_matches(seen, expected):
         keys = ["state", "generation", "record_valid"]
         if expected["record_valid"]:
-            keys += ["record_c", "record_ncb"]
+            keys += ["record_c", "record_ncb", "record_fmt", "record_scale"]
         return all(seen[key] == expected[key] for key in keys)
 
     async def _check_head(self, ring):

@@ -52,3 +52,19 @@ def build(a, bg2, g, qm, layers, rv, tbs_lbrm, rng, snr_db=None, amplitude=24, b
     soft = [quantize(part, rng, amplitude, snr_db) for part in matched]
     return TransportBlock(bits, seg, [blocks[:, r] for r in range(seg.c)], [coded[:, r] for r in range(seg.c)],
                           matched, soft, list(seg.e), seg.zc, seg.ncb, seg.k0)
+
+
+def harq_buffer(seg, values=None, codes=None):
+    """S bytes of a block's soft buffer in the job's format, for preloading HARQ memory.
+
+    Give either combined values (-127 to 127, compressed with the job's scale) or codes as
+    stored, one per position below Ncb; positions from Ncb to the end of the last unit are 0.
+    """
+    if (values is None) == (codes is None):
+        raise ValueError("give either values or codes")
+    if codes is None:
+        codes = btmodel.compress(np.asarray(values)[:seg.ncb], seg.harq_fmt, seg.harq_scale)
+    codes = np.asarray(codes)
+    if codes.size != seg.ncb:
+        raise ValueError(f"{codes.size} codes for Ncb = {seg.ncb}")
+    return btmodel.pack_codes(codes, seg.harq_fmt)

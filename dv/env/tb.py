@@ -97,6 +97,8 @@ class Testbench(RingBench):
             "record_valid": info >> 16 & 1,
             "record_c": record & 0xFF,
             "record_ncb": record >> 16 & 0x7FFF,
+            "record_fmt": record >> 8 & 0x3,
+            "record_scale": record >> 12 & 0x7,
         }
 
     async def busy_cycles(self):
