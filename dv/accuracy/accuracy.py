@@ -21,6 +21,18 @@ CODES = (
     ("BG2 R=1/2", True, 1000, 2000, 1.7),
 )
 
+# compressed storage: code, base graph 2, A, G, first Eb/N0 of the search in dB; RV0 then RV2 combined
+STORAGE_CODES = (
+    ("BG1 R=2/3", False, 8424, 12636, -2.2),
+    ("BG2 R=1/2", True, 1000, 2000, -2.0),
+)
+
+# 8-bit, 6-bit and 4-bit storage at the scales recommended for soft bits at 4 steps per LLR unit
+STORAGE_FORMATS = ((0, 0), (1, 1), (2, 2))
+STORAGE_LIMIT_DB = {1: 0.1, 2: 0.5}
+STORAGE_STEP_DB = 0.1
+STORAGE_MIN_STEP_DB = 0.02
+
 ITER_LIMIT = 10
 NORM = [11, 11, 12, 12, 12, 13, 13, 13, 13, 13, 13, 13, 13, 13, 13, 13]
 LLR_SCALE = 4.0
@@ -108,6 +120,136 @@ class Code:
         return [e / BLOCKS for e in errors], [i / BLOCKS for i in iterations]
 
 
+class StorageCode:
+    """One code sent twice, at RV0 and then RV2, with the first decode's soft buffer stored in each format."""
+
+    def __init__(self, name, bg2, a, g, start_db):
+        self.name = name
+        self.start_db = start_db
+        self.first = btmodel.segment(a, bg2, g, 2, 1, 0, 0, iter_limit=ITER_LIMIT)
+        self.second = btmodel.segment(a, bg2, g, 2, 1, 2, 0, iter_limit=ITER_LIMIT)
+        if self.first.desc_error or self.first.c != 1:
+            raise ValueError(f"{name}: unusable parameters {self.first.errors}")
+        self.stores = [btmodel.segment(a, bg2, g, 2, 1, 0, 0, iter_limit=ITER_LIMIT, harq_fmt=fmt, harq_scale=scale)
+                       for fmt, scale in STORAGE_FORMATS]
+        self.rate = a / g
+        rng = np.random.default_rng([SEED, a, g, 2])
+        self.info = []
+        self.sent = []
+        for _ in range(POOL):
+            bits = rng.integers(0, 2, a)
+            f, coded = transmit.transport_block(bits, self.first)
+            self.info.append(btmodel.crc_attach(bits, self.first.crc))
+            self.sent.append((f, transmit.rate_match(coded, self.second)))
+        self.info = np.array(self.info)
+
+    def decode(self, values):
+        seg = self.first
+        apps = np.array([btmodel.decoder_input(h, seg) for h in values])
+        return btmodel.decode_batch(apps, seg.bg2, seg.zc, seg.ils, ITER_LIMIT, True, False, NORM, seg.cb_crc, seg.kp)
+
+    def correct(self, result, block):
+        return result.passed and np.array_equal(result.hard.ravel()[: self.first.kp], self.info[block])
+
+
+def receive(bits, n0, rng):
+    """8-bit soft bits of QPSK over AWGN at LLR_SCALE steps per LLR unit."""
+    amplitude = (1.0 - 2.0 * bits) / math.sqrt(2.0)
+    received = amplitude + rng.normal(0.0, math.sqrt(n0 / 2.0), bits.shape)
+    llr = 2.0 * math.sqrt(2.0) * received / n0
+    return np.clip(np.round(llr * LLR_SCALE), -128, 127).astype(np.int8)
+
+
+_storage_codes = {}
+
+
+def storage_batch(number, ebn0_db, batch_seed, count):
+    """Blocks of one batch: first decodes that failed, and per format the combined decodes in error."""
+    code = _storage_codes.get(number)
+    if code is None:
+        code = _storage_codes[number] = StorageCode(*STORAGE_CODES[number])
+    first, second = code.first, code.second
+    esn0 = 10.0 ** (ebn0_db / 10.0) * 2 * code.rate
+    n0 = 1.0 / esn0
+    rng = np.random.default_rng([SEED] + list(batch_seed))
+    index = rng.integers(0, POOL, count)
+    soft_first = receive(np.array([code.sent[i][0] for i in index]), n0, rng)
+    soft_second = receive(np.array([code.sent[i][1] for i in index]), n0, rng)
+
+    # first transmission, stored only when its decode fails
+    h_first = [btmodel.combine(None, btmodel.rate_recover(row, first, 0), first) for row in soft_first]
+    results = code.decode(h_first)
+    failed = [slot for slot, result in enumerate(results) if not result.passed]
+    errors = [0] * len(STORAGE_FORMATS)
+    iterations = [0] * len(STORAGE_FORMATS)
+    if not failed:
+        return 0, errors, iterations
+
+    # second transmission combined with each format's stored buffer
+    sums = [btmodel.rate_recover(soft_second[slot], second, 0) for slot in failed]
+    for number_format, store in enumerate(code.stores):
+        combined = []
+        for slot, s in zip(failed, sums):
+            stored = btmodel.stored_values(btmodel.harq_region(h_first[slot], store), store)
+            combined.append(btmodel.combine(stored, s, second))
+        for slot, result in zip(failed, code.decode(combined)):
+            errors[number_format] += not code.correct(result, index[slot])
+            iterations[number_format] += result.iterations
+    return len(failed), errors, iterations
+
+
+def storage_point(pool, number, ebn0_db, blocks):
+    """Combined BLER per format at one Eb/N0, over blocks whose first decode failed."""
+    seeds = [(number, 7, int(round(ebn0_db * 100)) + 1000, start) for start in range(0, blocks, BATCH)]
+    counts = [min(BATCH, blocks - start) for start in range(0, blocks, BATCH)]
+    outcomes = list(pool.map(storage_batch, [number] * len(seeds), [ebn0_db] * len(seeds), seeds, counts))
+    failed = sum(outcome[0] for outcome in outcomes)
+    errors = [sum(outcome[1][slot] for outcome in outcomes) for slot in range(len(STORAGE_FORMATS))]
+    iterations = [sum(outcome[2][slot] for outcome in outcomes) for slot in range(len(STORAGE_FORMATS))]
+    bler = [e / failed if failed else 0.0 for e in errors]
+    mean_iterations = [i / failed if failed else 0.0 for i in iterations]
+    return failed, bler, mean_iterations
+
+
+def storage_next(points):
+    """Next Eb/N0 of a compressed-storage search, or None once every format has its crossing."""
+    ordered = sorted(points)
+    slots = range(len(STORAGE_FORMATS))
+    if all(crossing(points, slot) is not None for slot in slots):
+        return None
+    if not any(min(bler) >= TARGET_BLER for _, bler in ordered):
+        return round(ordered[0][0] - STORAGE_STEP_DB, 2)
+    if not any(max(bler) < TARGET_BLER for _, bler in ordered):
+        return round(ordered[-1][0] + STORAGE_STEP_DB, 2)
+
+    # a bracket whose lower point saw no error is split, since the log cannot reach zero
+    for (x0, b0), (x1, b1) in zip(ordered, ordered[1:]):
+        for slot in slots:
+            if crossing(points, slot) is not None or x1 - x0 <= STORAGE_MIN_STEP_DB + 1e-9:
+                continue
+            if b0[slot] >= TARGET_BLER and b1[slot] == 0.0:
+                return round((x0 + x1) / 2, 2)
+    return None
+
+
+def measure_storage(pool, number, blocks):
+    name = STORAGE_CODES[number][0]
+    points = []
+    details = {}
+    ebn0 = STORAGE_CODES[number][4]
+    for _ in range(MAX_POINTS):
+        started = time.time()
+        failed, bler, iterations = storage_point(pool, number, ebn0, blocks)
+        points.append((ebn0, bler))
+        details[ebn0] = (failed, iterations)
+        print(f"  {name} {ebn0:6.2f} dB: {failed} first decodes failed, combined BLER "
+              f"{' '.join(f'{b:.4f}' for b in bler)} ({time.time() - started:.0f} s)", flush=True)
+        ebn0 = storage_next(points)
+        if ebn0 is None:
+            break
+    return name, points, details, [crossing(points, slot) for slot in range(len(STORAGE_FORMATS))]
+
+
 def crossing(points, slot):
     """Eb/N0 where BLER falls through the target, by log-linear interpolation."""
     ordered = sorted(points)
@@ -144,12 +286,66 @@ def measure(number):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--storage-only", action="store_true", help="run only the compressed-storage curves")
+    parser.add_argument("--no-storage", action="store_true", help="run only the decoder's four gaps")
+    parser.add_argument("--storage-blocks", type=int, default=BLOCKS,
+                        help="blocks per compressed-storage point; fewer gives a timing trial, never a pass")
     args = parser.parse_args()
 
     started = time.time()
+    failed = False
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(measure, range(len(CODES))))
+        pending = None if args.storage_only else [pool.submit(measure, number) for number in range(len(CODES))]
+        storage = []
+        if not args.no_storage:
+            print("compressed storage: points as they finish", flush=True)
+            storage = [measure_storage(pool, number, args.storage_blocks) for number in range(len(STORAGE_CODES))]
+        outcomes = [future.result() for future in pending] if pending else []
+    if outcomes:
+        failed |= report_gaps(outcomes)
+    if not args.no_storage:
+        failed |= report_storage(storage, args.storage_blocks)
+    print(f"\nelapsed {time.time() - started:.0f} s")
+    return 1 if failed else 0
 
+
+def report_storage(storage, blocks):
+    failed = False
+    trial = blocks != BLOCKS
+    names = [f"{8 - 2 * fmt}-bit k={scale}" for fmt, scale in STORAGE_FORMATS]
+    print(f"\nCompressed storage: RV0 decoded and stored, RV2 at the same Es/N0 combined, {blocks} blocks per "
+          f"point, BLER over the blocks whose first decode failed")
+    for name, points, details, _ in storage:
+        print(f"\n{name}")
+        print("  Eb/N0 dB   first failed   " + "   ".join(f"BLER {label:>9s}" for label in names)
+              + "   " + "   ".join(f"iter {label:>9s}" for label in names))
+        for ebn0, bler in sorted(points):
+            count, iterations = details[ebn0]
+            print(f"  {ebn0:8.2f}   {count:12d}   " + "   ".join(f"{b:14.4f}" for b in bler)
+                  + "   " + "   ".join(f"{i:14.2f}" for i in iterations))
+    print("\nEb/N0 at combined BLER 10%")
+    print(f"  {'code':12s} {'storage':>10s} {'Eb/N0 dB':>9s} {'gap dB':>8s} {'limit dB':>9s}  result")
+    for name, _, _, crossings in storage:
+        reference = crossings[0]
+        for slot, ((fmt, _), label) in enumerate(zip(STORAGE_FORMATS, names)):
+            value = crossings[slot]
+            if value is None or reference is None:
+                failed = True
+                shown = "-" if value is None else f"{value:9.3f}"
+                print(f"  {name:12s} {label:>10s} {shown:>9s} {'-':>8s} {'':9s}  not measured")
+                continue
+            if fmt == 0:
+                print(f"  {name:12s} {label:>10s} {value:9.3f} {'':8s} {'':9s}  reference")
+                continue
+            gap = value - reference
+            limit = STORAGE_LIMIT_DB[fmt]
+            verdict = "trial" if trial else "pass" if abs(gap) <= limit else "FAIL"
+            failed |= trial or abs(gap) > limit
+            print(f"  {name:12s} {label:>10s} {value:9.3f} {gap:8.3f} {limit:9.2f}  {verdict}")
+    return failed
+
+
+def report_gaps(outcomes):
     failed = False
     print(f"QPSK, AWGN, {BLOCKS} blocks per point, iteration limit {ITER_LIMIT}, early termination on, "
           f"LLR scale {LLR_SCALE:g} per unit, normalization table {NORM}")
@@ -170,8 +366,7 @@ def main():
         verdict = "pass" if abs(gap) <= MAX_GAP_DB else "FAIL"
         failed |= abs(gap) > MAX_GAP_DB
         print(f"  {name:12s} {bittrue:12.3f} {floating:10.3f} {gap:8.3f}  {verdict}")
-    print(f"\nelapsed {time.time() - started:.0f} s")
-    return 1 if failed else 0
+    return failed
 
 
 if __name__ == "__main__":
