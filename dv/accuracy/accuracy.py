@@ -21,7 +21,8 @@ CODES = (
     ("BG2 R=1/2", True, 1000, 2000, 1.7),
 )
 
-# compressed storage: code, base graph 2, A, G, first Eb/N0 of the search in dB; RV0 then RV2 combined
+# compressed storage: code, base graph 2, A, G, first Eb/N0 of the search in dB. RV0 and then RV2
+# are sent at the same Es/N0, and Eb/N0 is that of one transmission, Es/N0 / (2 A / G)
 STORAGE_CODES = (
     ("BG1 R=2/3", False, 8424, 12636, -2.2),
     ("BG2 R=1/2", True, 1000, 2000, -2.0),
