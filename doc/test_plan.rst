@@ -742,7 +742,10 @@ changes only ROM words that M91's proof shows are never requested, and M188 only
 words that the decode never selects.
 M66 left later, because the full-width shifter that it mutates is no longer part of the
 decoder's file list, which uses the segmented shifter, so the row no longer builds. M189
-(seed 20261226) redraws its data row of ``bt_dpath`` in the segmented shifter.
+(seed 20261226) redraws its data row of ``bt_dpath`` in the segmented shifter. When the
+encoder took the segmented shifter at one slot, the full-width shifter was deleted and the
+segmented one moved to ``rtl/common``. No row stood on the deleted file, so none left, and
+M189 was repointed to the moved file, where its text stands unchanged.
 
 ================= ==== ====== ========== ====== ========
 Unit              Rows Killed Equivalent Waived Survived

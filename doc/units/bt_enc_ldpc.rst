@@ -12,16 +12,16 @@ parity column, because its diagonal circulant is an identity.
 Submodules
 ----------
 
-===================== ===========================================================================
-Module                Function
-===================== ===========================================================================
-``bt_enc_ldpc_front`` step list of the base graph, set select, shift reduction modulo ``Zc``
-``bt_shift_mod``      shared modulo pipeline (``rtl/common``), two conditional subtractions a stage
-``bt_dpath_shift``    shared cyclic lane shifter (``rtl/common``), 1-bit lanes here
-``bt_enc_ldpc_pack``  repacking of ``Zc``-bit columns into 256-bit words in position order
-``bt_ram_1r1w``       info buffers, 64 words of 384 bits
-``bt_fifo``           column queue of four columns in front of the packer
-===================== ===========================================================================
+====================== ================================================================================
+Module                 Function
+====================== ================================================================================
+``bt_enc_ldpc_front``  step list of the base graph, set select, shift reduction modulo ``Zc``
+``bt_shift_mod``       shared modulo pipeline (``rtl/common``), two conditional subtractions a stage
+``bt_dpath_seg_shift`` the decoder's cyclic lane shifter (``rtl/common``), one slot of 1-bit lanes here
+``bt_enc_ldpc_pack``   repacking of ``Zc``-bit columns into 256-bit words in position order
+``bt_ram_1r1w``        info buffers, 64 words of 384 bits
+``bt_fifo``            column queue of four columns in front of the packer
+====================== ================================================================================
 
 Step list
 ---------

@@ -35,7 +35,7 @@ rtl/dec/bt_dsched_issue.sv
 rtl/dec/bt_dsched_slot.sv
 rtl/dec/bt_dsched_ctrl.sv
 rtl/dec/bt_dsched.sv
-rtl/dec/bt_dpath_seg_shift.sv
+rtl/common/bt_dpath_seg_shift.sv
 rtl/dec/bt_dpath_cnu.sv
 rtl/dec/bt_dpath.sv
 rtl/dec/bt_dec.sv

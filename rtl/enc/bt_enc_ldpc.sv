@@ -282,16 +282,18 @@ module bt_enc_ldpc
     end
   end
 
-  bt_dpath_shift #(
+  bt_dpath_seg_shift #(
       .LANES(LANES),
-      .WIDTH(1)
+      .WIDTH(1),
+      .SLOTS(1)
   ) u_shift (
-      .i_clk (i_clk),
-      .i_data(shift_in),
-      .i_down(x1_down_r),
-      .i_up  (x1_up_r),
-      .i_zc  (zc_r),
-      .o_data(shifted)
+      .i_clk      (i_clk),
+      .i_data     (shift_in),
+      .i_down     (x1_down_r),
+      .i_up       (x1_up_r),
+      .i_zc       (zc_r),
+      .i_slots_log('0),
+      .o_data     (shifted)
   );
 
   // Core rows hold their sums until the solve turns them into the core parity. The pass

@@ -51,7 +51,7 @@ def run(name, toplevel, sources, module, lanes, settings=None, expect_tests=None
 @pytest.mark.parametrize("lanes", [16, 384])
 def test_seg_shift(lanes):
     """Every slot count and every lifting size from 2 to W, against the lane model."""
-    sources = [REPO / path for path in PACKAGES] + [REPO / "rtl" / "dec" / "bt_dpath_seg_shift.sv"]
+    sources = [REPO / path for path in PACKAGES] + [REPO / "rtl" / "common" / "bt_dpath_seg_shift.sv"]
     run(f"seg_shift_{lanes}", "bt_dpath_seg_shift", sources, "seg_shift_tests", lanes, expect_tests=1)
 
 

@@ -1,28 +1,31 @@
 `default_nettype none
 module bt_dpath_seg_shift
-  import bt_pkg::PACK_SLOTS, bt_pkg::PACK_W, bt_pkg::pack_log_t;
-  import bt_dec_pkg::SHIFT_W, bt_dec_pkg::shift_t, bt_dec_pkg::slot_shift_t;
+  import bt_pkg::pack_log_t;
 #(
     parameter  int unsigned LANES      = bt_pkg::LANES,
     parameter  int unsigned WIDTH      = bt_pkg::APP_W,
+    parameter  int unsigned SLOTS      = bt_pkg::PACK_SLOTS,
+    localparam int unsigned SHIFT_W    = bt_pkg::ZC_W,
     localparam int unsigned FIRST_BITS = SHIFT_W / 2
 ) (
     input  logic                               i_clk,
-    input  logic        [LANES-1:0][WIDTH-1:0] i_data,
-    input  slot_shift_t                        i_down,
-    input  slot_shift_t                        i_up,
-    input  slot_shift_t                        i_zc,
+    input  logic      [LANES-1:0][  WIDTH-1:0] i_data,
+    input  logic      [SLOTS-1:0][SHIFT_W-1:0] i_down,
+    input  logic      [SLOTS-1:0][SHIFT_W-1:0] i_up,
+    input  logic      [SLOTS-1:0][SHIFT_W-1:0] i_zc,
     input  pack_log_t                          i_slots_log,
-    output logic        [LANES-1:0][WIDTH-1:0] o_data
+    output logic      [LANES-1:0][  WIDTH-1:0] o_data
 );
 
   // Lane z of a slot's result is lane (z + down) mod zc of the slot, for z below zc, and
-  // zero above. Each group of LANES / PACK_SLOTS lanes (a bank) belongs to one slot and
+  // zero above. Each group of LANES / SLOTS lanes (a bank) belongs to one slot and
   // steers its lanes with that slot's shifts. Lanes below up = zc - down take the downward
   // shift and the rest the upward one, so every selected lane is fed only through lanes of
-  // its own slot, and the shifter needs no mask at the slot edges.
+  // its own slot, and the shifter needs no mask at the slot edges. A build with SLOTS = 1
+  // (the encoder's) has one bank, and the per-bank selects reduce to constants.
 
-  localparam int unsigned BANKS = PACK_SLOTS;
+  localparam int unsigned BANKS = SLOTS;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned BANK_LANES = LANES / BANKS;
   localparam int unsigned LOCAL_W = SHIFT_W + 1;
 
@@ -31,7 +34,7 @@ module bt_dpath_seg_shift
 
   // slot of a bank and first local lane of the bank within its slot
   function automatic int unsigned bank_slot(input int unsigned bank, input pack_log_t slots_log);
-    return bank >> (PACK_W - int'(slots_log));
+    return bank >> (SLOT_W - int'(slots_log));
   endfunction
 
   function automatic local_t bank_base(input int unsigned bank, input pack_log_t slots_log);
@@ -68,9 +71,9 @@ module bt_dpath_seg_shift
   endfunction
 
   // shifts by bank
-  shift_t [BANKS-1:0] bank_down;
-  shift_t [BANKS-1:0] bank_up;
-  shift_t [BANKS-1:0] bank_zc;
+  logic [BANKS-1:0][SHIFT_W-1:0] bank_down;
+  logic [BANKS-1:0][SHIFT_W-1:0] bank_up;
+  logic [BANKS-1:0][SHIFT_W-1:0] bank_zc;
   local_t [BANKS-1:0] bank_first;
 
   always_comb begin
