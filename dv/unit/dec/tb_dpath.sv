@@ -76,36 +76,34 @@ module tb_dpath
   assign alpha[0] = i_alpha_even;
   assign alpha[1] = i_alpha_odd;
 
+  // fields that read and write ops share, from the ports named after them
+`define TB_DPATH_SHARED_FIELDS(side) \
+    side.column = i_``side``_column; \
+    side.down = i_``side``_down; \
+    side.up = i_``side``_up; \
+    side.circulant = i_``side``_circulant; \
+    side.update = i_``side``_update; \
+    side.slot = i_``side``_slot; \
+    side.context_slot = i_``side``_context; \
+    side.position = i_``side``_position; \
+    side.pass_last = i_``side``_pass_last;
+
   always_comb begin
     read = '0;
-    read.column = i_read_column;
-    read.down = i_read_down;
-    read.up = i_read_up;
-    read.circulant = i_read_circulant;
+    `TB_DPATH_SHARED_FIELDS(read)
     read.layer = i_read_layer;
-    read.position = i_read_position;
     read.first = i_read_first;
     read.last = i_read_last;
-    read.update = i_read_update;
     read.fresh = i_read_fresh;
     read.hard = i_read_hard;
     read.bank = i_read_bank;
-    read.slot = i_read_slot;
-    read.context_slot = i_read_context;
-    read.pass_last = i_read_pass_last;
     write = '0;
-    write.column = i_write_column;
-    write.down = i_write_down;
-    write.up = i_write_up;
-    write.update = i_write_update;
-    write.circulant = i_write_circulant;
-    write.slot = i_write_slot;
-    write.context_slot = i_write_context;
-    write.position = i_write_position;
-    write.pass_last = i_write_pass_last;
+    `TB_DPATH_SHARED_FIELDS(write)
     load.column = i_load_column;
     load.zero = i_load_zero;
   end
+
+`undef TB_DPATH_SHARED_FIELDS
 
   always_ff @(posedge i_clk) begin
     data_b_r <= i_load_data;

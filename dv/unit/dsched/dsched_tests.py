@@ -14,43 +14,55 @@ def label(packs):
         pack.name = pack.name or str(number)
 
 
-@cocotb.test()
-async def single_blocks(dut):
-    """One block per pack on both base graphs, as the decoder ran before packing."""
-    bench = Bench(dut, seed=11)
+async def open_bench(dut, seed, **options):
+    """A bench out of reset and a generator for the test's packs, both from the seed."""
+    bench = Bench(dut, seed=seed, **options)
     await bench.start()
-    rng = random.Random(11)
-    packs = [random_pack(rng, rng.random() < 0.5, 0, next_job=n) for n in range(14)]
+    return bench, random.Random(seed)
+
+
+async def run_packs(bench, packs, check_work=False):
+    """Names the packs by their place, offers them all and runs until the last one ends."""
     label(packs)
     for pack in packs:
         bench.submit(pack)
     await bench.run_until_done()
-    bench.check_work_left()
+    if check_work:
+        bench.check_work_left()
+
+
+async def iteration_gaps(bench, pack):
+    """Runs one pack on the idle scheduler and returns its iteration pulses and their gaps."""
+    bench.submit(pack)
+    first = len(bench.iter_pulses)
+    await bench.run_until_done(extra_cycles=2)
+    pulses = bench.iter_pulses[first:]
+    return pulses, [b - a for a, b in zip(pulses, pulses[1:])]
+
+
+@cocotb.test()
+async def single_blocks(dut):
+    """One block per pack on both base graphs, as the decoder ran before packing."""
+    bench, rng = await open_bench(dut, 11)
+    packs = [random_pack(rng, rng.random() < 0.5, 0, next_job=n) for n in range(14)]
+    await run_packs(bench, packs, check_work=True)
 
 
 @cocotb.test()
 async def packs_every_size(dut):
     """Full packs of 2, 4 and 8 slots with mixed lifting sizes, limits, factors and options."""
-    bench = Bench(dut, seed=12)
-    await bench.start()
-    rng = random.Random(12)
+    bench, rng = await open_bench(dut, 12)
     packs = []
     for slots_log in (1, 2, 3, 3, 2, 1):
         for bg2 in (False, True):
             packs.append(random_pack(rng, bg2, slots_log, next_job=len(packs) * 8))
-    label(packs)
-    for pack in packs:
-        bench.submit(pack)
-    await bench.run_until_done()
-    bench.check_work_left()
+    await run_packs(bench, packs, check_work=True)
 
 
 @cocotb.test()
 async def partial_packs(dut):
     """Packs that closed before they were full, and slots aborted before the pack started."""
-    bench = Bench(dut, seed=13)
-    await bench.start()
-    rng = random.Random(13)
+    bench, rng = await open_bench(dut, 13)
     packs = []
     for slots_log, count in ((3, 3), (2, 1), (3, 7), (1, 1), (2, 3)):
         pack = random_pack(rng, rng.random() < 0.5, slots_log, count=count, next_job=len(packs) * 8)
@@ -61,18 +73,13 @@ async def partial_packs(dut):
     for job in everything.slots.values():
         job.aborted = True
     packs.insert(3, everything)
-    label(packs)
-    for pack in packs:
-        bench.submit(pack)
-    await bench.run_until_done()
+    await run_packs(bench, packs)
 
 
 @cocotb.test()
 async def all_clean_together(dut):
     """Eight slots clean in the same iteration, a hard decision flipping in the next, one slow crc."""
-    bench = Bench(dut, seed=14, crc_delay=(90, 140), crc_stall=0.0)
-    await bench.start()
-    rng = random.Random(14)
+    bench, rng = await open_bench(dut, 14, crc_delay=(90, 140), crc_stall=0.0)
     packs = []
     for number in range(3):
         pack = random_pack(rng, True, 3, next_job=number * 8, limit=8, converge=3, et_en=True)
@@ -81,35 +88,25 @@ async def all_clean_together(dut):
             job.changed[4] = True
             job.crc = [False, False, False, number != 1, True, True, True, True, True, True]
         packs.append(pack)
-    label(packs)
-    for pack in packs:
-        bench.submit(pack)
-    await bench.run_until_done()
+    await run_packs(bench, packs)
 
 
 @cocotb.test()
 async def abort_slot(dut):
     """An abort stops its own slot at a layer boundary and the other slots go on."""
-    bench = Bench(dut, seed=15)
-    await bench.start()
-    rng = random.Random(15)
+    bench, rng = await open_bench(dut, 15)
     packs = []
     for number, (slots_log, after) in enumerate(((3, 500), (2, 1200), (1, 40), (0, 900))):
         pack = random_pack(rng, number % 2 == 1, slots_log, next_job=number * 4, limit=8, converge=6)
         pack.aborts = [(after, rng.randrange(len(pack.slots)))]
         packs.append(pack)
-    label(packs)
-    for pack in packs:
-        bench.submit(pack)
-    await bench.run_until_done()
+    await run_packs(bench, packs)
 
 
 @cocotb.test()
 async def abort_waiting(dut):
     """An abort of a block in the pack that waits behind the running one."""
-    bench = Bench(dut, seed=16)
-    await bench.start()
-    rng = random.Random(16)
+    bench, rng = await open_bench(dut, 16)
     first = random_pack(rng, False, 2, next_job=0, limit=6, converge=9, et_en=False)
     second = random_pack(rng, False, 2, next_job=8, limit=3)
     label([first, second])
@@ -125,19 +122,14 @@ async def abort_waiting(dut):
 @cocotb.test()
 async def iteration_time(dut):
     """Cycles between iteration pulses at every pack size, against the iteration-time target."""
-    bench = Bench(dut, seed=17, end_stall=0.0)
-    await bench.start()
-    rng = random.Random(17)
+    bench, rng = await open_bench(dut, 17, end_stall=0.0)
     figures = {}
     for bg2 in (False, True):
         for slots_log in range(4):
             pack = random_pack(rng, bg2, slots_log, next_job=slots_log * 4, limit=5, converge=9,
                                et_en=False)
             pack.name = f"bg{2 if bg2 else 1} S={1 << slots_log}"
-            bench.submit(pack)
-            first = len(bench.iter_pulses)
-            await bench.run_until_done(extra_cycles=2)
-            gaps = [b - a for a, b in zip(bench.iter_pulses[first:], bench.iter_pulses[first + 1:])]
+            _, gaps = await iteration_gaps(bench, pack)
             figures[pack.name] = max(gaps)
             if max(gaps) > ITER_TARGET[bg2]:
                 bench.error(f"{pack.name}: {max(gaps)} cycles per iteration, target {ITER_TARGET[bg2]}")
@@ -153,9 +145,7 @@ async def iteration_time(dut):
 @cocotb.test()
 async def fill_follow(dut):
     """A pack on an idle core starts before its shift table is complete."""
-    bench = Bench(dut, seed=18)
-    await bench.start()
-    rng = random.Random(18)
+    bench, rng = await open_bench(dut, 18)
     packs = [random_pack(rng, bg2, 3, next_job=8 * n, limit=2) for n, bg2 in enumerate((False, True))]
     label(packs)
     for pack in packs:
@@ -171,24 +161,17 @@ async def fill_follow(dut):
 @cocotb.test()
 async def rom_contention(dut):
     """Shift values stay right while another core takes most of the rom's cycles."""
-    bench = Bench(dut, seed=19, rom_load=0.75)
-    await bench.start()
-    rng = random.Random(19)
+    bench, rng = await open_bench(dut, 19, rom_load=0.75)
     packs = [random_pack(rng, rng.random() < 0.5, rng.randrange(4), next_job=4 * n, limit=2)
              for n in range(6)]
-    label(packs)
-    for pack in packs:
-        bench.submit(pack)
-    await bench.run_until_done()
+    await run_packs(bench, packs)
 
 
 @cocotb.test()
 async def random_mix(dut):
     """Random packs of every size, options and stalls."""
     seed = int(os.environ.get("BT_DSCHED_SEED", "20"))
-    bench = Bench(dut, seed=seed, crc_delay=(5, 200), end_stall=0.4, crc_stall=0.4, rom_load=0.3)
-    await bench.start()
-    rng = random.Random(seed)
+    bench, rng = await open_bench(dut, seed, crc_delay=(5, 200), end_stall=0.4, crc_stall=0.4, rom_load=0.3)
     packs = []
     job = 0
     for _ in range(16):
@@ -201,19 +184,13 @@ async def random_mix(dut):
         if rng.random() < 0.3:
             pack.aborts = [(rng.randrange(0, 200), rng.randrange(count))]
         packs.append(pack)
-    label(packs)
-    for pack in packs:
-        bench.submit(pack)
-    await bench.run_until_done()
-    bench.check_work_left()
+    await run_packs(bench, packs, check_work=True)
 
 
 @cocotb.test()
 async def slow_crc(dut):
     """Limits 1 to 8 in one pack and a crc engine slower than a pass, so crcs span passes."""
-    bench = Bench(dut, seed=21, crc_delay=(300, 700), crc_stall=0.5)
-    await bench.start()
-    rng = random.Random(21)
+    bench, rng = await open_bench(dut, 21, crc_delay=(300, 700), crc_stall=0.5)
     packs = []
     for number in range(4):
         pack = random_pack(rng, number % 2 == 1, 3, next_job=number * 8)
@@ -222,24 +199,16 @@ async def slow_crc(dut):
             fresh.et_en = number >= 2
             pack.slots[g] = fresh
         packs.append(pack)
-    label(packs)
-    for pack in packs:
-        bench.submit(pack)
-    await bench.run_until_done()
-    bench.check_work_left()
+    await run_packs(bench, packs, check_work=True)
 
 
 @cocotb.test()
 async def abort_at_end_load(dut):
     """An abort in the cycle a stopped slot's end record is loaded still marks the record."""
-    bench = Bench(dut, seed=22, end_stall=1.0)
-    await bench.start()
-    rng = random.Random(22)
+    bench, rng = await open_bench(dut, 22, end_stall=1.0)
     pack = random_pack(rng, True, 3, next_job=0, limit=4, converge=1, et_en=True)
     for job in pack.slots.values():
         job.crc = [True] * 6
-    label([pack])
-    bench.submit(pack)
     ctrl = dut.u_dsched.u_ctrl
     state = {"aborted": None}
 
@@ -257,7 +226,7 @@ async def abort_at_end_load(dut):
             dut.i_end_ready.value = int(bench.rng.random() < 0.7)
 
     bench.hook = hook
-    await bench.run_until_done()
+    await run_packs(bench, [pack])
     if state["aborted"] is None:
         raise AssertionError("no end record was loaded behind another")
     record = pack.records[state["aborted"]]
@@ -268,9 +237,7 @@ async def abort_at_end_load(dut):
 @cocotb.test()
 async def long_limits(dut):
     """Limits up to 31 with the adaptive factor, where the factor table's last entry repeats."""
-    bench = Bench(dut, seed=23)
-    await bench.start()
-    rng = random.Random(23)
+    bench, rng = await open_bench(dut, 23)
     packs = []
     for number, slots_log in enumerate((0, 1, 3)):
         pack = random_pack(rng, number == 1, slots_log, next_job=number * 8,
@@ -278,20 +245,14 @@ async def long_limits(dut):
         for g, job in pack.slots.items():
             job.adapt_en = g % 2 == 0
         packs.append(pack)
-    label(packs)
-    for pack in packs:
-        bench.submit(pack)
-    await bench.run_until_done()
-    bench.check_work_left()
+    await run_packs(bench, packs, check_work=True)
 
 
 @cocotb.test()
 async def uneven_limits(dut):
     """Slots that reach their limits or wait for slow crcs leave the other slots' passes at one
     block's iteration time."""
-    bench = Bench(dut, seed=24, crc_delay=(300, 700), crc_stall=0.0, end_stall=0.0)
-    await bench.start()
-    rng = random.Random(24)
+    bench, rng = await open_bench(dut, 24, crc_delay=(300, 700), crc_stall=0.0, end_stall=0.0)
     packs = []
     for number, limits in enumerate(((4, 31, 10, 6), (4, 16, 10, 8))):
         pack = random_pack(rng, True, 2, next_job=number * 4)
@@ -307,11 +268,7 @@ async def uneven_limits(dut):
     job.crc = [False] * (job.iter_limit + 2)
     label(packs)
     for pack in packs:
-        bench.submit(pack)
-        first = len(bench.iter_pulses)
-        await bench.run_until_done(extra_cycles=2)
-        pulses = bench.iter_pulses[first:]
-        gaps = [b - a for a, b in zip(pulses, pulses[1:])]
+        pulses, gaps = await iteration_gaps(bench, pack)
         dut._log.info(f"pack {pack.name}: {len(pulses)} iterations, gaps {sorted(set(gaps))}")
         longest = max(job.iter_limit for job in pack.slots.values())
         if len(pulses) != longest:
