@@ -62,14 +62,14 @@ modulo ``Zc``. The sum of the four core rows is ``P^b p0``, so the solve passes 
 through the shifter once for ``P^(a-b)`` and once for ``P^-b``. With ``v = P^a p0`` and
 ``lambda_i`` the sum of core row ``i``:
 
-============ ========================== ==========================
-Column       Base graph 1               Base graph 2
-============ ========================== ==========================
-``p0``       ``P^-b (lambda_0 + ... + lambda_3)``
-``p1``       ``lambda_0 + v``           ``lambda_0 + v``
-``p2``       ``lambda_2 + lambda_3 + v`` ``lambda_0 + lambda_1 + v``
-``p3``       ``lambda_3 + v``           ``lambda_3 + v``
-============ ========================== ==========================
+============ ==================================== ====================================
+Column       Base graph 1                         Base graph 2
+============ ==================================== ====================================
+``p0``       ``P^-b (lambda_0 + ... + lambda_3)`` ``P^-b (lambda_0 + ... + lambda_3)``
+``p1``       ``lambda_0 + v``                     ``lambda_0 + v``
+``p2``       ``lambda_2 + lambda_3 + v``          ``lambda_0 + lambda_1 + v``
+``p3``       ``lambda_3 + v``                     ``lambda_3 + v``
+============ ==================================== ====================================
 
 The step list stores ``a - b`` and ``b`` per set with a sign, so the same reduction serves
 every set, including set 6 of base graph 1 (``a = 0``, ``b = 105``). The four core sums
