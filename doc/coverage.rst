@@ -46,10 +46,10 @@ for every module type, with instances of one module in one build folded together
 script then folds the same point of different builds, so a point counts as hit when any
 instance of its module in any run hit it. The measured files are those of
 ``rtl/bt_top.f`` and ``rtl/bt_enc_top.f`` and any other file under ``rtl/`` that a bench
-compiles, less the
-packages and the generated tables (every ``*_pkg.sv``, among them ``bt_bg_pkg.sv`` and
-``bt_order_pkg.sv``), which hold types, constants and small helper functions. The report
-lists these files under Files not measured. Testbench files are not measured.
+compiles, less the packages (every ``*_pkg.sv``, among them the base-graph tables in
+``bt_bg_pkg.sv`` and the generated order table in ``bt_order_pkg.sv``), which hold types,
+constants and small helper functions. The report lists these files under Files not
+measured. Testbench files are not measured.
 
 A unit is a folder under ``rtl/``, except ``rtl/enc``, where every file belongs to the
 encoder unit in its name (``bt_enc_seg_pack.sv`` to ``enc_seg``). A file that both blocks

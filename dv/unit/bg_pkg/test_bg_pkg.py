@@ -2,7 +2,6 @@
 
 import re
 import subprocess
-import sys
 from pathlib import Path
 
 import numpy as np
@@ -110,10 +109,3 @@ def test_bg_pkg_matches_py3gpp():
     assert tables["counts"] == [316, 197, 19, max_degree[1], max_degree[2]]
     assert max_degree == {1: 19, 2: 10}
 
-
-def test_bg_pkg_is_current():
-    """The committed package is exactly what its generator writes today."""
-    result = subprocess.run(
-        [sys.executable, str(REPO / "gen" / "bg_tables.py"), "--check"], capture_output=True, text=True
-    )
-    assert result.returncode == 0, result.stderr

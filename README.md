@@ -94,7 +94,7 @@ run outside CI and the cases that CI runs shorter.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both shipped builds, waivers in `rtl/lint_waivers.vlt` |
-| `make test` | every unit bench and top-level test of both blocks (cocotb on Verilator, pytest), the encoder's round trip into the decoder, the model checks against py3gpp, the register header checks and the generators' self-checks, with every model built for coverage |
+| `make test` | every unit bench and top-level test of both blocks (cocotb on Verilator, pytest), the encoder's round trip into the decoder, the model checks against py3gpp, the register header checks and the order generator's self-check, with every model built for coverage |
 | `make elab` | synthesis lint of both blocks: no latch, combinational loop, undriven or multiply driven net |
 | `make test-sim2-checkers` | four decoder and all 26 encoder top-level tests on the second simulator with the proofs' checkers bound in (`make -C formal sim-second sim-second-enc`) |
 | `make test-sim2` | every top-level test of both blocks in `make test` on the second simulator (`test-sim2-dec`, `test-sim2-enc`) |
