@@ -745,7 +745,8 @@ decoder's file list, which uses the segmented shifter, so the row no longer buil
 (seed 20261226) redraws its data row of ``bt_dpath`` in the segmented shifter. When the
 encoder took the segmented shifter at one slot, the full-width shifter was deleted and the
 segmented one moved to ``rtl/common``. No row stood on the deleted file, so none left, and
-M189 was repointed to the moved file, where its text stands unchanged.
+M189 was repointed to the moved file, where its text stands unchanged. The rows of
+``bt_enc_ldpc`` and M189 ran again on that RTL and keep their results.
 
 ================= ==== ====== ========== ====== ========
 Unit              Rows Killed Equivalent Waived Survived
