@@ -3,7 +3,8 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+# yices had not finished the induction step after six minutes
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -f {gold} {macros} {proofs}/M41_feed_bind.sv --top bt_jobq
