@@ -642,6 +642,9 @@ M138  a parity step issues while a core step is in the shifter   sby: no core st
                                                                  shifter's first two stages
                                                                  while a parity step is
                                                                  offered (k-induction)
+M41   the scheduler writes a job's entry time without its ready  sby: no job is offered to a
+      term                                                       full scheduler queue (two
+                                                                 proofs, below)
 ===== ========================================================== ===========================
 
 The cell-for-cell proofs hold from any equal power-up state of the two halves, since merged
@@ -657,10 +660,10 @@ in reset and in the cycle after it are overwritten before they are used.
 
 M13 and M28 are waived with the reasons given in their rows.
 
-M41, the scheduler writing a job's entry time without its ready term, survives. The
-mutated line differs only
-when the job queue offers a job to a full scheduler queue, which the scheduler's
-``enqueue_has_room`` assertion rules out in every simulation.
+M41, the scheduler writing a job's entry time without its ready term, is proved equivalent
+by two sby scripts, both at the decoder's 64 job slots. The mutated line differs only when the
+job queue offers a job to a full scheduler queue, which the scheduler's ``enqueue_has_room``
+assertion rules out in every simulation and the two proofs rule out in every state.
 
 ``dv/mutants/sby/M41_sched.sby`` proves on ``bt_jobq_sched`` alone that it never takes a job
 while the queue of its ring is full. Its input is bounded by an assumption: a job is offered
@@ -669,7 +672,8 @@ scheduler's ports. The pick is cut free among the queues that hold a job, which 
 scheduler's ``pick_from_present`` assertion checks in every simulation, so the entry times
 and the aging compares leave the proof. A lemma ties the count at the ports to the queues'
 counts and the job in delivery, and k-induction proves it at depth 1 in about a second. The
-proof also shows that a delivery leaves the count above zero. A copy that allows
+count is 12 bits wide, because the four queue counts could wrap an 8-bit sum in the induction
+step. The proof also shows that a delivery leaves the count above zero. A copy that allows
 ``JOB_SLOTS`` jobs fails.
 
 ``dv/mutants/sby/M41_feed.sby`` proves the bound as an assertion on the job queue that feeds
@@ -678,15 +682,27 @@ that it delivers only while it holds a job, which the first proof shows. The out
 assumed to return only identifiers of delivered jobs. Every job held in fetch, parse,
 segmentation, the scheduler or after delivery has an identifier that is not free, so the
 sum of those counts stays at or below the identifiers in use, and the job that segmentation
-offers is one of them. Only the fetch count, the free identifiers, the parser's valid, the
-segmentation state and the two counts of the proof are kept, and every other register of
-those units is cut free. k-induction proved it at depth 1 in about ten seconds with 16 job
-slots. A copy without the assumption on the output unit fails.
+offers is one of them. Only the fetch count, the free identifiers, the parser's valid and the
+segmentation state are kept, and every other register of those units is cut free.
 
-Both proofs passed with 16 job slots. With 64, the first script's count of held jobs was
-widened to 12 bits, because the four queue counts could wrap an 8-bit sum in the induction
-step, and it passes, while the second script's induction step did not finish within 30
-minutes. ``make mutants`` therefore runs the row's test and reports it as a known survivor.
+That bound alone is inductive, but its induction step has to count the whole free list
+before and after each change. In that form the proof took 6 seconds with 16 job slots and 4
+minutes with 32, and did not finish in 30 minutes with 64. Helper assertions, proved in the
+same induction, make every step local. The harness keeps a count
+of allocated identifiers for each group of eight and one for all identifiers below each
+group's upper boundary, and moves them by the changes that the cycle's take, drop and return
+make at their own identifiers. The assertions are:
+
+- each group's count equals the identifiers of its group that are not free,
+- each boundary's count exceeds the one below it by the group's count and is at most the
+  number of identifiers below the boundary,
+- the held jobs are at most the count below the top boundary.
+
+k-induction proves them at depth 1 with bitwuzla in about 15 seconds (yices had not finished
+after six minutes), and ``make mutants`` judges the row in about 20 seconds. The induction
+step fails for a copy without the assumption on the output unit, one whose group counts
+leave out drops, one whose bound is a job lower, and one whose identifier unit leaves a
+taken identifier free.
 
 The earlier proof of the assertion on the whole of ``bt_jobq``, with the scheduler's queues
 inside, did not finish (its k-induction step had not returned after 10 minutes, and abc's
