@@ -29,6 +29,7 @@ module bt_chk_bank
   logic       [     GROUPS-1:0] group_write;
   logic       [     GROUPS-1:0] group_bank;
   logic       [BANK_ADDR_W-1:0] write_addr   [GROUPS];
+  logic       [  COL_IDX_W-1:0] read_col;
   logic       [BANK_ADDR_W-1:0] read_addr;
   hd_col_t                      read_data;
   lane_slot_t                   read_group_r;
@@ -45,8 +46,12 @@ module bt_chk_bank
     end
   end
 
+  // A column past the last reads column 0, so that no address passes the 2 * COLS words. The
+  // reader never asks for one, and the compare lies off the critical paths.
+  assign read_col = (32'(i_read_col) < COLS) ? i_read_col : '0;
+
   // bank 1 above bank 0
-  assign read_addr = i_read_bank ? BANK_ADDR_W'(i_read_col) + BANK_ADDR_W'(COLS) : BANK_ADDR_W'(i_read_col);
+  assign read_addr = i_read_bank ? BANK_ADDR_W'(read_col) + BANK_ADDR_W'(COLS) : BANK_ADDR_W'(read_col);
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     bt_ram_1r1w #(
@@ -78,6 +83,14 @@ module bt_chk_bank
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // no reset here, so the check skips the first clock edge, after which the reader's reset
+  // has cleared its read enable
+  read_column_in_range :
+  assert property (@(posedge i_clk) ##1 i_read |-> 32'(i_read_col) < COLS)
+  else $error("hard-decision read of column %0d past the bank", i_read_col);
+`endif
 
 endmodule
 `default_nettype wire
