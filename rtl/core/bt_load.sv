@@ -178,23 +178,33 @@ module bt_load
     return groups;
   endfunction
 
-  // group g of the result is group g - amount of the column, modulo the group count
-  function automatic logic [COL_BITS-1:0] rotate_up(input logic [COL_BITS-1:0] data,
-                                                    input lane_slot_t amount);
+  // A slot's lanes run from its first group to the column's last lane at most, so the groups
+  // that a rotation would wrap around are never used. They are zero instead, so that every
+  // select stays inside the column.
+  function automatic logic [COL_BITS-1:0] shift_groups_up(input logic [COL_BITS-1:0] data,
+                                                          input lane_slot_t amount);
     logic [COL_BITS-1:0] result;
+    result = '0;
     for (int group = 0; group < PACK_SLOTS; group++) begin
-      result[group*GROUP_BITS+:GROUP_BITS] =
-          data[32'(lane_slot_t'(group) - amount)*GROUP_BITS+:GROUP_BITS];
+      for (int source = 0; source <= group; source++) begin
+        if (32'(amount) == group - source) begin
+          result[group*GROUP_BITS+:GROUP_BITS] = data[source*GROUP_BITS+:GROUP_BITS];
+        end
+      end
     end
     return result;
   endfunction
 
-  function automatic logic [COL_BITS-1:0] rotate_down(input logic [COL_BITS-1:0] data,
-                                                      input lane_slot_t amount);
+  function automatic logic [COL_BITS-1:0] shift_groups_down(input logic [COL_BITS-1:0] data,
+                                                            input lane_slot_t amount);
     logic [COL_BITS-1:0] result;
+    result = '0;
     for (int group = 0; group < PACK_SLOTS; group++) begin
-      result[group*GROUP_BITS+:GROUP_BITS] =
-          data[32'(lane_slot_t'(group) + amount)*GROUP_BITS+:GROUP_BITS];
+      for (int source = group; source < PACK_SLOTS; source++) begin
+        if (32'(amount) == source - group) begin
+          result[group*GROUP_BITS+:GROUP_BITS] = data[source*GROUP_BITS+:GROUP_BITS];
+        end
+      end
     end
     return result;
   endfunction
@@ -461,7 +471,7 @@ module bt_load
   assign fill_we = merge_valid_r && merge_write_r;
 
   // the column is assembled in lanes 0 to 383 and placed at its slot on the way to the banks
-  assign slot_data = rotate_up(column_data, fill_first_group_r);
+  assign slot_data = shift_groups_up(column_data, fill_first_group_r);
 
   always_ff @(posedge i_clk) begin
     if (merge_valid_r) begin
@@ -480,7 +490,7 @@ module bt_load
   assign wb_start = i_wbrd_start_valid && o_wbrd_start_ready;
   assign wb_start_first_group = first_group(i_wbrd_start_lane_slot, i_wbrd_start_slots_log);
   assign wb_start_groups = slot_groups(i_wbrd_start_lane_slot, i_wbrd_start_slots_log);
-  assign wb_col_data = rotate_down(ram_rdata[wb_buffer_r], wb_first_group_r);
+  assign wb_col_data = shift_groups_down(ram_rdata[wb_buffer_r], wb_first_group_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -696,6 +706,18 @@ module bt_load
   beat_only_while_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_pop |-> fill_state_r == FILL_RUN)
   else $error("fill beat taken outside a block");
+
+  // the slot's lanes, counted from its first group, stay inside the column
+  fill_slot_in_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_we |-> 32'(fill_first_group_r) * GROUP_LANES + 32'(fill_zc_r) <= LANES
+      && (fill_groups_r & ~(group_mask_t'('1) << fill_first_group_r)) == '0)
+  else $error("fill of a slot from group %0d past the column", fill_first_group_r);
+
+  readout_slot_in_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_col_read |-> 32'(wb_first_group_r) * GROUP_LANES + 32'(wb_zc_r) <= LANES)
+  else $error("read-out of a slot from group %0d past the column", wb_first_group_r);
 `endif
 
 endmodule
