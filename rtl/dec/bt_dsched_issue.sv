@@ -177,6 +177,7 @@ module bt_dsched_issue
   // can leave the array
   logic [2**COL_W-1:0] pending_padded;
   logic [POOL_W-1:0] slot_row[2**CTX_W][MAX_ROW_DEGREE];
+  slot_mask_t update_row[2**CTX_W];
   pool_meta_t pool_meta_padded[2**POOL_W];
 
   assign pending_padded = (2 ** COL_W)'(pending_r);
@@ -186,6 +187,7 @@ module bt_dsched_issue
       for (int unsigned p = 0; p < MAX_ROW_DEGREE; p++) begin
         slot_row[c][p] = (c < CONTEXTS) ? slot_table_r[c][p] : '0;
       end
+      update_row[c] = (c < CONTEXTS) ? context_update_r[c] : '0;
     end
     for (int unsigned e = 0; e < 2 ** POOL_W; e++) begin
       pool_meta_padded[e] = (e < POOL_ENTRIES) ? pool_meta_r[e] : '0;
@@ -343,7 +345,7 @@ module bt_dsched_issue
   assign write_slot = write_slot_r;
   assign write_meta = pool_meta_padded[write_slot];
   assign write_down = unpack_shifts(write_meta.inverse, i_slots_log);
-  assign write_update = context_update_r[write_context_r];
+  assign write_update = update_row[write_context_r];
 
   always_comb begin
     for (int unsigned slot = 0; slot < PACK_SLOTS; slot++) begin
@@ -619,6 +621,15 @@ module bt_dsched_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_quiet && !i_block_start |-> pending_r == '0 && free_r == '1)
   else $error("scoreboard or pool not empty while quiet");
+
+  read_context_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_update |-> 32'(read_context) < CONTEXTS)
+  else $error("layer read into context %0d", read_context);
+
+  write_context_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(write_context_r) < CONTEXTS)
+  else $error("write-back from context %0d", write_context_r);
 `endif
 
 endmodule
