@@ -15,10 +15,9 @@ EQUIV_UNSET ?=
 # Units whose reference holds an x where the RTL reads past the end of an array (an x line in
 # ref/findings.txt), which the netlist may fill with any value. Their job gives golden_x:
 # dont_care, as gatesyn's guide to the reference asks for such findings. Under golden_x: free
-# bt_harq ended undecided on the register behind that read, and bt_chk (its flop banks) and
-# bt_load (its lane-group rotation) ended the same way. bt_dec reads its context flags past
-# the end, and bt_core holds all three.
-EQUIV_X_UNITS ?= harq rrec chk load dec core
+# bt_harq ended undecided on the register behind that read. bt_chk, bt_load, bt_dec and
+# bt_core run under golden_x: free, since every read of theirs stays inside its array.
+EQUIV_X_UNITS ?= harq rrec
 # memory after which the checker stops with no answer; empty for none
 EQUIV_RSS_GB ?=
 # 0 takes the guide's synthesis that a run left in the unit's folder, as for a second job
