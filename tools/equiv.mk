@@ -7,8 +7,9 @@ EQUIV_UNITS ?= $(SYNTH_UNITS)
 EQUIV_ROUTED_UNITS ?= $(PNR_UNITS)
 EQUIV_NETLIST ?= synth
 # units whose netlist holds state codes of its own, so that the two agree only from reset;
-# bt_dec ended undecided from power-up with 1,467 registers without a partner
-EQUIV_RESET_UNITS ?= harq rrec dec core
+# bt_dec ended undecided from power-up with 1,467 registers without a partner while its
+# context read could pass the end, and it and bt_core are proved from power-up since
+EQUIV_RESET_UNITS ?= harq rrec
 # what registers that the reset leaves unset may power up as, in a job from reset; empty for
 # the checker's own rule
 EQUIV_UNSET ?=
