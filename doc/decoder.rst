@@ -201,7 +201,10 @@ cycles after its last read. The schedule is unchanged by this.
 The pool and slot tables are reset, because their entries select the pool entry that a
 write-back frees and the scoreboard bit that it clears. The layer contexts of the lanes are
 data and are not reset. A write-back selects only the context of its own layer, which has
-been normalized by then, and a testbench assertion checks this.
+been normalized by then, and a testbench assertion checks this. The context index has 3
+bits, so the update masks of the five contexts are read through a copy padded with zero
+masks to eight, as the slot table is, and assertions check that the read and write-back
+contexts stay below five.
 
 Order table
 -----------

@@ -119,9 +119,10 @@ Results
 -------
 
 The rows of every unit but ``bt_ingest`` and ``bt_rrec`` were measured by
-``make synth-<unit>`` on commit ``42581f9``, one unit at a time. The RTL of ``bt_ingest``
-and ``bt_rrec`` did not change with code-block packing, and their rows are those of
-``make synth`` before it. Cells and area include the macros. Slacks are in picoseconds and
+``make synth-<unit>``, one unit at a time, those of ``bt_load``, ``bt_chk``, ``bt_dec`` and
+``bt_core`` on commit ``8f0cc14``, where every read of these units stays inside its array,
+and the others on commit ``42581f9``. The RTL of ``bt_ingest`` and ``bt_rrec`` did not
+change with code-block packing, and their rows are those of ``make synth`` before it. Cells and area include the macros. Slacks are in picoseconds and
 areas in square micrometres.
 
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
@@ -135,10 +136,10 @@ bt_ingest 15,828  4,340     6,836   16     4,403    220      105        444     
 bt_rrec   66,784  16,814    36,273  96     26,418   140      -14        524      1,110    36      19      met
 bt_harq   115,807 28,590    29,224  44     12,108   9        -114       169      328      -6      -15     met
 bt_out    55,906  14,454    16,854  32     8,439    3        97         178      302      28      -5      met
-bt_load   89,980  18,488    46,011  96     33,023   34       264        361      395      9       14      met
-bt_chk    79,794  21,304    11,828  0      0        19       -259       52       350      34      15      met
-bt_dec    530,259 111,210   132,278 227    55,588   34       117        581      1,169    22      -5      met
-bt_core   708,155 153,670   191,769 323    88,611   25       59         580      1,075    32      -5      met
+bt_load   87,803  18,488    45,840  96     33,023   93       348        355      392      9       14      met
+bt_chk    79,887  21,304    11,824  0      0        37       -191       133      350      34      15      met
+bt_dec    531,675 111,355   132,428 227    55,588   16       126        590      1,046    22      -5      met
+bt_core   711,172 153,815   191,855 323    88,611   0        131        575      1,079    32      -5      met
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
 
 ``bt_core`` holds one ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` = 384. The
@@ -148,7 +149,8 @@ the forwarding word of each ``bt_ram_1r1w``. The growth of ``bt_jobq``, ``bt_har
 unit's hard-decision banks, which are now eight arrays of 2,112 bits each and so are built
 of flops (section Memories).
 
-Two units miss their target. The RTL was not changed for these figures, except that the
+Two units miss their target. The RTL was not changed for these figures beyond the bounded
+reads of ``bt_chk``, ``bt_load`` and ``bt_dec`` (section Equivalence), except that the
 ``bt_out`` row was measured on commit ``dd2c73a``, whose header unit keeps its job records
 in a RAM-backed queue. With 64 job slots the records hold 8,256 bits, and synthesis refuses
 a flop array above 4,096 bits, so the flop queue of the commit above did not synthesize.
@@ -168,6 +170,10 @@ Both misses lie on paths from a port straight to an output, which have 20 % of t
 not include that figure (section Timing figures), so ``bt_harq`` and ``bt_chk`` are counted
 as met.
 
+``bt_core`` meets its estimate by 0.04 ps, on a path of the decoder from the packing
+control's pack register to the contexts of a check node unit, which the bounded reads do
+not touch. Its estimate was 25 ps on commit ``42581f9``.
+
 Worst paths
 -----------
 
@@ -176,22 +182,22 @@ listed in ``build/syn/<unit>/paths.rpt`` by ``make synth-<unit>``. Depth counts 
 after the launching register or port. The row of ``bt_rrec`` is that of the run before
 code-block packing.
 
-========= ==================================================== ========================================== ===== =====
-Unit      Start                                                End                                        Depth Slack
-========= ==================================================== ========================================== ===== =====
-bt_chk    ``i_crc_req_valid``                                  ``u_unpack.gap_r``                         29    -259
-bt_disp   ``i_task`` (HARQ address)                            ``regions.end_r``                          33    -136
-bt_harq   ``hazards.read_active_r``                            ``hazards.wait_r``                         40    -114
-bt_harq   ``i_blk``                                            ``alloc_end_r``                            30    -73
-bt_disp   ``i_task`` (HARQ address)                            ``o_out_blk_valid``                        11    -16
-bt_rrec   ``u_place.active_r``                                 ``u_place.cursor_r``                       26    -14
-bt_jobq   ``i_job_free_id``                                    ``o_abort_valid``                          10    4
-bt_jobq   ``u_sched.now_r``                                    ``u_sched.wait_r``                         34    10
-bt_csr    ``i_apb_pstrb``                                      ``g_ring[0].ring_regs.tail_r``             19    32
-bt_core   ``u_dec.u_dsched.u_issue.pass_r``                    ``u_dec.u_dsched.u_issue.pool_meta_r``     19    59
-bt_dec    ``u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``     ``u_dsched.u_ctrl.remaining_max_r``        43    117
-bt_load   ``i_blk_valid``                                      ``zc_mask_r``                              8     264
-========= ==================================================== ========================================== ===== =====
+========= ======================================================== ================================================ ===== =====
+Unit      Start                                                    End                                              Depth Slack
+========= ======================================================== ================================================ ===== =====
+bt_chk    ``i_crc_req_valid``                                      ``u_unpack.gap_r``                               27    -191
+bt_disp   ``i_task`` (HARQ address)                                ``regions.end_r``                                33    -136
+bt_harq   ``hazards.read_active_r``                                ``hazards.wait_r``                               40    -114
+bt_harq   ``i_blk``                                                ``alloc_end_r``                                  30    -73
+bt_disp   ``i_task`` (HARQ address)                                ``o_out_blk_valid``                              11    -16
+bt_rrec   ``u_place.active_r``                                     ``u_place.cursor_r``                             26    -14
+bt_jobq   ``i_job_free_id``                                        ``o_abort_valid``                                10    4
+bt_jobq   ``u_sched.now_r``                                        ``u_sched.wait_r``                               34    10
+bt_csr    ``i_apb_pstrb``                                          ``g_ring[0].ring_regs.tail_r``                   19    32
+bt_dec    ``u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``         ``u_dsched.u_ctrl.remaining_max_r``              43    126
+bt_core   ``u_dec.u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``   ``u_dec.u_dsched.u_ctrl.remaining_max_r``        43    131
+bt_load   ``i_done_ready``                                         ``o_blk_ready``                                  1     348
+========= ======================================================== ================================================ ===== =====
 
 The second table gives the paths that miss the estimate, from
 ``build/syn/<unit>/estimate.rpt``. Cells count the logic after the port's driver.
@@ -204,7 +210,7 @@ bt_disp   ``i_task`` (HARQ address)      ``o_core_blk_valid``   11    -39
 bt_jobq   ``i_job_free_id``              ``o_abort_job``        11    -35
 ========= ============================== ====================== ===== =====
 
-The estimates of ``bt_chk`` and ``bt_harq`` (19 ps and 9 ps) meet every path of the first
+The estimates of ``bt_chk`` and ``bt_harq`` (37 ps and 9 ps) meet every path of the first
 table, and that of ``bt_disp`` gives ``regions.end_r`` 29 ps. In ``bt_chk`` the crc request selects its lane slot's code record, and the
 column unpacker subtracts the lifting size from the slot's length before ``gap_r``. In
 ``bt_harq`` the two lowest free entries of the 64 hazard entries are found by borrow
@@ -212,7 +218,10 @@ chains, encoded, decoded again and used to load the rows of the wait matrix. The
 path of ``bt_harq`` is the sum of the hazard range's end before ``alloc_end_r``, which
 missed by 15 ps before. In ``bt_disp`` the end of the head's HARQ region is summed over 35
 bits from the port before ``regions.end_r`` and ``regions.head_end_r``. In the decoder the
-worst path is now the packing control's maximum of the slots' remaining iterations.
+worst path is now the packing control's maximum of the slots' remaining iterations. The
+estimate of ``bt_load`` is set by the shift of a column's lane groups to the slot's first
+group before the macros' write data, 93 ps, where the rotation before the bounded reads
+left 34 ps.
 
 Memories
 --------
@@ -363,24 +372,39 @@ checked. Only a proof counts as a pass, and a run that ends without a verdict wi
 budget (``EQUIV_WALL``, 3,600 s unless a row says otherwise) is listed as undecided.
 
 An unknown value in the RTL normally has to be matched by the netlist whatever it holds. The
-RTL of five units reads past the end of an array in some cases: the slot bitmap in
-``rtl/harq/bt_harq_slot.sv`` (line 114), the written flags in ``rtl/rrec/bt_rrec_bank.sv``
-(line 148), the flop banks of 44 words in ``bt_chk_bank``, whose read address has 6 bits,
-the rotation of a column's lane groups in ``rtl/core/bt_load.sv`` (lines 186 and 196),
-whose group index is formed at 32 bits, so that a rotation that wraps reads past the end of
-the column, and the five context flags of ``rtl/dec/bt_dsched_issue.sv`` (line 348), read
-with a 3-bit index. An index past the end gives an unknown in simulation and any value in
-the netlist, so for these units, and for ``bt_core``, which holds ``bt_chk``, ``bt_load``
-and ``bt_dec``, an unknown of the RTL may stand for whatever value the netlist gives
-(``EQUIV_X_UNITS``). Under the normal rule ``bt_harq`` was left with one open point, the
-combine bit of the slot result register, which is loaded from that read, and ``bt_chk`` and
-``bt_load`` ended without an answer.
+RTL of two units reads past the end of an array in some cases: the slot bitmap in
+``rtl/harq/bt_harq_slot.sv`` (line 114) and the written flags in
+``rtl/rrec/bt_rrec_bank.sv`` (line 148). An index past the end gives an unknown in
+simulation and any value in the netlist, so for these units an unknown of the RTL may stand
+for whatever value the netlist gives (``EQUIV_X_UNITS``). Under the normal rule
+``bt_harq`` was left with one open point, the combine bit of the slot result register, which
+is loaded from that read.
 
-``bt_harq``, ``bt_rrec`` and ``bt_dec`` gave no answer from power-up, because their
-netlists may start in states that the RTL lacks (a register without a reset that synthesis
-took for a constant, for example). They and ``bt_core`` are checked from reset instead, with
-``i_rst_n`` low for two cycles, which proves equality of every behaviour after a reset
-(``EQUIV_RESET_UNITS``). All four are proved in this way. Before
+``bt_chk``, ``bt_load``, ``bt_dec`` and ``bt_core`` are proved under the normal rule. Their
+reads once passed the end of three arrays, and each is now bounded:
+
+- The hard-decision banks of ``bt_chk_bank`` hold 44 words behind a 6-bit address. A column
+  past the last is read as column 0, so that no address reaches word 44.
+- The lane groups of a column in ``bt_load`` are shifted to and from a slot's first group
+  with zeros where a rotation would wrap, so every select stays inside the column.
+- The update masks of the five layer contexts in ``bt_dsched_issue`` are read with a 3-bit
+  index through a copy padded with zero masks to eight.
+
+Assertions check in simulation that no bound ever acts: the hard-decision reads name a
+column below 22, a slot's lanes end inside the column at fill and read-out, and the read and
+write-back contexts stay below five. The reference of ``bt_chk`` and ``bt_core`` still names
+the read of the 44-word flop array as one that can pass the end, because that warning is
+given for the RAM wrapper's read port whatever address reaches it. No address past word 43
+does, so the unknown that the reference holds there cannot reach an output. Before the
+bounds, ``bt_chk`` and ``bt_load`` ended without an answer under the normal rule.
+
+``bt_harq`` and ``bt_rrec`` gave no answer from power-up, because their netlists may start
+in states that the RTL lacks (a register without a reset that synthesis took for a
+constant, for example). They are checked from reset instead, with ``i_rst_n`` low for two
+cycles, which proves equality of every behaviour after a reset (``EQUIV_RESET_UNITS``).
+Both are proved in this way. ``bt_dec`` gave no answer from power-up while its context read
+could pass the end, and it and ``bt_core`` were then checked from reset. With the reads
+bounded, both are proved from power-up and from reset. Before
 the unknowns were given that freedom, a job that let the registers that the reset leaves
 unset take any value chosen after reset (``EQUIV_UNSET=chosen_after_reset``) gave no answer
 for ``bt_harq`` either.
@@ -391,7 +415,7 @@ Unit      Cells   Netlist                  Time     Result
 bt_disp   5,731   synthesized              4 s      equivalent
 bt_csr    9,310   synthesized              6 s      equivalent
 bt_chk    79,794  synthesized              1,010 s  no answer
-bt_chk    79,794  x as any                 42 s     equivalent
+bt_chk    79,887  synthesized              24 s     equivalent
 bt_jobq   42,942  synthesized              25 s     equivalent
 bt_ingest 15,828  synthesized              30 s     equivalent
 bt_harq   55,446  synthesized, no reset    1,813 s  no answer
@@ -400,16 +424,18 @@ bt_harq   53,577  from reset, unset free   2,700 s  no answer
 bt_harq   115,807 from reset, x as any     56 s     equivalent
 bt_out    55,906  synthesized              -        equivalent
 bt_load   89,980  synthesized              1,139 s  no answer
-bt_load   89,980  x as any                 67 s     equivalent
+bt_load   87,803  synthesized              30 s     equivalent
 bt_rrec   65,526  synthesized, no reset    2,419 s  no answer
 bt_rrec   65,526  synthesized, from reset  1,800 s  no answer
 bt_rrec   66,784  synthesized, from reset  2,400 s  no answer
 bt_rrec   66,784  from reset, x as any     60 s     equivalent
 bt_dec    511,815 synthesized              1,556 s  equivalent
 bt_dec    530,259 synthesized              1,742 s  no answer
-bt_dec    530,259 from reset, x as any     188 s    equivalent
+bt_dec    531,675 synthesized, from reset  158 s    equivalent
+bt_dec    531,675 synthesized              230 s    equivalent
 bt_core   606,767 synthesized              1,450 s  equivalent
-bt_core   708,155 from reset, x as any     281 s    equivalent
+bt_core   711,172 synthesized, from reset  229 s    equivalent
+bt_core   711,172 synthesized              294 s    equivalent
 bt_csr    10,103  routed                   17 s     equivalent
 bt_disp   1,081   routed                   4 s      equivalent
 bt_jobq   31,448  routed                   68 s     equivalent
@@ -421,18 +447,19 @@ bt_harq   79,372  routed, not clean, reset 46 s     equivalent
 bt_load   107,852 routed, not clean        63 s     equivalent
 ========= ======= ======================== ======== ===============
 
-The rows of the changed units whose cell count is that of the results table were measured on
-commit ``42581f9``, one unit at a time, and their times are the checker's own wall time.
-Each of these netlists is byte for byte that of ``make synth-<unit>``. The rows marked
-``synthesized`` were measured by ``make equiv EQUIV_UNITS=<unit>``. The rows marked ``x as
-any`` of ``bt_chk``, ``bt_load`` and ``bt_dec`` were measured by ``make equiv-run
-EQUIV_UNIT=<unit> EQUIV_SYNTH=0`` with the unit added to ``EQUIV_X_UNITS`` (and ``bt_dec``
-to ``EQUIV_RESET_UNITS``) on the command line, on the guide of the run before them. The row
-of ``bt_core`` was measured by ``make equiv-run EQUIV_UNIT=core`` with the same additions,
-and ``bt_core`` was not run from power-up. ``make equiv`` now runs these four units in this
-way. The row of ``bt_out`` was measured by ``make equiv EQUIV_UNITS=out`` on commit
-``dd2c73a``, on a netlist that the target synthesized from the same RTL with the same cell
-count as the results row, and its time was not recorded.
+The rows of the changed units whose cell count is that of the results table were measured
+one unit at a time, and their times are the checker's own wall time. Each of these netlists
+is byte for byte that of ``make synth-<unit>``. The rows of ``bt_chk``, ``bt_load``,
+``bt_dec`` and ``bt_core`` were measured on the RTL of commit ``8f0cc14`` by ``make
+synth-<unit>`` and then ``make equiv-run EQUIV_UNIT=<unit>``, from reset for ``bt_dec`` and
+``bt_core``, on four threads, with peaks of 1.7, 1.9, 8.5 and 10.9 GB. Their rows from
+power-up were measured by ``make equiv-run EQUIV_UNIT=<unit> EQUIV_SYNTH=0`` on the guide of
+the run from reset, which is how ``make equiv`` now runs them, with peaks of 8.6 and 10.8
+GB. The other rows marked ``synthesized`` were measured by ``make equiv
+EQUIV_UNITS=<unit>`` on commit ``42581f9``.
+The row of ``bt_out`` was measured by ``make equiv EQUIV_UNITS=out`` on commit ``dd2c73a``,
+on a netlist that the target synthesized from the same RTL with the same cell count as the
+results row, and its time was not recorded.
 
 The rows of ``bt_ingest`` and ``bt_rrec`` whose cell count is that of the results table are
 of ``make equiv`` before code-block packing, on the RTL that they still have. The other rows
@@ -445,12 +472,10 @@ value. The times of the routed rows run from the job file to the verdict.
 
 The rows of ``bt_dec`` and ``bt_core`` with 511,815 and 606,767 cells are those of the
 netlists before code-block packing, proved from power-up under the normal rule by ``make
-equiv-run EQUIV_UNIT=<unit>`` with two threads. The current ``bt_dec`` netlist gave no
-answer in that job after 1,742 s, with 1,467 registers left without a partner and
-a peak of 10.9 GB. From reset, with an unknown of the RTL as any value, the checker took
-188 s and a peak of 13.2 GB for ``bt_dec``, and 281 s and 11.6 GB for ``bt_core``, with four
-threads. Every unit netlist of the current RTL that synthesizes is therefore proved, under
-the conditions above.
+equiv-run EQUIV_UNIT=<unit>`` with two threads. The ``bt_dec`` netlist of 530,259 cells,
+whose context read could pass the end, gave no answer in that job after 1,742 s, with 1,467
+registers left without a partner and a peak of 10.9 GB. Every unit netlist of the current
+RTL that synthesizes is proved, under the conditions above.
 
 Gate-level runs
 ---------------
@@ -898,10 +923,10 @@ Not run
   layout or gate-level run of it (section Results).
 - The layouts, the gate-level runs and ``make synth-top`` are of the netlists before
   code-block packing and were not repeated on commit ``42581f9``.
-- ``bt_core`` has not been checked from power-up.
 - ``make synth`` and ``make equiv`` have not run through all their units in one go on
-  commit ``42581f9``. Each changed unit ran alone, by ``make synth-<unit>`` and ``make equiv
-  EQUIV_UNITS=<unit>`` or ``make equiv-run``, and the encoder's units were not run again.
+  commit ``42581f9`` or ``8f0cc14``. Each changed unit ran alone, by ``make synth-<unit>``
+  and ``make equiv EQUIV_UNITS=<unit>`` or ``make equiv-run``, and the encoder's units were
+  not run again.
 - ``test_smoke`` has not run with its own checks on the netlist of the whole top or of a
   core. Only ``bt_chk`` ran as gates inside the RTL top, and the core's netlist was replayed
   (section Gate-level runs). A Verilator build of the top with the core's netlist (606,767
@@ -909,6 +934,8 @@ Not run
   simulations at the time.
 - ``make pnr`` has not run through all its units in one go. The figures in the layout
   table come from ``make pnr-run`` and ``make pnr-stage`` of each unit.
+- The routed netlists of ``bt_chk`` and ``bt_load`` are of their RTL before code-block
+  packing, and have not been checked under the normal rule.
 - ``make equiv-routed`` has not run through all its units in one go. It ran on the routed
   netlist of every unit in the layout table, each as ``make equiv-routed
   EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.

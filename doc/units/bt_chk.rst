@@ -32,6 +32,10 @@ moved down to lane 0 by an eight-way select on the registered group index. A slo
 can thus be read while the slots that go on write the other parity bank, and a stopped
 slot keeps both of its banks, because its mask bit stays clear.
 
+The read address has 6 bits. A column past the last (22 to 31) is read as column 0, so that
+no address passes the 44 words. ``bt_col_unpack`` never asks for such a column, and an
+assertion checks this.
+
 Word stream
 -----------
 
@@ -121,7 +125,8 @@ o_done               out    core_done_t    completion record, with ``lane_slot``
 Assertions check that a pack is accepted only while the queue has room, that CRC requests
 and end records name a used slot of the running pack that has not ended, that the record
 with ``pack_last`` comes when every other used slot has ended, that no hard decision is
-written to an ended slot, that no write reaches a column of the bank being copied before the
+written to an ended slot or past the last column, that no hard-decision read names a
+column past the last, that no write reaches a column of the bank being copied before the
 copy has read it, that a slot's words fit its ``40 / S`` words, and that requests, end
 records, words and dones are held while they wait.
 

@@ -57,8 +57,10 @@ The fill is a three-stage pipeline:
    boundary costs no extra cycle.
 
 The assembly register holds the block in lanes 0 to ``Zc - 1``. On the way to the banks
-the column is rotated up by whole groups to the slot's first group, ``g * 8 / S``, a
-multiplexer of eight inputs per lane whose select is fixed for the block.
+the column is shifted up by whole groups to the slot's first group, ``g * 8 / S``, a
+multiplexer of up to eight inputs per lane whose select is fixed for the block. The groups
+below the first get zeros, and their banks are not enabled. The slot's lanes end at lane 383
+at most, so no lane of the block is shifted out of the column, and an assertion checks this.
 
 For ``Zc`` of 64 or more every beat is taken in one cycle, so the fill sustains 64
 positions per cycle. For ``Zc`` below 64 a beat holds several columns and the unit writes
@@ -94,9 +96,10 @@ Write-back read-out
 A start request names a buffer, a lane slot with the pack's ``slots_log`` and the beat
 count ``ceil(Ncb / 64)``. ``bt_col_unpack`` then reads the buffer's columns in order and
 converts the block's lanes back into 64-position beats, with ``o_wbrd_last`` on the final
-beat. The read column is rotated down by whole groups, so that the block's lanes reach
-``bt_col_unpack`` from lane 0, and lanes of other slots are masked as lanes at or above
-``Zc``. The lifting size and ``Ncb`` are taken from the values recorded for that buffer and
+beat. The read column is shifted down by whole groups, so that the block's lanes reach
+``bt_col_unpack`` from lane 0, and the groups shifted in at the top are zero. Lanes of other
+slots are masked as lanes at or above ``Zc``, and an assertion checks that the block's lanes
+end inside the column. The lifting size and ``Ncb`` are taken from the values recorded for that buffer and
 lane slot when the block was filled. Positions at or above ``Ncb`` are masked to zero. The
 beats of a block are those it gets alone, in any slot.
 
