@@ -373,8 +373,8 @@ budget (``EQUIV_WALL``, 3,600 s unless a row says otherwise) is listed as undeci
 
 An unknown value in the RTL normally has to be matched by the netlist whatever it holds. The
 RTL of two units reads past the end of an array in some cases: the slot bitmap in
-``rtl/harq/bt_harq_slot.sv`` (line 114) and the written flags in
-``rtl/rrec/bt_rrec_bank.sv`` (line 148). An index past the end gives an unknown in
+``rtl/harq/bt_harq_slot.sv`` (line 115) and the written flags in
+``rtl/rrec/bt_rrec_bank.sv`` (line 149). An index past the end gives an unknown in
 simulation and any value in the netlist, so for these units an unknown of the RTL may stand
 for whatever value the netlist gives (``EQUIV_X_UNITS``). Under the normal rule
 ``bt_harq`` was left with one open point, the combine bit of the slot result register, which
