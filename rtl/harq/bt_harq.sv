@@ -70,6 +70,8 @@ module bt_harq
     output logic                    o_slot_rec_valid,
     output cb_t                     o_slot_rec_c,
     output logic        [NCB_W-1:0] o_slot_rec_ncb,
+    output harq_fmt_e               o_slot_rec_fmt,
+    output harq_scale_t             o_slot_rec_scale,
     input  logic                    i_slot_clear,
     input  slot_t                   i_slot_clear_slot,
 
@@ -126,13 +128,22 @@ module bt_harq
     logic pass;
   } jobend_t;
 
+  // storage format of a block, and its groups of 64 positions
+  typedef struct packed {
+    beats_t groups;
+    harq_fmt_e fmt;
+    harq_scale_t scale;
+  } store_t;
+
   // accept and allocate
   logic accept;
   logic alloc_valid_r;
   stage_cmd_t alloc_cmd_r;
   unit_end_t alloc_end_r;
   pack_log_t alloc_slots_log_r;
+  store_t alloc_store_r;
   stage_cmd_t blk_cmd;
+  store_t blk_store;
 
   logic [HAZ_ENTRIES-1:0] read_active;
   logic [HAZ_ENTRIES-1:0] write_active;
@@ -161,6 +172,7 @@ module bt_harq
   logic [STAGE_COUNT_W-1:0] stage_count;
   logic stage_valid;
   stage_cmd_t stage_cmd;
+  store_t stage_store;
   logic stage_pop;
   stage_state_e stage_state_r;
   logic stage_combine_r;
@@ -172,6 +184,8 @@ module bt_harq
   logic stage_restarted;
   logic comb_push_ready;
   logic read_push_ready;
+  logic unpack_push_ready;
+  logic push_ready;
 
   // job table
   logic [JOB_SLOTS-1:0] job_live_r;
@@ -216,12 +230,22 @@ module bt_harq
   logic read_cmd_valid;
   logic read_cmd_ready;
   read_cmd_t read_cmd;
+  beats_t stage_keep;
+  beats_t read_keep;
   logic clear_room;
   logic jobend_room;
   logic land_valid;
   logic land_take;
   logic [HARQ_DATA_W-1:0] land_data;
   logic land_err;
+  logic block_err_valid;
+  logic block_err_take;
+  logic block_err;
+  logic group_valid;
+  logic group_take;
+  pos_beat_t group_data;
+  logic group_last;
+  logic group_err;
 
   // block fields, fillers from K' - 2Zc to K - 2Zc
   always_comb begin
@@ -242,6 +266,9 @@ module bt_harq
     blk_cmd.filler_start = pos_t'(i_blk.task_info.job.kp) - pos_t'({i_blk.task_info.job.zc, 1'b0});
     blk_cmd.filler_end = i_blk.task_info.job.bg2 ? pos_t'({i_blk.task_info.job.zc, 3'b0})
         : pos_t'({i_blk.task_info.job.zc, 4'b0}) + pos_t'({i_blk.task_info.job.zc, 2'b0});
+    blk_store.groups = i_blk.task_info.job.harq_groups;
+    blk_store.fmt = i_blk.task_info.job.harq_fmt;
+    blk_store.scale = i_blk.task_info.job.harq_fmt == HARQ_FMT_8 ? '0 : i_blk.task_info.job.harq_scale;
   end
 
   // a HARQ block takes a write entry, and a read entry as well unless it is new data
@@ -275,6 +302,7 @@ module bt_harq
       alloc_cmd_r <= blk_cmd;
       alloc_end_r <= {1'b0, blk_cmd.start} + unit_end_t'(blk_cmd.beats);
       alloc_slots_log_r <= i_blk.pack.slots_log;
+      alloc_store_r <= blk_store;
     end
   end
 
@@ -327,7 +355,7 @@ module bt_harq
   assign wb_entry = blk_write_entry_r[i_wb_blk];
 
   bt_fifo #(
-      .WIDTH($bits(stage_cmd_t)),
+      .WIDTH($bits(stage_cmd_t) + $bits(store_t)),
       .DEPTH(STAGE_DEPTH)
   ) stage_fifo (
       .i_clk,
@@ -337,10 +365,10 @@ module bt_harq
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .i_data (alloc_stage),
+      .i_data ({alloc_stage, alloc_store_r}),
       .o_valid(stage_valid),
       .i_ready(stage_pop),
-      .o_data (stage_cmd),
+      .o_data ({stage_cmd, stage_store}),
       .o_count(stage_count)
   );
 
@@ -349,8 +377,9 @@ module bt_harq
   assign needs_op = stage_cmd.harq_en
       && (stage_cmd.first || (!stage_cmd.new_data && !stage_restarted));
   assign needs_order = stage_cmd.harq_read && (stage_cmd.first || !stage_restarted);
+  assign push_ready = comb_push_ready && read_push_ready && unpack_push_ready;
   assign stage_op_valid = stage_valid && stage_state_r == STAGE_IDLE && needs_op
-      && !(needs_order && blocked[stage_cmd.read_entry]) && comb_push_ready && read_push_ready;
+      && !(needs_order && blocked[stage_cmd.read_entry]) && push_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -372,7 +401,7 @@ module bt_harq
     end
   end
 
-  assign stage_pop = stage_valid && comb_push_ready && read_push_ready
+  assign stage_pop = stage_valid && push_ready
       && ((stage_state_r == STAGE_IDLE && !needs_op) || stage_state_r == STAGE_PASS);
 
   always_comb begin
@@ -384,11 +413,24 @@ module bt_harq
     stage_comb.combine = stage_state_r == STAGE_PASS && stage_combine_r;
     stage_comb.restarted = stage_cmd.harq_en
         && (stage_cmd.first ? stage_state_r == STAGE_PASS && stage_restarted_r : stage_restarted);
-    stage_comb.beats = stage_cmd.beats;
+    // the sums and fills stream one group of 64 positions a beat
+    stage_comb.beats = stage_store.groups;
     stage_comb.ncb = stage_cmd.ncb;
     stage_comb.filler_start = stage_cmd.filler_start;
     stage_comb.filler_end = stage_cmd.filler_end;
     stage_read = '{entry: stage_cmd.read_entry, start: stage_cmd.start, beats: stage_cmd.beats};
+  end
+
+  // storage beats that hold a position below Ncb, ceil(groups x b / 8)
+  always_comb begin
+    logic [HBEAT_W+1:0] triple;
+    triple = (HBEAT_W + 2)'(stage_store.groups) + (HBEAT_W + 2)'({stage_store.groups, 1'b0})
+        + (HBEAT_W + 2)'(3);
+    case (stage_store.fmt)
+      HARQ_FMT_6: stage_keep = beats_t'(triple >> 2);
+      HARQ_FMT_4: stage_keep = beats_t'(((HBEAT_W + 1)'(stage_store.groups) + 1'b1) >> 1);
+      default: stage_keep = stage_store.groups;
+    endcase
   end
 
   assign stage_read_valid = stage_pop && stage_comb.combine;
@@ -412,17 +454,17 @@ module bt_harq
   );
 
   bt_fifo #(
-      .WIDTH($bits(read_cmd_t)),
+      .WIDTH($bits(read_cmd_t) + HBEAT_W),
       .DEPTH(ROB_SLOTS)
   ) read_fifo (
       .i_clk,
       .i_rst_n,
       .i_valid(stage_read_valid),
       .o_ready(read_push_ready),
-      .i_data (stage_read),
+      .i_data ({stage_read, stage_keep}),
       .o_valid(read_cmd_valid),
       .i_ready(read_cmd_ready),
-      .o_data (read_cmd),
+      .o_data ({read_cmd, read_keep}),
       // fill level not needed
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count()
@@ -588,6 +630,8 @@ module bt_harq
       op.r = stage_cmd.r;
       op.c = stage_cmd.c;
       op.ncb = stage_cmd.ncb;
+      op.fmt = stage_store.fmt;
+      op.scale = stage_store.scale;
       op.new_data = stage_cmd.new_data;
     end else if (clear_valid) begin
       op.kind = OP_SW_CLEAR;
@@ -616,7 +660,7 @@ module bt_harq
   // the software view leaves from a register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      view_r <= '{gen: '0, state: SLOT_INVALID, default: '0};
+      view_r <= '{gen: '0, state: SLOT_INVALID, rec_fmt: HARQ_FMT_8, default: '0};
     end else begin
       view_r <= view;
     end
@@ -627,6 +671,8 @@ module bt_harq
   assign o_slot_rec_valid = view_r.rec_valid;
   assign o_slot_rec_c = view_r.rec_c;
   assign o_slot_rec_ncb = view_r.rec_ncb;
+  assign o_slot_rec_fmt = view_r.rec_fmt;
+  assign o_slot_rec_scale = view_r.rec_scale;
 
   // reads and combining
   bt_harq_read reads (
@@ -635,11 +681,15 @@ module bt_harq
       .i_cmd_valid  (read_cmd_valid),
       .o_cmd_ready  (read_cmd_ready),
       .i_cmd        (read_cmd),
+      .i_cmd_keep   (read_keep),
       .o_read_retire(read_retire_data),
       .o_land_valid (land_valid),
       .i_land_take  (land_take),
       .o_land_data  (land_data),
       .o_land_err   (land_err),
+      .o_block_err_valid(block_err_valid),
+      .i_block_err_take (block_err_take),
+      .o_block_err      (block_err),
       .o_harq_arid,
       .o_harq_araddr,
       .o_harq_arlen,
@@ -655,6 +705,28 @@ module bt_harq
       .o_harq_rready
   );
 
+  bt_harq_unpack unpack (
+      .i_clk,
+      .i_rst_n,
+      .i_cmd_valid      (stage_read_valid),
+      .o_cmd_ready      (unpack_push_ready),
+      .i_cmd_groups     (stage_store.groups),
+      .i_cmd_fmt        (stage_store.fmt),
+      .i_cmd_scale      (stage_store.scale),
+      .i_land_valid     (land_valid),
+      .o_land_take      (land_take),
+      .i_land_data      (land_data),
+      .i_land_err       (land_err),
+      .i_block_err_valid(block_err_valid),
+      .o_block_err_take (block_err_take),
+      .i_block_err      (block_err),
+      .o_group_valid    (group_valid),
+      .i_group_take     (group_take),
+      .o_group_data     (group_data),
+      .o_group_last     (group_last),
+      .o_group_err      (group_err)
+  );
+
   bt_harq_comb combine (
       .i_clk,
       .i_rst_n,
@@ -666,10 +738,11 @@ module bt_harq
       .i_sum,
       .i_sum_last,
       .i_sum_err,
-      .i_land_valid   (land_valid),
-      .o_land_take    (land_take),
-      .i_land_data    (land_data),
-      .i_land_err     (land_err),
+      .i_group_valid  (group_valid),
+      .o_group_take   (group_take),
+      .i_group_data   (group_data),
+      .i_group_last   (group_last),
+      .i_group_err    (group_err),
       .o_fill_valid,
       .o_fill_core,
       .i_fill_ready,
@@ -695,6 +768,9 @@ module bt_harq
       .i_alloc_r        (alloc_cmd_r.r),
       .i_alloc_ncb      (alloc_cmd_r.ncb),
       .i_alloc_beats    (alloc_cmd_r.beats),
+      .i_alloc_groups   (alloc_store_r.groups),
+      .i_alloc_fmt      (alloc_store_r.fmt),
+      .i_alloc_scale    (alloc_store_r.scale),
       .i_alloc_start    (alloc_cmd_r.start),
       .i_gen_valid      (stage_pop && stage_cmd.harq_en),
       .i_gen_entry      (stage_cmd.write_entry),

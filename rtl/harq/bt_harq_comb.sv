@@ -17,10 +17,12 @@ module bt_harq_comb
     input  logic      i_sum_last,
     input  logic      i_sum_err,
 
-    input  logic                   i_land_valid,
-    output logic                   o_land_take,
-    input  logic [HARQ_DATA_W-1:0] i_land_data,
-    input  logic                   i_land_err,
+    // stored values, the block's read error with its last group
+    input  logic      i_group_valid,
+    output logic      o_group_take,
+    input  pos_beat_t i_group_data,
+    input  logic      i_group_last,
+    input  logic      i_group_err,
 
     output logic      o_fill_valid,
     output core_t     o_fill_core,
@@ -50,7 +52,9 @@ module bt_harq_comb
   acc_beat_t s1_sum_r;
   logic s1_last_r;
   logic s1_sum_err_r;
+  logic s1_rd_err_r;
   logic s1_combine_r;
+  pos_beat_t s1_stored_r;
   // the beat limits are taken from the command before this stage
   /* verilator lint_off UNUSEDSIGNAL */
   comb_cmd_t s1_cmd_r;
@@ -58,23 +62,16 @@ module bt_harq_comb
   logic [LANE_W-1:0] s1_filler_lo_r;
   logic [LANE_W-1:0] s1_filler_hi_r;
   logic [LANE_W-1:0] s1_valid_lanes_r;
-  logic rd_err_r;
-  logic fresh_r;
-  logic [HARQ_DATA_W-1:0] land_held_r;
-  logic land_err_held_r;
-  logic [HARQ_DATA_W-1:0] land_data;
-  logic land_err;
 
   logic s1_ready;
   logic s1_move;
   logic slice_ready;
-  logic beat_rd_err;
   pos_beat_t combined;
 
-  // pair each sum beat with its landed beat
-  assign o_sum_ready = i_cmd_valid && (!i_cmd.combine || i_land_valid) && s1_ready;
+  // pair each sum beat with its group of stored values
+  assign o_sum_ready = i_cmd_valid && (!i_cmd.combine || i_group_valid) && s1_ready;
   assign take = i_sum_valid && o_sum_ready;
-  assign o_land_take = take && i_cmd.combine;
+  assign o_group_take = take && i_cmd.combine;
   assign o_cmd_ready = take && i_sum_last;
 
   always_ff @(posedge i_clk) begin
@@ -98,7 +95,9 @@ module bt_harq_comb
       s1_sum_r <= i_sum;
       s1_last_r <= i_sum_last;
       s1_sum_err_r <= i_sum_err && i_sum_last;
+      s1_rd_err_r <= i_cmd.combine && i_group_err && i_sum_last;
       s1_combine_r <= i_cmd.combine;
+      s1_stored_r <= i_cmd.combine ? i_group_data : '0;
       s1_cmd_r <= i_cmd;
       s1_filler_lo_r <= lanes_below(i_cmd.filler_start, beat_r);
       s1_filler_hi_r <= lanes_below(i_cmd.filler_end, beat_r);
@@ -106,37 +105,11 @@ module bt_harq_comb
     end
   end
 
-  // the RAM read data is defined only in the cycle after the read, so a stalled beat keeps a copy
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_r <= 1'b0;
-    end else begin
-      fresh_r <= take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fresh_r) begin
-      land_held_r <= i_land_data;
-      land_err_held_r <= i_land_err;
-    end
-  end
-
-  assign land_data = fresh_r ? i_land_data : land_held_r;
-  assign land_err = fresh_r ? i_land_err : land_err_held_r;
-  assign beat_rd_err = s1_combine_r && land_err;
-
   // h = sat(p + s), fillers 127, positions from Ncb on 0
   always_comb begin
     for (int lane = 0; lane < POS_PER_BEAT; lane++) begin
-      logic signed [LLR_W-1:0] stored;
-      logic signed [  ACC_W:0] sum;
-      stored = '0;
-      if (s1_combine_r && !land_err) begin
-        stored = land_data[lane*LLR_W+:LLR_W];
-        if (stored == -8'sd128) stored = -LLR_MAX;
-      end
-      sum = (ACC_W + 1)'(stored) + (ACC_W + 1)'(s1_sum_r[lane]);
+      logic signed [ACC_W:0] sum;
+      sum = (ACC_W + 1)'(s1_stored_r[lane]) + (ACC_W + 1)'(s1_sum_r[lane]);
       if (LANE_W'(lane) >= s1_valid_lanes_r) begin
         combined[lane] = '0;
       end else if (LANE_W'(lane) >= s1_filler_lo_r && LANE_W'(lane) < s1_filler_hi_r) begin
@@ -166,14 +139,11 @@ module bt_harq_comb
   // flags with the block's last beat, before the core can see it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_err_r <= 1'b0;
       o_flags_valid <= 1'b0;
       o_invalid_valid <= 1'b0;
     end else begin
       o_flags_valid <= s1_move && s1_last_r;
-      o_invalid_valid <= s1_move && s1_last_r && s1_cmd_r.harq_en
-          && (s1_sum_err_r || rd_err_r || beat_rd_err);
-      if (s1_move) rd_err_r <= s1_last_r ? 1'b0 : rd_err_r || beat_rd_err;
+      o_invalid_valid <= s1_move && s1_last_r && s1_cmd_r.harq_en && (s1_sum_err_r || s1_rd_err_r);
     end
   end
 
@@ -181,7 +151,7 @@ module bt_harq_comb
     if (s1_move && s1_last_r) begin
       o_flags_blk <= s1_cmd_r.blk;
       o_flags.bus_err <= s1_sum_err_r;
-      o_flags.harq_rd_err <= rd_err_r || beat_rd_err;
+      o_flags.harq_rd_err <= s1_rd_err_r;
       o_flags.combined <= s1_combine_r;
       o_flags.restarted <= s1_cmd_r.restarted;
       o_invalid_job <= s1_cmd_r.job;
@@ -193,6 +163,10 @@ module bt_harq_comb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> i_sum_last == (beat_r == i_cmd.beats - 1'b1))
   else $error("sum beats do not match ceil(Ncb/64)");
+  a_group_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_group_take |-> i_group_last == i_sum_last)
+  else $error("stored groups do not match the sum beats");
   a_fill_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(

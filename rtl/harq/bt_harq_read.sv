@@ -10,6 +10,8 @@ module bt_harq_read
     input  logic      i_cmd_valid,
     output logic      o_cmd_ready,
     input  read_cmd_t i_cmd,
+    // storage beats that hold positions below Ncb, the rest is read and dropped
+    input  beats_t    i_cmd_keep,
 
     output logic [HAZ_ENTRIES-1:0] o_read_retire,
 
@@ -18,6 +20,11 @@ module bt_harq_read
     input  logic                   i_land_take,
     output logic [HARQ_DATA_W-1:0] o_land_data,
     output logic                   o_land_err,
+
+    // an error response on any beat of a block, once its last beat is in
+    output logic                   o_block_err_valid,
+    input  logic                   i_block_err_take,
+    output logic                   o_block_err,
 
     output logic [  HARQ_ID_W-1:0] o_harq_arid,
     output logic [     ADDR_W-1:0] o_harq_araddr,
@@ -42,17 +49,21 @@ module bt_harq_read
   typedef struct packed {
     haz_t entry;
     logic last;
+    logic [BURST_W-1:0] land;
   } burst_t;
 
   logic cur_valid_r;
   haz_t cur_entry_r;
   unit_t cur_unit_r;
   beats_t cur_left_r;
+  beats_t cur_keep_r;
 
   logic ar_valid_r;
   unit_t ar_unit_r;
   logic [BURST_W-1:0] ar_beats_r;
   logic rready_r;
+  logic [BURST_W-1:0] r_beat_r;
+  logic err_seen_r;
 
   logic [FREE_W-1:0] free_r;
   logic [FREE_W-1:0] avail_r;
@@ -60,8 +71,12 @@ module bt_harq_read
   logic [LAND_W-1:0] rd_ptr_r;
 
   logic [BURST_W-1:0] length;
+  logic [BURST_W-1:0] land_length;
   logic load;
   logic beat;
+  logic land_beat;
+  logic beat_err;
+  logic block_err_ready;
   logic burst_done;
   logic burst_ready;
   logic burst_valid;
@@ -71,8 +86,9 @@ module bt_harq_read
   // current block
   assign o_cmd_ready = !cur_valid_r;
   assign length = burst_beats(cur_unit_r[5:0], cur_left_r);
+  assign land_length = (cur_keep_r < beats_t'(length)) ? BURST_W'(cur_keep_r) : length;
   assign load = cur_valid_r && (!ar_valid_r || i_harq_arready) && burst_ready
-      && free_r >= FREE_W'(length);
+      && free_r >= FREE_W'(land_length);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,9 +105,11 @@ module bt_harq_read
       cur_entry_r <= i_cmd.entry;
       cur_unit_r  <= i_cmd.start;
       cur_left_r  <= i_cmd.beats;
+      cur_keep_r  <= i_cmd_keep;
     end else if (load) begin
       cur_unit_r <= cur_unit_r + unit_t'(length);
       cur_left_r <= cur_left_r - beats_t'(length);
+      cur_keep_r <= cur_keep_r - beats_t'(land_length);
     end
   end
 
@@ -129,7 +147,7 @@ module bt_harq_read
       .i_rst_n,
       .i_valid(load),
       .o_ready(burst_ready),
-      .i_data (burst_t'{entry: cur_entry_r, last: cur_left_r == beats_t'(length)}),
+      .i_data (burst_t'{entry: cur_entry_r, last: cur_left_r == beats_t'(length), land: land_length}),
       .o_valid(burst_valid),
       .i_ready(burst_done),
       .o_data (burst_head),
@@ -151,6 +169,43 @@ module bt_harq_read
   assign o_harq_rready = rready_r;
   assign beat = i_harq_rvalid && rready_r;
   assign burst_done = beat && i_harq_rlast;
+  assign land_beat = beat && r_beat_r < burst_head.land;
+  assign beat_err = i_harq_rresp[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_beat_r <= '0;
+    end else if (beat) begin
+      r_beat_r <= burst_done ? '0 : r_beat_r + 1'b1;
+    end
+  end
+
+  // error of the whole block, dropped beats included
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_seen_r <= 1'b0;
+    end else if (beat) begin
+      err_seen_r <= (burst_done && burst_head.last) ? 1'b0 : err_seen_r || beat_err;
+    end
+  end
+
+  bt_fifo #(
+      .WIDTH(1),
+      .DEPTH(ROB_SLOTS)
+  ) block_err_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(burst_done && burst_head.last),
+      .o_ready(block_err_ready),
+      .i_data (err_seen_r || beat_err),
+      .o_valid(o_block_err_valid),
+      .i_ready(i_block_err_take),
+      .o_data (o_block_err),
+      // fill level not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -167,9 +222,9 @@ module bt_harq_read
       .DEPTH(LAND_BEATS)
   ) land_ram (
       .i_clk,
-      .i_we   (beat),
+      .i_we   (land_beat),
       .i_waddr(wr_ptr_r),
-      .i_wdata({i_harq_rresp[1], i_harq_rdata}),
+      .i_wdata({beat_err, i_harq_rdata}),
       .i_re   (i_land_take),
       .i_raddr(rd_ptr_r),
       .o_rdata(land_rdata)
@@ -186,9 +241,9 @@ module bt_harq_read
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
     end else begin
-      free_r  <= free_r - (load ? FREE_W'(length) : '0) + FREE_W'(i_land_take);
-      avail_r <= avail_r + FREE_W'(beat) - FREE_W'(i_land_take);
-      if (beat) wr_ptr_r <= wr_ptr_r + 1'b1;
+      free_r  <= free_r - (load ? FREE_W'(land_length) : '0) + FREE_W'(i_land_take);
+      avail_r <= avail_r + FREE_W'(land_beat) - FREE_W'(i_land_take);
+      if (land_beat) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (i_land_take) rd_ptr_r <= rd_ptr_r + 1'b1;
     end
   end
@@ -215,7 +270,13 @@ module bt_harq_read
     load |-> 32'(cur_unit_r[5:0]) + 32'(length) <= 64);
   a_cmd_has_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd_valid && o_cmd_ready |-> i_cmd.beats != '0);
+    i_cmd_valid && o_cmd_ready |-> i_cmd.beats != '0 && i_cmd_keep != '0 && i_cmd_keep <= i_cmd.beats);
+  a_block_err_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    burst_done && burst_head.last |-> block_err_ready);
+  a_land_within_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> land_length <= length);
 `endif
 
 endmodule

@@ -94,7 +94,8 @@ module bt_harq_slot
   assign current = (fwd_valid_r && fwd_slot_r == s1_op_r.slot) ? fwd_word_r : slot_word_t'(ram_rdata);
   assign same_gen = current.info.gen == s1_op_r.gen;
   assign record_match = current.info.rec_valid && current.info.state != SLOT_INVALID
-      && current.info.rec_c == s1_op_r.c && current.info.rec_ncb == s1_op_r.ncb;
+      && current.info.rec_c == s1_op_r.c && current.info.rec_ncb == s1_op_r.ncb
+      && current.info.rec_fmt == s1_op_r.fmt && current.info.rec_scale == s1_op_r.scale;
   assign restart = s1_op_r.new_data || !record_match;
 
   always_comb begin
@@ -110,6 +111,8 @@ module bt_harq_slot
           next.info.rec_valid = 1'b1;
           next.info.rec_c = s1_op_r.c;
           next.info.rec_ncb = s1_op_r.ncb;
+          next.info.rec_fmt = s1_op_r.fmt;
+          next.info.rec_scale = s1_op_r.scale;
           next.bitmap = '0;
         end else begin
           combine = current.bitmap[s1_op_r.r];
@@ -128,13 +131,13 @@ module bt_harq_slot
       end
       OP_WRITE_ERR, OP_INVALID: begin
         write = same_gen;
-        next.info = '{gen: current.info.gen, state: SLOT_INVALID, default: '0};
+        next.info = '{gen: current.info.gen, state: SLOT_INVALID, rec_fmt: HARQ_FMT_8, default: '0};
         next.bitmap = '0;
       end
       OP_JOBEND: begin
         write = same_gen && current.info.state != SLOT_INVALID;
         if (s1_op_r.force_invalid) begin
-          next.info   = '{gen: current.info.gen, state: SLOT_INVALID, default: '0};
+          next.info   = '{gen: current.info.gen, state: SLOT_INVALID, rec_fmt: HARQ_FMT_8, default: '0};
           next.bitmap = '0;
         end else begin
           next.info.state = s1_op_r.pass ? SLOT_DONE : SLOT_HELD;
@@ -142,7 +145,7 @@ module bt_harq_slot
       end
       OP_SW_CLEAR: begin
         write = 1'b1;
-        next.info = '{gen: current.info.gen + 1'b1, state: SLOT_EMPTY, default: '0};
+        next.info = '{gen: current.info.gen + 1'b1, state: SLOT_EMPTY, rec_fmt: HARQ_FMT_8, default: '0};
         next.bitmap = '0;
       end
       default: ;
@@ -153,7 +156,9 @@ module bt_harq_slot
     ram_we = sweep_r || (s1_valid_r && write);
     ram_waddr = sweep_r ? sweep_slot_r : s1_op_r.slot;
     ram_wdata = next;
-    if (sweep_r) ram_wdata = '{info: '{gen: '0, state: SLOT_INVALID, default: '0}, bitmap: '0};
+    if (sweep_r) begin
+      ram_wdata = '{info: '{gen: '0, state: SLOT_INVALID, rec_fmt: HARQ_FMT_8, default: '0}, bitmap: '0};
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -208,7 +213,7 @@ module bt_harq_slot
   end
 
   assign o_view = view_unswept_r ?
-      '{gen: '0, state: SLOT_INVALID, default: '0}
+      '{gen: '0, state: SLOT_INVALID, rec_fmt: HARQ_FMT_8, default: '0}
       : slot_info_t'(view_rdata);
 
 `ifndef SYNTHESIS
