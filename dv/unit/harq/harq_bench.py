@@ -7,9 +7,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus
 
-from btmodel.ratematch import combine, harq_region
+from btmodel.ratematch import combine
 from btmodel.segment import segment
+from cocotbext.axi.constants import AxiResp
 from env.axi_mem import SlowAxiRam
+from harq_store import buffer_bytes, groups, stored_values, storage_beats, written_buffer
 
 NUM_CORES = 4
 ROB_SLOTS = 16
@@ -41,6 +43,9 @@ class Job:
     harq_addr: int
     harq_en: bool = True
     new_data: bool = True
+    # soft-buffer format and the scale field as the descriptor gives it
+    fmt: int = 0
+    scale: int = 0
     passes: list = None
     decode_cycles: int = 40
     blocks: list = field(default_factory=list)
@@ -66,12 +71,15 @@ class Block:
     lane_slot: int = 0
     pack: object = None
     started: bool = False
+    # storage beats of the region that read with an error response, for the expected values
+    failed_beats: tuple = ()
     core: int = None
     buffer: int = None
     fill: list = field(default_factory=list)
     h: np.ndarray = None
     flags: int = None
     flags_cycle: int = None
+    first_fill_cycle: int = None
     last_fill_cycle: int = None
     dispatch_cycle: int = None
     done_cycle: int = None
@@ -86,11 +94,21 @@ class Block:
 
     @property
     def beats(self):
-        return (self.seg.ncb + POS_PER_BEAT - 1) // POS_PER_BEAT
+        """Storage beats of the block's soft buffer."""
+        return storage_beats(self.seg.ncb, self.job.fmt)
+
+    @property
+    def groups(self):
+        """Groups of 64 positions, the beats of the sum, fill and read-out streams."""
+        return groups(self.seg.ncb)
+
+    @property
+    def size(self):
+        return buffer_bytes(self.seg.ncb, self.job.fmt)
 
     @property
     def region(self):
-        return self.job.harq_addr + self.r * self.seg.harq_bytes
+        return self.job.harq_addr + self.r * self.size
 
     @property
     def blkid(self):
@@ -121,6 +139,31 @@ class Pack:
 def random_sums(rng, seg, spread=300):
     s = np.array([rng.randint(-spread, spread) for _ in range(seg.ncb)], dtype=np.int64)
     return s
+
+
+class ErrorJunkRam(SlowAxiRam):
+    """The memory model, except that a read with an error response returns a pattern rather
+    than zeros, so that the unit must clear the values of a failed beat itself."""
+
+    JUNK = int.from_bytes(bytes([0x5A, 0xA5, 0x3C, 0xC3]) * 16, "little")
+
+    async def _answer_reads(self):
+        while True:
+            if not self._read_queue or self._read_queue[0][0] > self.cycle:
+                await RisingEdge(self.clock)
+                continue
+            _, ident, address, beats = self._read_queue.popleft()
+            base = address - address % self.byte_lanes
+            for beat in range(beats):
+                word = base + beat * self.byte_lanes
+                r = self.r._transaction_obj()
+                r.rid = ident
+                r.rlast = beat == beats - 1
+                failed = self._in_region(self.read_errors, word, self.byte_lanes)
+                r.rresp = AxiResp.SLVERR if failed else AxiResp.OKAY
+                r.rdata = self.JUNK if failed else int.from_bytes(self.read(word, self.byte_lanes), "little")
+                await self.r.send(r)
+            self.reads_open -= 1
 
 
 class Harness:
@@ -159,8 +202,8 @@ class Harness:
         self.hold_wb = set()
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
-        self.mem = SlowAxiRam(AxiBus.from_prefix(dut, "harq"), dut.clk, dut.rst_n, HARQ_MEMORY,
-                              latency=latency, stall=stall, seed=seed, name="harq")
+        self.mem = ErrorJunkRam(AxiBus.from_prefix(dut, "harq"), dut.clk, dut.rst_n, HARQ_MEMORY,
+                                latency=latency, stall=stall, seed=seed, name="harq")
         self._idle_inputs()
 
     def _idle_inputs(self):
@@ -173,7 +216,7 @@ class Harness:
             getattr(d, name).value = 0
         for name in ("blk_rob", "blk_lane_slot", "blk_slots_log", "blk_core", "blk_buffer", "blk_job", "blk_slot", "blk_r", "blk_c",
                      "blk_first", "blk_harq_en", "blk_new_data", "blk_bg2", "blk_ncb", "blk_kp",
-                     "blk_zc", "blk_beats", "blk_harq_addr"):
+                     "blk_zc", "blk_beats", "blk_groups", "blk_fmt", "blk_scale", "blk_harq_addr"):
             getattr(d, name).value = 0
 
     async def reset(self):
@@ -288,6 +331,9 @@ class Harness:
             d.blk_kp.value = seg.kp
             d.blk_zc.value = seg.zc
             d.blk_beats.value = block.beats
+            d.blk_groups.value = block.groups
+            d.blk_fmt.value = job.fmt
+            d.blk_scale.value = job.scale
             d.blk_harq_addr.value = block.region
             self.offer = (block, place)
 
@@ -302,7 +348,7 @@ class Harness:
                     k = beat * POS_PER_BEAT + lane
                     s = int(block.sums[k]) if k < block.seg.ncb else 0
                     value |= (s & ((1 << ACC_W) - 1)) << (lane * ACC_W)
-                last = beat == block.beats - 1
+                last = beat == block.groups - 1
                 d.sum.value = value
                 d.sum_valid.value = 1
                 d.sum_last.value = int(last)
@@ -407,7 +453,7 @@ class Harness:
         if f["sum"]:
             block = self.blocks[self.sum_index]
             self.sum_beat += 1
-            if self.sum_beat == block.beats:
+            if self.sum_beat == block.groups:
                 self.sum_beat = 0
                 self.sum_index += 1
 
@@ -417,8 +463,10 @@ class Harness:
             block = self.blocks[self.fill_index]
             if f["fill_core"] != block.core:
                 self.errors.append(f"fill beat for core {f['fill_core']}, block on core {block.core}")
+            if not block.fill:
+                block.first_fill_cycle = self.cycle
             block.fill.append(f["fill_data"])
-            last = len(block.fill) == block.beats
+            last = len(block.fill) == block.groups
             if f["fill_last"] != int(last):
                 self.errors.append(f"fill last misplaced in job {block.job.job} block {block.r}")
             if last:
@@ -468,8 +516,8 @@ class Harness:
                 continue
             block = owner[0]
             block.started = True
-            if beats != block.beats:
-                self.errors.append(f"read-out of {beats} beats, block has {block.beats}")
+            if beats != block.groups:
+                self.errors.append(f"read-out of {beats} beats, block has {block.groups} groups")
             if slots_log != block.pack.slots_log:
                 self.errors.append(f"read-out with slots_log {slots_log}, pack has {block.pack.slots_log}")
             words = []
@@ -480,7 +528,7 @@ class Harness:
             flat = bytearray(b"".join(words))
             for k in range(block.seg.ncb, len(flat)):
                 flat[k] = 0x5A
-            words = [int.from_bytes(flat[i * 64:(i + 1) * 64], "little") for i in range(block.beats)]
+            words = [int.from_bytes(flat[i * 64:(i + 1) * 64], "little") for i in range(block.groups)]
             self.readout[core].append((words, 0))
         for core in f["readout"]:
             words, index = self.readout[core][0]
@@ -541,30 +589,46 @@ class Harness:
             await RisingEdge(d.clk)
         await ReadOnly()
         info = (int(d.slot_state.value), int(d.slot_gen.value), int(d.slot_rec_valid.value),
-                int(d.slot_rec_c.value), int(d.slot_rec_ncb.value))
+                int(d.slot_rec_c.value), int(d.slot_rec_ncb.value), int(d.slot_rec_fmt.value),
+                int(d.slot_rec_scale.value))
         await RisingEdge(d.clk)
         return info
 
     def region_bytes(self, block):
-        return np.frombuffer(self.mem.read(block.region, block.seg.harq_bytes), dtype=np.int8)
+        return np.frombuffer(self.mem.read(block.region, block.size), dtype=np.int8)
+
+    def store(self, block, raw):
+        """Places a soft buffer in the block's region, as if an earlier write-back had left it."""
+        assert len(raw) == block.size
+        self.mem.write(block.region, raw)
 
 
-def expected_h(block, prev_h=None):
-    """Model combined values of a block given the stored soft bits it must combine."""
-    prev = None if prev_h is None else harq_region(prev_h, block.seg)
-    return combine(prev, block.sums, block.seg)
+def stored_for(block, prev_h):
+    """What the block reads back of the buffer that combined values prev_h were written as."""
+    job, ncb = block.job, block.seg.ncb
+    raw = written_buffer(prev_h, job.fmt, job.scale, ncb)
+    return stored_values(raw, job.fmt, job.scale, ncb, block.failed_beats)
 
 
-def check_fill(block, prev_h=None):
-    want = expected_h(block, prev_h)
+def expected_h(block, prev_h=None, stored=None):
+    """Combined values of a block, from the values it reads back, or from nothing."""
+    if stored is None and prev_h is not None:
+        stored = stored_for(block, prev_h)
+    return combine(stored, block.sums, block.seg)
+
+
+def check_fill(block, prev_h=None, stored=None):
+    want = expected_h(block, prev_h, stored)
     got = block.h
     assert got is not None, f"job {block.job.job} block {block.r} never filled"
     bad = np.nonzero(want != got)[0]
     if bad.size:
         k = bad[0]
-        stored = None if prev_h is None else prev_h[k]
+        read = None
+        if stored is not None or prev_h is not None:
+            read = (stored if stored is not None else stored_for(block, prev_h))[k]
         raise AssertionError(f"job {block.job.job} block {block.r}: {bad.size} positions differ, first {k}"
-                             f" want {want[k]} got {got[k]} stored {stored} sum {block.sums[k]}"
+                             f" want {want[k]} got {got[k]} stored {read} sum {block.sums[k]}"
                              f" positions {bad[:12].tolist()}")
     return want
 
@@ -579,7 +643,8 @@ def check_flags(block, bus=0, rd=0, combined=0, restarted=0):
 
 
 def check_region(harness, block, h):
-    want = harq_region(h, block.seg)
+    job = block.job
+    want = np.frombuffer(written_buffer(h, job.fmt, job.scale, block.seg.ncb), dtype=np.int8)
     got = harness.region_bytes(block)
     bad = np.nonzero(want != got)[0]
     assert bad.size == 0, (f"job {block.job.job} block {block.r} region: {bad.size} bytes differ, first {bad[0]}"

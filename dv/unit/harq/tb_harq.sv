@@ -24,6 +24,9 @@ module tb_harq
     input  logic [       K_W-1:0] blk_kp,
     input  logic [      ZC_W-1:0] blk_zc,
     input  logic [   HBEAT_W-1:0] blk_beats,
+    input  logic [   HBEAT_W-1:0] blk_groups,
+    input  logic [           1:0] blk_fmt,
+    input  logic [   SCALE_W-1:0] blk_scale,
     input  logic [    ADDR_W-1:0] blk_harq_addr,
 
     input  logic                          sum_valid,
@@ -81,6 +84,8 @@ module tb_harq
     output logic              slot_rec_valid,
     output logic [  CB_W-1:0] slot_rec_c,
     output logic [ NCB_W-1:0] slot_rec_ncb,
+    output logic [       1:0] slot_rec_fmt,
+    output logic [SCALE_W-1:0] slot_rec_scale,
     input  logic              slot_clear,
     input  logic [SLOT_W-1:0] slot_clear_slot,
     output logic              wr_err_valid,
@@ -121,6 +126,7 @@ module tb_harq
   blk_flags_t flags_bits;
   slot_state_e state;
   pos_beat_t fill_beat;
+  harq_fmt_e rec_fmt;
 
   // the design stays in reset until the bench has driven the first edge
   logic started = 1'b0;
@@ -152,6 +158,9 @@ module tb_harq
     blk.task_info.job.kp = blk_kp;
     blk.task_info.job.zc = blk_zc;
     blk.task_info.job.harq_beats = blk_beats;
+    blk.task_info.job.harq_groups = blk_groups;
+    blk.task_info.job.harq_fmt = harq_fmt_e'(blk_fmt);
+    blk.task_info.job.harq_scale = blk_scale;
   end
 
   assign flags = {
@@ -159,6 +168,7 @@ module tb_harq
   };
   assign slot_state = state;
   assign fill_data = fill_beat;
+  assign slot_rec_fmt = rec_fmt;
 
   bt_harq dut (
       .i_clk                 (clk),
@@ -214,6 +224,8 @@ module tb_harq
       .o_slot_rec_valid      (slot_rec_valid),
       .o_slot_rec_c          (slot_rec_c),
       .o_slot_rec_ncb        (slot_rec_ncb),
+      .o_slot_rec_fmt        (rec_fmt),
+      .o_slot_rec_scale      (slot_rec_scale),
       .i_slot_clear          (slot_clear),
       .i_slot_clear_slot     (slot_clear_slot),
       .o_harq_wr_err_valid   (wr_err_valid),

@@ -48,6 +48,13 @@ TESTS = (
     "pack_random_two",
     "pack_random_four",
     "pack_random_eight",
+    "stream_rate",
+    "gearbox_restart",
+    "read_error_straddle",
+    "restart_on_format_change",
+    "format0_scale_field",
+    "compressed_every_scale",
+    "backpressure_formats",
 )
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
