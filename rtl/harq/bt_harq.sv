@@ -116,6 +116,8 @@ module bt_harq
   localparam int unsigned BLOCK_IDS = ROB_SLOTS * PACK_SLOTS;
   localparam int unsigned JOBEND_DEPTH = 4;
   localparam int unsigned CLEAR_DEPTH = 4;
+  // bits of a range's start that take the beat count, the rest take only its carry
+  localparam int unsigned LOW_W = HBEAT_W + 1;
 
   typedef enum logic [1:0] {
     STAGE_IDLE,
@@ -142,8 +144,13 @@ module bt_harq
   unit_end_t alloc_end_r;
   pack_log_t alloc_slots_log_r;
   store_t alloc_store_r;
+  logic alloc_abort_r;
   stage_cmd_t blk_cmd;
   store_t blk_store;
+  unit_end_t blk_end;
+  logic [LOW_W:0] end_low;
+  logic [UNIT_W-LOW_W-1:0] end_high;
+  logic [UNIT_W-LOW_W:0] end_high_next;
 
   logic [HAZ_ENTRIES-1:0] read_active;
   logic [HAZ_ENTRIES-1:0] write_active;
@@ -156,12 +163,20 @@ module bt_harq
 
   // entries of the table, reserved at acceptance and counted back at retire
   logic [ROOM_W-1:0] room_r;
+  logic room_one_r;
+  logic room_two_r;
+  logic [ROOM_W-1:0] room_base;
   logic [1:0] blk_entries;
+  logic blk_room;
   logic [1:0] retired;
   logic [HAZ_ENTRIES-1:0] free;
-  logic [HAZ_ENTRIES-1:0] rest;
-  logic [HAZ_ENTRIES-1:0] first_free;
-  logic [HAZ_ENTRIES-1:0] second_free;
+  logic [2:0][HAZ_ENTRIES-1:0] first_free;
+  logic [2:0][HAZ_ENTRIES-1:0] second_free;
+  logic [1:0] taken;
+  logic [HAZ_ENTRIES-1:0] first_mask_r;
+  logic [HAZ_ENTRIES-1:0] second_mask_r;
+  haz_t first_entry_r;
+  haz_t second_entry_r;
   haz_t alloc_read_entry;
   haz_t alloc_write_entry;
   stage_cmd_t alloc_stage;
@@ -180,6 +195,10 @@ module bt_harq
   logic stage_restarted_r;
   logic needs_op;
   logic needs_order;
+  logic stage_op_ok;
+  logic stage_op_ready_r;
+  slot_op_t stage_op;
+  slot_op_t stage_op_r;
   logic stage_op_valid;
   logic stage_restarted;
   logic comb_push_ready;
@@ -271,20 +290,40 @@ module bt_harq
     blk_store.scale = i_blk.task_info.job.harq_fmt == HARQ_FMT_8 ? '0 : i_blk.task_info.job.harq_scale;
   end
 
-  // a HARQ block takes a write entry, and a read entry as well unless it is new data
+  // A HARQ block takes a write entry, and a read entry as well unless it is new data. The
+  // block's fields only select among results prepared from registers, because they arrive late.
   assign blk_entries = {1'b0, blk_cmd.harq_en} + {1'b0, blk_cmd.harq_read};
-  assign o_blk_ready = !sweeping && stage_count < STAGE_COUNT_W'(STAGE_DEPTH - 1)
-      && room_r >= ROOM_W'(blk_entries);
+  assign blk_room = blk_cmd.harq_read ? room_two_r : !blk_cmd.harq_en || room_one_r;
+  assign o_blk_ready = !sweeping && stage_count < STAGE_COUNT_W'(STAGE_DEPTH - 1) && blk_room;
   assign accept = i_blk_valid && o_blk_ready;
 
   // at most one read retire of each kind and one write retire per cycle
   assign retired = 2'(|read_retire_stage) + 2'(|read_retire_data) + 2'(|write_retire);
+  assign room_base = room_r + ROOM_W'(retired);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       room_r <= ROOM_W'(HAZ_ENTRIES);
+      room_one_r <= 1'b1;
+      room_two_r <= 1'b1;
     end else begin
-      room_r <= room_r - (accept ? ROOM_W'(blk_entries) : '0) + ROOM_W'(retired);
+      case (accept ? blk_entries : 2'd0)
+        2'd2: begin
+          room_r <= room_base - ROOM_W'(2);
+          room_one_r <= room_base >= ROOM_W'(3);
+          room_two_r <= room_base >= ROOM_W'(4);
+        end
+        2'd1: begin
+          room_r <= room_base - 1'b1;
+          room_one_r <= room_base >= ROOM_W'(2);
+          room_two_r <= room_base >= ROOM_W'(3);
+        end
+        default: begin
+          room_r <= room_base;
+          room_one_r <= room_base >= ROOM_W'(1);
+          room_two_r <= room_base >= ROOM_W'(2);
+        end
+      endcase
     end
   end
 
@@ -296,32 +335,72 @@ module bt_harq
     end
   end
 
-  // the end of the range is summed before the register, to keep the adder off the hazard compare
+  // The end of the range is summed before the register, to keep the adder off the hazard
+  // compare. The upper bits take a precomputed increment, so the carry never ripples from the
+  // port through all of them.
+  assign end_low = (LOW_W + 1)'(blk_cmd.start[LOW_W-1:0]) + (LOW_W + 1)'(blk_cmd.beats);
+  assign end_high = blk_cmd.start[UNIT_W-1:LOW_W];
+  assign end_high_next[0] = !end_high[0];
+  assign end_high_next[UNIT_W-LOW_W] = &end_high;
+  for (genvar i = 1; i < UNIT_W - LOW_W; i++) begin : g_end_increment
+    assign end_high_next[i] = end_high[i] ^ (&end_high[i-1:0]);
+  end
+  assign blk_end = end_low[LOW_W] ? {end_high_next, end_low[LOW_W-1:0]}
+      : {1'b0, end_high, end_low[LOW_W-1:0]};
+
   always_ff @(posedge i_clk) begin
     if (accept) begin
       alloc_cmd_r <= blk_cmd;
-      alloc_end_r <= {1'b0, blk_cmd.start} + unit_end_t'(blk_cmd.beats);
+      alloc_end_r <= blk_end;
       alloc_slots_log_r <= i_blk.pack.slots_log;
       alloc_store_r <= blk_store;
+      alloc_abort_r <= i_abort_mask[blk_cmd.job] || (i_abort_valid && i_abort_job == blk_cmd.job);
     end
   end
 
   assign read_retire = read_retire_stage | read_retire_data;
 
-  // the lowest free entry for the read, the next one for the write
+  // The two lowest entries free after this cycle's allocation are found a cycle ahead, the
+  // first for the read and the second for the write. The room counted at acceptance leaves
+  // enough of them for the next block, and only an allocation takes an entry. The lowest
+  // two are formed for none, one or both of this cycle's entries taken, and the count taken
+  // picks among them last.
   assign free = ~(read_active | write_active);
-  assign rest = free & (free - 1'b1);
-  assign first_free = free & (~free + 1'b1);
-  assign second_free = rest & (~rest + 1'b1);
+  assign taken = (alloc_valid_r && alloc_cmd_r.harq_en) ? (alloc_cmd_r.harq_read ? 2'd2 : 2'd1) : 2'd0;
 
   always_comb begin
-    alloc_read_entry  = '0;
-    alloc_write_entry = '0;
-    for (int e = 0; e < HAZ_ENTRIES; e++) begin
-      if (first_free[e]) alloc_read_entry = haz_t'(e);
-      if (alloc_cmd_r.harq_read ? second_free[e] : first_free[e]) alloc_write_entry = haz_t'(e);
+    logic [HAZ_ENTRIES-1:0] left;
+    logic [HAZ_ENTRIES-1:0] rest;
+    for (int count = 0; count < 3; count++) begin
+      left = free;
+      if (count > 0) left = left & ~first_mask_r;
+      if (count > 1) left = left & ~second_mask_r;
+      rest = left & (left - 1'b1);
+      first_free[count] = left & (~left + 1'b1);
+      second_free[count] = rest & (~rest + 1'b1);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_mask_r   <= HAZ_ENTRIES'(1);
+      second_mask_r  <= HAZ_ENTRIES'(2);
+      first_entry_r  <= haz_t'(0);
+      second_entry_r <= haz_t'(1);
+    end else begin
+      first_mask_r  <= first_free[taken];
+      second_mask_r <= second_free[taken];
+      first_entry_r  <= '0;
+      second_entry_r <= '0;
+      for (int e = 0; e < HAZ_ENTRIES; e++) begin
+        if (first_free[taken][e]) first_entry_r <= haz_t'(e);
+        if (second_free[taken][e]) second_entry_r <= haz_t'(e);
+      end
+    end
+  end
+
+  assign alloc_read_entry  = first_entry_r;
+  assign alloc_write_entry = alloc_cmd_r.harq_read ? second_entry_r : first_entry_r;
 
   bt_harq_haz hazards (
       .i_clk,
@@ -378,8 +457,37 @@ module bt_harq
       && (stage_cmd.first || (!stage_cmd.new_data && !stage_restarted));
   assign needs_order = stage_cmd.harq_read && (stage_cmd.first || !stage_restarted);
   assign push_ready = comb_push_ready && read_push_ready && unpack_push_ready;
-  assign stage_op_valid = stage_valid && stage_state_r == STAGE_IDLE && needs_op
+  assign stage_op_ok = stage_valid && stage_state_r == STAGE_IDLE && needs_op
       && !(needs_order && blocked[stage_cmd.read_entry]) && push_ready;
+
+  always_comb begin
+    stage_op = '0;
+    stage_op.kind = stage_cmd.first ? OP_DECIDE : OP_QUERY;
+    stage_op.slot = stage_cmd.slot;
+    stage_op.gen = job_gen_r[stage_cmd.job];
+    stage_op.r = stage_cmd.r;
+    stage_op.c = stage_cmd.c;
+    stage_op.ncb = stage_cmd.ncb;
+    stage_op.fmt = stage_store.fmt;
+    stage_op.scale = stage_store.scale;
+    stage_op.new_data = stage_cmd.new_data;
+  end
+
+  // The head's operation is formed a cycle before it is offered. Its conditions cannot fall
+  // meanwhile: a wait only clears, and only this stage fills the queues behind it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_op_ready_r <= 1'b0;
+    end else begin
+      stage_op_ready_r <= stage_op_ok && !stage_op_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_op_r <= stage_op;
+  end
+
+  assign stage_op_valid = stage_op_ready_r && stage_state_r == STAGE_IDLE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -503,12 +611,14 @@ module bt_harq
             - BLOCKS_W'(stage_pop && stage_cmd.job == job_id_t'(j));
       end
 
-      // a first block can arrive after its job's abort, which the dispatch mask still holds
-      if (accept && blk_cmd.first) begin
-        job_live_r[blk_cmd.job] <= blk_cmd.harq_en;
-        abort_pending_r[blk_cmd.job] <= blk_cmd.harq_en && (i_abort_mask[blk_cmd.job]
-            || (i_abort_valid && i_abort_job == blk_cmd.job));
-        invalid_pending_r[blk_cmd.job] <= 1'b0;
+      // A first block can arrive after its job's abort, which the dispatch mask still holds.
+      // The job is entered a cycle after acceptance, to keep the many loads of the table off
+      // the block's input, with an abort of either cycle.
+      if (alloc_valid_r && alloc_cmd_r.first) begin
+        job_live_r[alloc_cmd_r.job] <= alloc_cmd_r.harq_en;
+        abort_pending_r[alloc_cmd_r.job] <= alloc_cmd_r.harq_en
+            && (alloc_abort_r || (i_abort_valid && i_abort_job == alloc_cmd_r.job));
+        invalid_pending_r[alloc_cmd_r.job] <= 1'b0;
       end
 
       // an abort waits for the job's blocks at the read stage and its writes in flight
@@ -624,15 +734,7 @@ module bt_harq
       op.pass = jobend_head.pass;
       op.force_invalid = abort_pending_r[jobend_head.job] || invalid_pending_r[jobend_head.job];
     end else if (stage_op_valid && !jobend_valid) begin
-      op.kind = stage_cmd.first ? OP_DECIDE : OP_QUERY;
-      op.slot = stage_cmd.slot;
-      op.gen = job_gen_r[stage_cmd.job];
-      op.r = stage_cmd.r;
-      op.c = stage_cmd.c;
-      op.ncb = stage_cmd.ncb;
-      op.fmt = stage_store.fmt;
-      op.scale = stage_store.scale;
-      op.new_data = stage_cmd.new_data;
+      op = stage_op_r;
     end else if (clear_valid) begin
       op.kind = OP_SW_CLEAR;
       op.slot = clear_slot;
@@ -837,6 +939,8 @@ module bt_harq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_clear |-> clear_room);
   a_jobend_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_jobend_valid |-> jobend_room);
+  a_stage_op_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_op_valid |-> stage_op_ok && stage_op_r == stage_op);
   a_result_in_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     result_valid |-> stage_state_r == STAGE_WAIT);

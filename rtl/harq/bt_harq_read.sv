@@ -46,10 +46,11 @@ module bt_harq_read
 
   localparam int unsigned FREE_W = $clog2(LAND_BEATS + 1);
 
+  // the block's entry and last-burst flag in the low bits, as the proofs read them
   typedef struct packed {
+    logic [BURST_W-1:0] land;
     haz_t entry;
     logic last;
-    logic [BURST_W-1:0] land;
   } burst_t;
 
   logic cur_valid_r;
@@ -57,6 +58,9 @@ module bt_harq_read
   unit_t cur_unit_r;
   beats_t cur_left_r;
   beats_t cur_keep_r;
+  logic [BURST_W-1:0] length_r;
+  logic [BURST_W-1:0] land_length_r;
+  logic final_r;
 
   logic ar_valid_r;
   unit_t ar_unit_r;
@@ -70,8 +74,9 @@ module bt_harq_read
   logic [LAND_W-1:0] wr_ptr_r;
   logic [LAND_W-1:0] rd_ptr_r;
 
-  logic [BURST_W-1:0] length;
-  logic [BURST_W-1:0] land_length;
+  unit_t next_unit;
+  beats_t next_left;
+  beats_t next_keep;
   logic load;
   logic beat;
   logic land_beat;
@@ -83,33 +88,40 @@ module bt_harq_read
   burst_t burst_head;
   logic [HARQ_DATA_W:0] land_rdata;
 
-  // current block
+  // current block, with the length of its next burst and the beats of it to land
   assign o_cmd_ready = !cur_valid_r;
-  assign length = burst_beats(cur_unit_r[5:0], cur_left_r);
-  assign land_length = (cur_keep_r < beats_t'(length)) ? BURST_W'(cur_keep_r) : length;
   assign load = cur_valid_r && (!ar_valid_r || i_harq_arready) && burst_ready
-      && free_r >= FREE_W'(land_length);
+      && free_r >= FREE_W'(land_length_r);
+  assign next_unit = cur_unit_r + unit_t'(length_r);
+  assign next_left = cur_left_r - beats_t'(length_r);
+  assign next_keep = cur_keep_r - beats_t'(land_length_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
     end else if (i_cmd_valid && o_cmd_ready) begin
       cur_valid_r <= 1'b1;
-    end else if (load && cur_left_r == beats_t'(length)) begin
+    end else if (load && final_r) begin
       cur_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_cmd_valid && o_cmd_ready) begin
-      cur_entry_r <= i_cmd.entry;
-      cur_unit_r  <= i_cmd.start;
-      cur_left_r  <= i_cmd.beats;
-      cur_keep_r  <= i_cmd_keep;
+      cur_entry_r   <= i_cmd.entry;
+      cur_unit_r    <= i_cmd.start;
+      cur_left_r    <= i_cmd.beats;
+      cur_keep_r    <= i_cmd_keep;
+      length_r      <= burst_beats(i_cmd.start[5:0], i_cmd.beats);
+      land_length_r <= burst_beats(i_cmd.start[5:0], i_cmd_keep);
+      final_r       <= i_cmd.beats == beats_t'(burst_beats(i_cmd.start[5:0], i_cmd.beats));
     end else if (load) begin
-      cur_unit_r <= cur_unit_r + unit_t'(length);
-      cur_left_r <= cur_left_r - beats_t'(length);
-      cur_keep_r <= cur_keep_r - beats_t'(land_length);
+      cur_unit_r    <= next_unit;
+      cur_left_r    <= next_left;
+      cur_keep_r    <= next_keep;
+      length_r      <= burst_beats(next_unit[5:0], next_left);
+      land_length_r <= burst_beats(next_unit[5:0], next_keep);
+      final_r       <= next_left == beats_t'(burst_beats(next_unit[5:0], next_left));
     end
   end
 
@@ -127,7 +139,7 @@ module bt_harq_read
   always_ff @(posedge i_clk) begin
     if (load) begin
       ar_unit_r  <= cur_unit_r;
-      ar_beats_r <= length;
+      ar_beats_r <= length_r;
     end
   end
 
@@ -147,7 +159,7 @@ module bt_harq_read
       .i_rst_n,
       .i_valid(load),
       .o_ready(burst_ready),
-      .i_data (burst_t'{entry: cur_entry_r, last: cur_left_r == beats_t'(length), land: land_length}),
+      .i_data (burst_t'{land: land_length_r, entry: cur_entry_r, last: final_r}),
       .o_valid(burst_valid),
       .i_ready(burst_done),
       .o_data (burst_head),
@@ -241,7 +253,7 @@ module bt_harq_read
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
     end else begin
-      free_r  <= free_r - (load ? FREE_W'(land_length) : '0) + FREE_W'(i_land_take);
+      free_r  <= free_r - (load ? FREE_W'(land_length_r) : '0) + FREE_W'(i_land_take);
       avail_r <= avail_r + FREE_W'(land_beat) - FREE_W'(i_land_take);
       if (land_beat) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (i_land_take) rd_ptr_r <= rd_ptr_r + 1'b1;
@@ -267,7 +279,12 @@ module bt_harq_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land_take |-> o_land_valid);
   a_no_page_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |-> 32'(cur_unit_r[5:0]) + 32'(length) <= 64);
+    load |-> 32'(cur_unit_r[5:0]) + 32'(length_r) <= 64);
+  a_lengths :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_valid_r |-> length_r == burst_beats(cur_unit_r[5:0], cur_left_r)
+        && land_length_r == burst_beats(cur_unit_r[5:0], cur_keep_r)
+        && final_r == (cur_left_r == beats_t'(length_r)));
   a_cmd_has_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cmd_valid && o_cmd_ready |-> i_cmd.beats != '0 && i_cmd_keep != '0 && i_cmd_keep <= i_cmd.beats);
@@ -276,7 +293,7 @@ module bt_harq_read
     burst_done && burst_head.last |-> block_err_ready);
   a_land_within_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |-> land_length <= length);
+    load |-> land_length_r <= length_r);
 `endif
 
 endmodule
