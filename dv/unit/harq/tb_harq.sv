@@ -261,5 +261,52 @@ module tb_harq
       .o_harq_bready         (harq_bready)
   );
 
+  // storage formats: each format and scale that a block reads, the failed beat beside a
+  // straddling position of a 6-bit unit, and the restarts on a format or scale change
+  typedef enum logic [1:0] {
+    STRADDLE_85_FIRST,
+    STRADDLE_85_SECOND,
+    STRADDLE_170_FIRST,
+    STRADDLE_170_SECOND
+  } straddle_e;
+
+  covergroup cg_harq_store with function sample (logic [1:0] fmt, logic [SCALE_W-1:0] scale);
+    cp_store: coverpoint {fmt, scale} {
+      bins fmt8 = {{2'd0, 3'd0}};
+      bins fmt6[] = {[{2'd1, 3'd0} : {2'd1, 3'd4}]};
+      bins fmt4[] = {[{2'd2, 3'd0} : {2'd2, 3'd4}]};
+    }
+  endgroup
+
+  covergroup cg_harq_straddle with function sample (straddle_e failed);
+    cp_failed: coverpoint failed;
+  endgroup
+
+  covergroup cg_harq_restart with function sample (logic fmt_change, logic scale_change);
+    cp_fmt: coverpoint fmt_change {bins changed = {1'b1};}
+    cp_scale: coverpoint scale_change {bins changed = {1'b1};}
+  endgroup
+
+  cg_harq_store store_cover = new;
+  cg_harq_straddle straddle_cover = new;
+  cg_harq_restart restart_cover = new;
+
+  always @(posedge clk) begin
+    if (dut_rst_n && dut.unpack.fire) begin
+      if (dut.unpack.first_r) store_cover.sample(dut.unpack.cmd.fmt, dut.unpack.cmd.scale);
+      if (dut.unpack.need_two && dut.unpack.window_r[0].err != dut.unpack.window_r[1].err) begin
+        straddle_cover.sample(straddle_e'({dut.unpack.phase_r == 2'd2, dut.unpack.window_r[1].err}));
+      end
+    end
+    if (dut_rst_n && dut.slots.s1_valid_r && dut.slots.s1_op_r.kind == bt_harq_pkg::OP_DECIDE
+        && !dut.slots.s1_op_r.new_data && dut.slots.current.info.rec_valid
+        && dut.slots.current.info.state != SLOT_INVALID
+        && dut.slots.current.info.rec_c == dut.slots.s1_op_r.c
+        && dut.slots.current.info.rec_ncb == dut.slots.s1_op_r.ncb) begin
+      restart_cover.sample(dut.slots.current.info.rec_fmt != dut.slots.s1_op_r.fmt,
+                           dut.slots.current.info.rec_scale != dut.slots.s1_op_r.scale);
+    end
+  end
+
 endmodule
 `default_nettype wire
