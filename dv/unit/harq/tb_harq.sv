@@ -24,6 +24,9 @@ module tb_harq
     input  logic [       K_W-1:0] blk_kp,
     input  logic [      ZC_W-1:0] blk_zc,
     input  logic [   HBEAT_W-1:0] blk_beats,
+    input  logic [   HBEAT_W-1:0] blk_groups,
+    input  logic [           1:0] blk_fmt,
+    input  logic [   SCALE_W-1:0] blk_scale,
     input  logic [    ADDR_W-1:0] blk_harq_addr,
 
     input  logic                          sum_valid,
@@ -81,6 +84,8 @@ module tb_harq
     output logic              slot_rec_valid,
     output logic [  CB_W-1:0] slot_rec_c,
     output logic [ NCB_W-1:0] slot_rec_ncb,
+    output logic [       1:0] slot_rec_fmt,
+    output logic [SCALE_W-1:0] slot_rec_scale,
     input  logic              slot_clear,
     input  logic [SLOT_W-1:0] slot_clear_slot,
     output logic              wr_err_valid,
@@ -121,6 +126,7 @@ module tb_harq
   blk_flags_t flags_bits;
   slot_state_e state;
   pos_beat_t fill_beat;
+  harq_fmt_e rec_fmt;
 
   // the design stays in reset until the bench has driven the first edge
   logic started = 1'b0;
@@ -152,6 +158,9 @@ module tb_harq
     blk.task_info.job.kp = blk_kp;
     blk.task_info.job.zc = blk_zc;
     blk.task_info.job.harq_beats = blk_beats;
+    blk.task_info.job.harq_groups = blk_groups;
+    blk.task_info.job.harq_fmt = harq_fmt_e'(blk_fmt);
+    blk.task_info.job.harq_scale = blk_scale;
   end
 
   assign flags = {
@@ -159,6 +168,7 @@ module tb_harq
   };
   assign slot_state = state;
   assign fill_data = fill_beat;
+  assign slot_rec_fmt = rec_fmt;
 
   bt_harq dut (
       .i_clk                 (clk),
@@ -214,6 +224,8 @@ module tb_harq
       .o_slot_rec_valid      (slot_rec_valid),
       .o_slot_rec_c          (slot_rec_c),
       .o_slot_rec_ncb        (slot_rec_ncb),
+      .o_slot_rec_fmt        (rec_fmt),
+      .o_slot_rec_scale      (slot_rec_scale),
       .i_slot_clear          (slot_clear),
       .i_slot_clear_slot     (slot_clear_slot),
       .o_harq_wr_err_valid   (wr_err_valid),
@@ -248,6 +260,53 @@ module tb_harq
       .i_harq_bvalid         (harq_bvalid),
       .o_harq_bready         (harq_bready)
   );
+
+  // storage formats: each format and scale that a block reads, the failed beat beside a
+  // straddling position of a 6-bit unit, and the restarts on a format or scale change
+  typedef enum logic [1:0] {
+    STRADDLE_85_FIRST,
+    STRADDLE_85_SECOND,
+    STRADDLE_170_FIRST,
+    STRADDLE_170_SECOND
+  } straddle_e;
+
+  covergroup cg_harq_store with function sample (logic [1:0] fmt, logic [SCALE_W-1:0] scale);
+    cp_store: coverpoint {fmt, scale} {
+      bins fmt8 = {{2'd0, 3'd0}};
+      bins fmt6[] = {[{2'd1, 3'd0} : {2'd1, 3'd4}]};
+      bins fmt4[] = {[{2'd2, 3'd0} : {2'd2, 3'd4}]};
+    }
+  endgroup
+
+  covergroup cg_harq_straddle with function sample (straddle_e failed);
+    cp_failed: coverpoint failed;
+  endgroup
+
+  covergroup cg_harq_restart with function sample (logic fmt_change, logic scale_change);
+    cp_fmt: coverpoint fmt_change {bins changed = {1'b1};}
+    cp_scale: coverpoint scale_change {bins changed = {1'b1};}
+  endgroup
+
+  cg_harq_store store_cover = new;
+  cg_harq_straddle straddle_cover = new;
+  cg_harq_restart restart_cover = new;
+
+  always @(posedge clk) begin
+    if (dut_rst_n && dut.unpack.fire) begin
+      if (dut.unpack.first_r) store_cover.sample(dut.unpack.cmd.fmt, dut.unpack.cmd.scale);
+      if (dut.unpack.need_two && dut.unpack.window_r[0].err != dut.unpack.window_r[1].err) begin
+        straddle_cover.sample(straddle_e'({dut.unpack.phase_r == 2'd2, dut.unpack.window_r[1].err}));
+      end
+    end
+    if (dut_rst_n && dut.slots.s1_valid_r && dut.slots.s1_op_r.kind == bt_harq_pkg::OP_DECIDE
+        && !dut.slots.s1_op_r.new_data && dut.slots.current.info.rec_valid
+        && dut.slots.current.info.state != SLOT_INVALID
+        && dut.slots.current.info.rec_c == dut.slots.s1_op_r.c
+        && dut.slots.current.info.rec_ncb == dut.slots.s1_op_r.ncb) begin
+      restart_cover.sample(dut.slots.current.info.rec_fmt != dut.slots.s1_op_r.fmt,
+                           dut.slots.current.info.rec_scale != dut.slots.s1_op_r.scale);
+    end
+  end
 
 endmodule
 `default_nettype wire
