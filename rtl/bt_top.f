@@ -67,6 +67,7 @@ rtl/harq/bt_harq_slot.sv
 rtl/harq/bt_harq_haz.sv
 rtl/harq/bt_harq_read.sv
 rtl/harq/bt_harq_comb.sv
+rtl/harq/bt_harq_pack.sv
 rtl/harq/bt_harq_wb.sv
 rtl/harq/bt_harq.sv
 rtl/out/bt_out_rob.sv
