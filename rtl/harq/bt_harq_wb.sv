@@ -16,6 +16,9 @@ module bt_harq_wb
     input cb_t        i_alloc_r,
     input pos_t       i_alloc_ncb,
     input beats_t     i_alloc_beats,
+    input beats_t     i_alloc_groups,
+    input harq_fmt_e  i_alloc_fmt,
+    input harq_scale_t i_alloc_scale,
     input unit_t      i_alloc_start,
 
     // generation, once the block has passed the read stage
@@ -87,11 +90,6 @@ module bt_harq_wb
     logic last;
   } burst_t;
 
-  typedef struct packed {
-    pos_beat_t data;
-    logic last;
-  } wbeat_t;
-
   // entry table
   logic [HAZ_ENTRIES-1:0] requested_r;
   logic [HAZ_ENTRIES-1:0] issued_r;
@@ -107,6 +105,9 @@ module bt_harq_wb
   cb_t [HAZ_ENTRIES-1:0] r_r;
   pos_t [HAZ_ENTRIES-1:0] ncb_r;
   beats_t [HAZ_ENTRIES-1:0] beats_r;
+  beats_t [HAZ_ENTRIES-1:0] groups_r;
+  harq_fmt_e [HAZ_ENTRIES-1:0] fmt_r;
+  harq_scale_t [HAZ_ENTRIES-1:0] scale_r;
   unit_t [HAZ_ENTRIES-1:0] start_r;
   lane_slot_t [HAZ_ENTRIES-1:0] lane_slot_r;
   pack_log_t [HAZ_ENTRIES-1:0] slots_log_r;
@@ -121,29 +122,31 @@ module bt_harq_wb
   // engine
   logic eng_valid_r;
   haz_t eng_entry_r;
+  core_t eng_core_r;
+  logic eng_load_r;
   logic eng_started_r;
   unit_t aw_unit_r;
   beats_t aw_left_r;
   unit_t w_unit_r;
   beats_t w_left_r;
-  beats_t w_beat_r;
   logic [BURST_W-1:0] w_in_burst_r;
   logic [BURST_W:0] aw_ahead_r;
   logic aw_valid_r;
   unit_t aw_addr_r;
   logic [BURST_W-1:0] aw_beats_r;
-  core_t eng_core;
 
   logic [BURST_W-1:0] aw_length;
   logic aw_load;
-  logic [BURST_W-1:0] w_length;
-  logic w_first;
+  logic w_allowed;
   logic w_last;
   logic w_fire;
-  logic w_allowed;
-  logic wslice_ready;
-  logic [LANE_W-1:0] w_valid_lanes;
-  pos_beat_t w_data;
+
+  // compression and packing
+  logic pack_idle;
+  logic pack_in_valid;
+  logic pack_in_ready;
+  logic pack_out_valid;
+  logic pack_out_last;
 
   logic bq_ready;
   logic bq_valid;
@@ -208,6 +211,9 @@ module bt_harq_wb
       r_r[i_alloc_entry] <= i_alloc_r;
       ncb_r[i_alloc_entry] <= i_alloc_ncb;
       beats_r[i_alloc_entry] <= i_alloc_beats;
+      groups_r[i_alloc_entry] <= i_alloc_groups;
+      fmt_r[i_alloc_entry] <= i_alloc_fmt;
+      scale_r[i_alloc_entry] <= i_alloc_scale;
       start_r[i_alloc_entry] <= i_alloc_start;
       lane_slot_r[i_alloc_entry] <= i_alloc_lane_slot;
       slots_log_r[i_alloc_entry] <= i_alloc_slots_log;
@@ -252,41 +258,39 @@ module bt_harq_wb
   assign pick_fire = pick_valid && !b_retire && retire_ready;
   assign engine_start = pick_fire && !aborted_r[pick] && !cancel_r[pick];
 
-  // engine, one write-back at a time on AW and W
-  assign eng_core = core_r[eng_entry_r];
-
+  // Engine, one write-back at a time on AW and W. The block's counts and addresses load a cycle
+  // after the start, from the entry rather than from the selection, to keep the selection's path
+  // short; the read-out cannot start before then.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eng_valid_r <= 1'b0;
-    end else if (engine_start) begin
-      eng_valid_r <= 1'b1;
-    end else if (eng_started_r && aw_left_r == '0 && w_left_r == '0) begin
-      eng_valid_r <= 1'b0;
+      eng_load_r  <= 1'b0;
+    end else begin
+      eng_load_r <= engine_start;
+      if (engine_start) begin
+        eng_valid_r <= 1'b1;
+      end else if (eng_started_r && aw_left_r == '0 && w_left_r == '0) begin
+        eng_valid_r <= 1'b0;
+      end
     end
   end
 
   always_comb begin
     o_wbrd_start_valid = '0;
-    o_wbrd_start_valid[eng_core] = eng_valid_r && !eng_started_r;
+    o_wbrd_start_valid[eng_core_r] = eng_valid_r && !eng_started_r;
   end
   assign o_wbrd_start_buffer = buffer_r[eng_entry_r];
-  assign o_wbrd_start_beats = beats_r[eng_entry_r];
+  assign o_wbrd_start_beats = groups_r[eng_entry_r];
   assign o_wbrd_start_slot = lane_slot_r[eng_entry_r];
   assign o_wbrd_start_slots_log = slots_log_r[eng_entry_r];
 
   assign aw_length = burst_beats(aw_unit_r[5:0], aw_left_r);
   assign aw_load = eng_valid_r && aw_left_r != '0 && (!aw_valid_r || i_harq_awready) && bq_ready;
 
-  assign w_first = w_in_burst_r == '0;
-  assign w_length = w_first ? burst_beats(w_unit_r[5:0], w_left_r) : w_in_burst_r;
-  assign w_last = w_length == BURST_W'(1);
-  assign w_allowed = eng_valid_r && eng_started_r && w_left_r != '0 && aw_ahead_r != '0;
-  assign w_fire = w_allowed && i_wbrd_valid[eng_core] && wslice_ready;
-
-  always_comb begin
-    o_wbrd_ready = '0;
-    o_wbrd_ready[eng_core] = w_allowed && wslice_ready;
-  end
+  // W beats follow their burst's address
+  assign w_allowed = aw_ahead_r != '0;
+  assign w_last = w_in_burst_r == BURST_W'(1);
+  assign w_fire = o_harq_wvalid && i_harq_wready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,15 +302,23 @@ module bt_harq_wb
     end else begin
       if (engine_start) begin
         eng_started_r <= 1'b0;
-        aw_left_r <= beats_r[pick];
-        w_left_r <= beats_r[pick];
+      end else if (o_wbrd_start_valid[eng_core_r] && i_wbrd_start_ready[eng_core_r]) begin
+        eng_started_r <= 1'b1;
+      end
+
+      if (eng_load_r) begin
+        aw_left_r <= beats_r[eng_entry_r];
+        w_left_r <= beats_r[eng_entry_r];
         w_in_burst_r <= '0;
       end else begin
-        if (o_wbrd_start_valid[eng_core] && i_wbrd_start_ready[eng_core]) eng_started_r <= 1'b1;
         if (aw_load) aw_left_r <= aw_left_r - beats_t'(aw_length);
+
+        // the burst length is taken ahead of its first beat, so WLAST comes from a register
         if (w_fire) begin
           w_left_r <= w_left_r - 1'b1;
-          w_in_burst_r <= w_length - 1'b1;
+          w_in_burst_r <= w_last ? burst_beats(w_unit_r[5:0] + 1'b1, w_left_r - 1'b1) : w_in_burst_r - 1'b1;
+        end else if (w_in_burst_r == '0) begin
+          w_in_burst_r <= burst_beats(w_unit_r[5:0], w_left_r);
         end
       end
       aw_ahead_r <= aw_ahead_r + (BURST_W + 1)'(aw_load) - (BURST_W + 1)'(w_fire && w_last);
@@ -316,15 +328,14 @@ module bt_harq_wb
   always_ff @(posedge i_clk) begin
     if (engine_start) begin
       eng_entry_r <= pick;
-      aw_unit_r <= start_r[pick];
-      w_unit_r <= start_r[pick];
-      w_beat_r <= '0;
+      eng_core_r  <= core_r[pick];
+    end
+    if (eng_load_r) begin
+      aw_unit_r <= start_r[eng_entry_r];
+      w_unit_r  <= start_r[eng_entry_r];
     end else begin
       if (aw_load) aw_unit_r <= aw_unit_r + unit_t'(aw_length);
-      if (w_fire) begin
-        w_unit_r <= w_unit_r + 1'b1;
-        w_beat_r <= w_beat_r + 1'b1;
-      end
+      if (w_fire) w_unit_r <= w_unit_r + 1'b1;
     end
   end
 
@@ -353,28 +364,35 @@ module bt_harq_wb
   assign o_harq_awburst = 2'b01;
   assign o_harq_awvalid = aw_valid_r;
 
-  // data channel, bytes from Ncb on written as 0
-  assign w_valid_lanes = lanes_below(ncb_r[eng_entry_r], w_beat_r);
+  // data channel, the core's read-out compressed and packed into storage beats
+  assign pack_in_valid = eng_started_r && i_wbrd_valid[eng_core_r];
 
   always_comb begin
-    for (int lane = 0; lane < POS_PER_BEAT; lane++) begin
-      w_data[lane] = (LANE_W'(lane) < w_valid_lanes) ? i_wbrd_data[eng_core][lane] : '0;
-    end
+    o_wbrd_ready = '0;
+    o_wbrd_ready[eng_core_r] = eng_started_r && pack_in_ready;
   end
 
-  bt_reg_slice #(
-      .WIDTH($bits(wbeat_t))
-  ) w_slice (
+  bt_harq_pack pack (
       .i_clk,
       .i_rst_n,
-      .i_valid(w_fire),
-      .o_ready(wslice_ready),
-      .i_data (wbeat_t'{data: w_data, last: w_last}),
-      .o_valid(o_harq_wvalid),
-      .i_ready(i_harq_wready),
-      .o_data ({o_harq_wdata, o_harq_wlast})
+      .i_start (eng_load_r),
+      .i_fmt   (fmt_r[eng_entry_r]),
+      .i_scale (scale_r[eng_entry_r]),
+      .i_ncb   (ncb_r[eng_entry_r]),
+      .i_groups(groups_r[eng_entry_r]),
+      .o_idle  (pack_idle),
+      .i_valid (pack_in_valid),
+      .o_ready (pack_in_ready),
+      .i_data  (i_wbrd_data[eng_core_r]),
+      .i_last  (i_wbrd_last[eng_core_r]),
+      .o_valid (pack_out_valid),
+      .i_ready (i_harq_wready && w_allowed),
+      .o_data  (o_harq_wdata),
+      .o_last  (pack_out_last)
   );
 
+  assign o_harq_wvalid = pack_out_valid && w_allowed;
+  assign o_harq_wlast = w_last;
   assign o_harq_wstrb = '1;
 
   // write responses
@@ -498,10 +516,16 @@ module bt_harq_wb
   ) && $stable(
       o_harq_awlen
   ));
-  a_readout_length :
+  a_storage_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_fire |-> i_wbrd_last[eng_core] == (w_left_r == beats_t'(1)))
-  else $error("write-back read-out length differs from ceil(Ncb/64)");
+    w_fire |-> pack_out_last == (w_left_r == beats_t'(1)))
+  else $error("packed beats differ from the block's storage beats");
+  a_w_burst_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_harq_wvalid |-> w_in_burst_r != '0);
+  a_engine_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eng_load_r |-> aw_left_r == '0 && w_left_r == '0);
+  a_engine_idle_pack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eng_load_r |-> pack_idle);
   a_no_page_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aw_load |-> 32'(aw_unit_r[5:0]) + 32'(aw_length) <= 64);
