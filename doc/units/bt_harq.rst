@@ -67,6 +67,94 @@ and the block's ``lane_slot`` and ``slots_log``. At the last write response the 
 is queued under the generation rule and the block's release goes to ``bt_disp``, once per
 block, which frees the buffer when every block of its pack is released.
 
+Compressed write-back
+---------------------
+
+A write-back stores the block in its job's soft-buffer format. Each write entry keeps the
+block's storage beats, position groups (``ceil(Ncb / 64)``), format and scale from
+allocation. The read-out start asks the core for the position groups, and ``bt_harq_pack``
+compresses them and packs the codes into the block's storage beats, which go out in bursts
+of up to 16 beats that never cross 4 KB. Burst lengths and addresses come from the storage
+beats. The engine loads the block's counts and the gearbox's settings one cycle after it
+selects the entry, from the entry itself, so the selection does not reach them.
+
+The gearbox takes one group of 64 positions a cycle and gives at most one beat a cycle.
+It has three register stages:
+
+=========== ============================== ==================================================
+Stage       Register                       Work
+=========== ============================== ==================================================
+input       sign and shifted magnitude     ``|x|`` shifted right by ``k``, with the bit below
+                                           it kept for rounding
+compression group word, 512 bits           positions at or above ``Ncb`` set to 0, rounding,
+                                           saturation to ``M``, sign, and the codes placed at
+                                           bits ``b * i`` of the word
+packing     output slice, two 513-bit      the word merged with the bits held from earlier
+            entries                        groups of the unit into one beat
+=========== ============================== ==================================================
+
+The scale is applied in the input stage because its fan-out takes about as long as the
+read-out data takes to arrive. The input register loads whenever it has room, so the
+read-out's valid drives no enable.
+
+A 4-bit group fills half a beat and a 6-bit group three quarters, so the packing stage
+keeps a phase within the unit and a hold register of 384 bits:
+
+====== ============= ======================================================================
+Format Unit          Beat given
+====== ============= ======================================================================
+0      1 group       at every group
+1      4 groups      at groups 1, 2 and 3 of the unit (group 0 is only held)
+2      2 groups      at group 1 of the unit
+====== ============= ======================================================================
+
+In format 1 the beat at group 1 holds the 384 bits of group 0 and the low 128 bits of
+group 1, the beat at group 2 the remaining 256 bits of group 1 and the low 256 bits of
+group 2, and the beat at group 3 the last 128 bits of group 2 and all of group 3. After the
+last group of the read-out, zero groups complete the last unit (up to three in format 1,
+one in format 2), so the padding codes are 0 and the gearbox is empty at the end of every
+block. Filler positions arrive from the core as 127 and are compressed like any other
+value.
+
+A group taken from the read-out at cycle ``t`` is in the input register at ``t + 1`` and in
+the group register at ``t + 2``, and the beat it completes is offered on W from ``t + 3``.
+The ready to the read-out depends only on registers (the two stage valids, the phase and the
+output slice's skid bit), so ``WREADY`` never reaches it. W beats are offered only while an
+address of their burst has been issued, and ``WLAST`` comes from a register of the beats
+left in the burst, loaded before the burst's first beat. The engine ends when the block's
+last storage beat has been taken on W, which leaves the gearbox empty for the next block.
+
+The gearbox takes a read-out beat every cycle in every format while W takes its beats, and
+gives 396, 297 and 198 beats in formats 0, 1 and 2 for ``Ncb`` = 25,344, at 63.5 positions
+a cycle from the first group taken to the last beat given (``dv/unit/harq_pack``, test
+``throughput``).
+
+Synthesis of ``bt_harq_pack`` alone at the slow corner and 2,500 ps (``make synth-run``
+with ``SYNTH_TOP=bt_harq_pack``) met setup and hold with 14,288 cells, 2,606 of them
+registers. The least slack is 192 ps by the layout estimate and 506 ps by timing, on the
+path from the output slice's skid bit through the ready to the input register's enable.
+The least slack through the compression stage is above 450 ps.
+
+The bench in ``dv/unit/harq_pack`` (run by ``make test``) drives the gearbox alone and
+compares every storage beat with a reference of the compression rule and the storage layout
+written from the decoder arithmetic chapter (Soft-buffer compression) and the interface
+chapter (Data in memory). Lanes at or above ``Ncb`` of the last group carry random values,
+which must not reach memory.
+
+======================= =========================================================================
+Test                    Case
+======================= =========================================================================
+every_format_and_scale  every format at scales 0 to 4, values at each rounding half and saturation
+                        edge, 0, ±127 and runs of filler, and format 0 with a scale field of 7
+ncb_not_a_unit_multiple ``Ncb`` = 1,400 in every format and scale, and last units of one to four
+                        groups (``Ncb`` from 1 to 25,000) in formats 1 and 2
+back_to_back_formats    40 blocks of changing format, scale and size, each started as soon as the
+                        gearbox is idle
+random_backpressure     gaps on the read-out and on the beats at 10, 50 and 80 %
+throughput              ``Ncb`` = 25,344 in every format without gaps
+reset_mid_block         a reset while a block streams leaves the gearbox clean for the next block
+======================= =========================================================================
+
 Ports
 -----
 
