@@ -7,12 +7,12 @@ module bt_harq_pack
     input logic i_rst_n,
 
     // block setup, taken while idle
-    input logic        i_start,
-    input harq_fmt_e   i_fmt,
-    input harq_scale_t i_scale,
-    input pos_t        i_ncb,
-    input beats_t      i_groups,
-    output logic       o_idle,
+    input  logic        i_start,
+    input  harq_fmt_e   i_fmt,
+    input  harq_scale_t i_scale,
+    input  pos_t        i_ncb,
+    input  beats_t      i_groups,
+    output logic        o_idle,
 
     // combined values, 64 positions a cycle
     input  logic      i_valid,
@@ -30,6 +30,12 @@ module bt_harq_pack
   localparam int unsigned UNIT_BITS = 3 * HARQ_DATA_W / 4;
 
   typedef struct packed {
+    logic [POS_PER_BEAT-1:0] sign;
+    logic [POS_PER_BEAT-1:0][8:0] shifted;
+    logic last;
+  } source_t;
+
+  typedef struct packed {
     logic [HARQ_DATA_W-1:0] data;
     logic last;
   } beat_t;
@@ -42,16 +48,19 @@ module bt_harq_pack
   logic [6:0] limit;
   pos_t pos_left_r;
   beats_t in_left_r;
+  logic more_r;
   logic [1:0] pad_left_r;
   logic [1:0] pad_groups;
 
-  // input register
+  // input buffer
   logic source_take;
-  logic source_valid_r;
-  logic source_last_r;
-  logic [POS_PER_BEAT-1:0] sign_r;
   logic [POS_PER_BEAT-1:0][7:0] magnitude;
-  logic [POS_PER_BEAT-1:0][8:0] shifted_r;
+  source_t source_in;
+  logic head_valid_r;
+  logic head_pop;
+  source_t head_r;
+  logic spare_valid_r;
+  source_t spare_r;
 
   // compression stage
   logic pad_take;
@@ -84,13 +93,18 @@ module bt_harq_pack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_left_r  <= '0;
+      in_left_r <= '0;
+      more_r <= 1'b0;
       pad_left_r <= '0;
     end else if (i_start) begin
-      in_left_r  <= i_groups;
+      in_left_r <= i_groups;
+      more_r <= i_groups != '0;
       pad_left_r <= pad_groups;
     end else begin
-      if (source_take) in_left_r <= in_left_r - 1'b1;
+      if (source_take) begin
+        in_left_r <= in_left_r - 1'b1;
+        more_r <= in_left_r != beats_t'(1);
+      end
       if (pad_take) pad_left_r <= pad_left_r - 1'b1;
     end
   end
@@ -116,49 +130,49 @@ module bt_harq_pack
     endcase
   end
 
-  // input register
-  assign o_ready = in_left_r != '0 && (!source_valid_r || group_ready);
+  // The input buffer holds two groups, so that the ready to the read-out comes from registers,
+  // and its registers load whenever they have room, so that the late valid drives no enable.
+  assign o_ready = more_r && !spare_valid_r;
   assign source_take = i_valid && o_ready;
+  assign head_pop = head_valid_r && group_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      source_valid_r <= 1'b0;
-    end else if (o_ready) begin
-      source_valid_r <= i_valid;
-    end else if (group_ready) begin
-      source_valid_r <= 1'b0;
-    end
-  end
-
+  // The magnitude is shifted here, where the scale's fan-out tree has the time that the late
+  // read-out leaves, and the bit kept below it rounds the half up in the next stage.
   always_comb begin
     for (int lane = 0; lane < POS_PER_BEAT; lane++) begin
       magnitude[lane] = i_data[lane][7] ? 8'd0 - 8'(i_data[lane]) : 8'(i_data[lane]);
+      source_in.sign[lane] = i_data[lane][7];
+      source_in.shifted[lane] = {magnitude[lane], 1'b0} >> scale_r;
+    end
+    source_in.last = in_left_r == beats_t'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r  <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      if (!head_valid_r || head_pop) head_valid_r <= spare_valid_r || source_take;
+      if (spare_valid_r) spare_valid_r <= !head_pop;
+      else spare_valid_r <= source_take && head_valid_r && !head_pop;
     end
   end
 
-  // The magnitude is shifted here, where the scale's fan-out tree has the time that the late
-  // read-out leaves, and the bit kept below it rounds the half up in the next stage. The
-  // register loads whenever it has room, so the late valid drives no enable.
   always_ff @(posedge i_clk) begin
-    if (o_ready) begin
-      for (int lane = 0; lane < POS_PER_BEAT; lane++) begin
-        sign_r[lane] <= i_data[lane][7];
-        shifted_r[lane] <= {magnitude[lane], 1'b0} >> scale_r;
-      end
-      source_last_r <= in_left_r == beats_t'(1);
-    end
+    if (!head_valid_r || head_pop) head_r <= spare_valid_r ? spare_r : source_in;
+    if (!spare_valid_r) spare_r <= source_in;
   end
 
   // groups from the read-out, then the padding
-  assign pad_take = in_left_r == '0 && !source_valid_r && pad_left_r != '0 && group_ready;
-  assign group_load = (source_valid_r && group_ready) || pad_take;
-  assign group_last = source_valid_r ? source_last_r && pad_left_r == '0 : pad_left_r == 2'd1;
+  assign pad_take   = !more_r && !head_valid_r && pad_left_r != '0 && group_ready;
+  assign group_load = head_pop || pad_take;
+  assign group_last = head_valid_r ? head_r.last && pad_left_r == '0 : pad_left_r == 2'd1;
 
   // compression, positions from Ncb on as 0
   always_comb begin
     for (int lane = 0; lane < POS_PER_BEAT; lane++) begin
       keep[lane] = pos_left_r > pos_t'(lane);
-      code[lane] = compress(sign_r[lane], keep[lane] ? shifted_r[lane] : '0, limit_r);
+      code[lane] = compress(head_r.sign[lane], keep[lane] ? head_r.shifted[lane] : '0, limit_r);
     end
   end
 
@@ -221,11 +235,13 @@ module bt_harq_pack
 
   always_ff @(posedge i_clk) begin
     if (group_take) begin
-      case ({fmt_r, phase_r})
-        {HARQ_FMT_6, 2'd0}: hold_r <= group_r[383:0];
-        {HARQ_FMT_6, 2'd1}: hold_r[255:0] <= group_r[383:128];
-        {HARQ_FMT_6, 2'd2}: hold_r[127:0] <= group_r[383:256];
-        {HARQ_FMT_4, 2'd0}: hold_r[255:0] <= group_r[255:0];
+      case ({
+        fmt_r, phase_r
+      })
+        {HARQ_FMT_6, 2'd0} : hold_r <= group_r[383:0];
+        {HARQ_FMT_6, 2'd1} : hold_r[255:0] <= group_r[383:128];
+        {HARQ_FMT_6, 2'd2} : hold_r[127:0] <= group_r[383:256];
+        {HARQ_FMT_4, 2'd0} : hold_r[255:0] <= group_r[255:0];
         default: ;
       endcase
     end
@@ -244,7 +260,7 @@ module bt_harq_pack
       .o_data ({o_data, o_last})
   );
 
-  assign o_idle = in_left_r == '0 && pad_left_r == '0 && !source_valid_r && !group_valid_r && !o_valid;
+  assign o_idle = !more_r && pad_left_r == '0 && !head_valid_r && !group_valid_r && !o_valid;
 
   function automatic logic [7:0] compress(input logic sign, input logic [8:0] shifted,
                                           input logic [6:0] limit_value);
@@ -263,6 +279,8 @@ module bt_harq_pack
   a_groups :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> 32'(i_groups) * 64 >= 32'(i_ncb) && 32'(i_groups) * 64 < 32'(i_ncb) + 64);
+  a_more :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) more_r == (in_left_r != '0));
   a_source_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     source_take |-> i_last == (in_left_r == beats_t'(1)))
