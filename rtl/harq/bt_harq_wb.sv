@@ -7,19 +7,19 @@ module bt_harq_wb
     input logic i_rst_n,
 
     // write entry of a HARQ block
-    input logic       i_alloc_valid,
-    input haz_t       i_alloc_entry,
-    input lane_slot_t i_alloc_lane_slot,
-    input pack_log_t  i_alloc_slots_log,
-    input job_id_t    i_alloc_job,
-    input slot_t      i_alloc_slot,
-    input cb_t        i_alloc_r,
-    input pos_t       i_alloc_ncb,
-    input beats_t     i_alloc_beats,
-    input beats_t     i_alloc_groups,
-    input harq_fmt_e  i_alloc_fmt,
+    input logic        i_alloc_valid,
+    input haz_t        i_alloc_entry,
+    input lane_slot_t  i_alloc_lane_slot,
+    input pack_log_t   i_alloc_slots_log,
+    input job_id_t     i_alloc_job,
+    input slot_t       i_alloc_slot,
+    input cb_t         i_alloc_r,
+    input pos_t        i_alloc_ncb,
+    input beats_t      i_alloc_beats,
+    input beats_t      i_alloc_groups,
+    input harq_fmt_e   i_alloc_fmt,
     input harq_scale_t i_alloc_scale,
-    input unit_t      i_alloc_start,
+    input unit_t       i_alloc_start,
 
     // generation, once the block has passed the read stage
     input logic i_gen_valid,
@@ -139,6 +139,7 @@ module bt_harq_wb
   logic aw_load;
   logic w_allowed;
   logic w_last;
+  logic [BURST_W-1:0] w_next_burst;
   logic w_fire;
 
   // compression and packing
@@ -260,7 +261,7 @@ module bt_harq_wb
 
   // Engine, one write-back at a time on AW and W. The block's counts and addresses load a cycle
   // after the start, from the entry rather than from the selection, to keep the selection's path
-  // short; the read-out cannot start before then.
+  // short, and the read-out starts after them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eng_valid_r <= 1'b0;
@@ -275,14 +276,20 @@ module bt_harq_wb
     end
   end
 
+  // the read-out start leaves from registers, loaded with the block's counts
   always_comb begin
     o_wbrd_start_valid = '0;
-    o_wbrd_start_valid[eng_core_r] = eng_valid_r && !eng_started_r;
+    o_wbrd_start_valid[eng_core_r] = eng_valid_r && !eng_load_r && !eng_started_r;
   end
-  assign o_wbrd_start_buffer = buffer_r[eng_entry_r];
-  assign o_wbrd_start_beats = groups_r[eng_entry_r];
-  assign o_wbrd_start_slot = lane_slot_r[eng_entry_r];
-  assign o_wbrd_start_slots_log = slots_log_r[eng_entry_r];
+
+  always_ff @(posedge i_clk) begin
+    if (eng_load_r) begin
+      o_wbrd_start_buffer <= buffer_r[eng_entry_r];
+      o_wbrd_start_beats <= groups_r[eng_entry_r];
+      o_wbrd_start_slot <= lane_slot_r[eng_entry_r];
+      o_wbrd_start_slots_log <= slots_log_r[eng_entry_r];
+    end
+  end
 
   assign aw_length = burst_beats(aw_unit_r[5:0], aw_left_r);
   assign aw_load = eng_valid_r && aw_left_r != '0 && (!aw_valid_r || i_harq_awready) && bq_ready;
@@ -290,6 +297,7 @@ module bt_harq_wb
   // W beats follow their burst's address
   assign w_allowed = aw_ahead_r != '0;
   assign w_last = w_in_burst_r == BURST_W'(1);
+  assign w_next_burst = burst_beats(w_unit_r[5:0] + 1'b1, w_left_r - 1'b1);
   assign w_fire = o_harq_wvalid && i_harq_wready;
 
   always_ff @(posedge i_clk) begin
@@ -316,7 +324,7 @@ module bt_harq_wb
         // the burst length is taken ahead of its first beat, so WLAST comes from a register
         if (w_fire) begin
           w_left_r <= w_left_r - 1'b1;
-          w_in_burst_r <= w_last ? burst_beats(w_unit_r[5:0] + 1'b1, w_left_r - 1'b1) : w_in_burst_r - 1'b1;
+          w_in_burst_r <= w_last ? w_next_burst : w_in_burst_r - 1'b1;
         end else if (w_in_burst_r == '0) begin
           w_in_burst_r <= burst_beats(w_unit_r[5:0], w_left_r);
         end
@@ -392,8 +400,8 @@ module bt_harq_wb
   );
 
   assign o_harq_wvalid = pack_out_valid && w_allowed;
-  assign o_harq_wlast = w_last;
-  assign o_harq_wstrb = '1;
+  assign o_harq_wlast  = w_last;
+  assign o_harq_wstrb  = '1;
 
   // write responses
   bt_fifo #(
