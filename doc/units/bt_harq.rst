@@ -75,8 +75,9 @@ block's storage beats, position groups (``ceil(Ncb / 64)``), format and scale fr
 allocation. The read-out start asks the core for the position groups, and ``bt_harq_pack``
 compresses them and packs the codes into the block's storage beats, which go out in bursts
 of up to 16 beats that never cross 4 KB. Burst lengths and addresses come from the storage
-beats. The engine loads the block's counts and the gearbox's settings one cycle after it
-selects the entry, from the entry itself, so the selection does not reach them.
+beats. The engine loads the block's counts, the gearbox's settings and the read-out start
+one cycle after it selects the entry, from the entry itself, so the selection does not
+reach them, and the read-out start leaves from registers.
 
 The gearbox takes one group of 64 positions a cycle and gives at most one beat a cycle.
 It has three register stages:
@@ -84,8 +85,8 @@ It has three register stages:
 =========== ============================== ==================================================
 Stage       Register                       Work
 =========== ============================== ==================================================
-input       sign and shifted magnitude     ``|x|`` shifted right by ``k``, with the bit below
-                                           it kept for rounding
+input       two entries of sign and        ``|x|`` shifted right by ``k``, with the bit below
+            shifted magnitude              it kept for rounding
 compression group word, 512 bits           positions at or above ``Ncb`` set to 0, rounding,
                                            saturation to ``M``, sign, and the codes placed at
                                            bits ``b * i`` of the word
@@ -94,8 +95,9 @@ packing     output slice, two 513-bit      the word merged with the bits held fr
 =========== ============================== ==================================================
 
 The scale is applied in the input stage because its fan-out takes about as long as the
-read-out data takes to arrive. The input register loads whenever it has room, so the
-read-out's valid drives no enable.
+read-out data takes to arrive. The input stage has a second entry, so the ready to the
+read-out is a register (no second entry held) and a count of groups still to come. Its
+registers load whenever they have room, so the read-out's valid drives no enable.
 
 A 4-bit group fills half a beat and a 6-bit group three quarters, so the packing stage
 keeps a phase within the unit and a hold register of 384 bits:
@@ -116,10 +118,10 @@ one in format 2), so the padding codes are 0 and the gearbox is empty at the end
 block. Filler positions arrive from the core as 127 and are compressed like any other
 value.
 
-A group taken from the read-out at cycle ``t`` is in the input register at ``t + 1`` and in
+A group taken from the read-out at cycle ``t`` is in the input stage at ``t + 1`` and in
 the group register at ``t + 2``, and the beat it completes is offered on W from ``t + 3``.
-The ready to the read-out depends only on registers (the two stage valids, the phase and the
-output slice's skid bit), so ``WREADY`` never reaches it. W beats are offered only while an
+The ready to the read-out depends on registers of the input stage only, so neither
+``WREADY`` nor the packing stage reaches it. W beats are offered only while an
 address of their burst has been issued, and ``WLAST`` comes from a register of the beats
 left in the burst, loaded before the burst's first beat. The engine ends when the block's
 last storage beat has been taken on W, which leaves the gearbox empty for the next block.
@@ -130,10 +132,10 @@ a cycle from the first group taken to the last beat given (``dv/unit/harq_pack``
 ``throughput``).
 
 Synthesis of ``bt_harq_pack`` alone at the slow corner and 2,500 ps (``make synth-run``
-with ``SYNTH_TOP=bt_harq_pack``) met setup and hold with 14,288 cells, 2,606 of them
-registers. The least slack is 192 ps by the layout estimate and 506 ps by timing, on the
-path from the output slice's skid bit through the ready to the input register's enable.
-The least slack through the compression stage is above 450 ps.
+with ``SYNTH_TOP=bt_harq_pack``) met setup and hold with 16,061 cells, 3,249 of them
+registers. The least slack is 227 ps by the layout estimate and 691 ps by timing, on the
+path from the output slice's skid bit through the packing stage's ready and the
+compression to the group register.
 
 The bench in ``dv/unit/harq_pack`` (run by ``make test``) drives the gearbox alone and
 compares every storage beat with a reference of the compression rule and the storage layout
