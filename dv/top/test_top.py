@@ -61,12 +61,28 @@ PACK_TESTS = [
     "test_pack_small_jobs",
 ]
 
+# soft-buffer formats, in a module of their own
+HARQ_FMT_TESTS = [
+    "test_harq_fmt_every_scale",
+    "test_harq_fmt_repetition",
+    "test_harq_fmt_unaligned_ncb",
+    "test_harq_fmt_change",
+    "test_harq_fmt_descriptor_errors",
+    "test_harq_fmt_read_error",
+    "test_harq_fmt_abort",
+    "test_harq_fmt_reset",
+    "test_harq_fmt_mixed_pack",
+    "test_harq_fmt_footprint",
+]
+
 # long runs, kept out of `make test` and run by `make perf`
 PERF_TESTS = [
     "test_large_blocks",
     "test_throughput",
     "test_pack_small_jobs_target",
     "test_pack_random",
+    "test_harq_fmt_throughput_6bit",
+    "test_harq_fmt_throughput_4bit",
 ]
 
 # tests that fail on the design as it stands, with the reason
@@ -78,12 +94,14 @@ KNOWN_ISSUES = {
 
 
 def module_of(name):
+    if name.startswith("test_harq_fmt_"):
+        return "harq_fmt_tests"
     return "pack_tests" if name.startswith("test_pack_") else "top_tests"
 
 
 def cases():
     params = []
-    for name in TESTS + PACK_TESTS + PERF_TESTS:
+    for name in TESTS + PACK_TESTS + HARQ_FMT_TESTS + PERF_TESTS:
         marks = [pytest.mark.perf] if name in PERF_TESTS else []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
