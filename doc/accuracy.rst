@@ -67,12 +67,45 @@ step from each message, which acts as a small offset on top of the normalization
 helps min-sum on high-degree checks. At the high rates the two agree within the
 measurement's resolution.
 
+Compressed soft-buffer storage
+------------------------------
+
+A compressed soft buffer is requantized once per transmission, so its cost shows in the
+combined decode that reads it. Each block is therefore sent twice at the same Es/N0.
+Redundancy version 0 is received, decoded and stored, and redundancy version 2 is then
+combined with the stored buffer and decoded. The stored buffer is the write-back of the first decode in each
+format, at the scale that the decoder arithmetic chapter recommends for soft bits at 4 steps
+per LLR unit (8-bit, 6-bit at ``k`` = 1, 4-bit at ``k`` = 2), fixed before the run. Only
+blocks whose first decode failed are counted, because a block that passes cancels its
+write-back. The quantization, iteration limit, normalization table and blocks per point are
+those of the settings above, and the bit-true model runs every step. Eb/N0 is that of one
+transmission, ``Es/N0 / (2 A / G)``. The search steps by 0.1 dB, and a bracket whose upper
+point saw no error is halved, down to 0.02 dB, because the interpolation in log BLER needs a
+nonzero rate.
+
+Each compressed format must come within 0.1 dB (6-bit) or 0.5 dB (4-bit) of 8-bit storage
+at a combined block error rate of 10%, and ``make accuracy`` also fails when a format misses
+its target or a crossing cannot be measured. The figures below were measured by ``make accuracy``,
+whose whole run took 1,085 s on two processes. Every first decode failed at the points that
+give these crossings, so every block of them counted. A positive gap means that the
+compressed format needs more Eb/N0 than 8-bit storage.
+
+============ ===== ====== ================ ================ ================ ========== ==========
+Code         A     G      8-bit (dB)       6-bit k=1 (dB)   4-bit k=2 (dB)   6-bit gap  4-bit gap
+============ ===== ====== ================ ================ ================ ========== ==========
+BG1 R=2/3    8,424 12,636 -2.089           -2.053           -2.000           0.036      0.089
+BG2 R=1/2    1,000 2,000  -2.091           -2.055           -2.005           0.036      0.086
+============ ===== ====== ================ ================ ================ ========== ==========
+
+Both formats are within their targets on both codes.
+
 Limits
 ------
 
-The study covers QPSK, one code block per transport block, redundancy version 0 without
-combining, and lifting sizes 64 and 104. It does not cover the adaptive normalization
-option, higher-order modulation, or the largest lifting size, where the message and APP
-saturation are reached more often at high rates. The soft-bit scale is fixed at 4.
-Because the normalized magnitude is rounded down, soft bits of only a few steps give
+The decoder study covers QPSK, one code block per transport block, redundancy version 0
+without combining, and lifting sizes 64 and 104. The storage study covers one combining
+step at the recommended scales, on the two codes above. Neither covers the adaptive
+normalization option, higher-order modulation, or the largest lifting size, where the
+message and APP saturation are reached more often at high rates. The soft-bit scale is
+fixed at 4. Because the normalized magnitude is rounded down, soft bits of only a few steps give
 messages of zero, so the demapper should use most of the 8-bit range.
