@@ -74,6 +74,6 @@ bind bt_disp tb_cover_disp u_cover (
     .region_hit(region_hit),
     .core_free(core_free),
     .own_core(own_core),
-    .own_busy(i_core_busy[pack_core_r])
+    .own_busy(i_core_busy[pack_core_r] || waiting[pack_core_r])
 );
 `default_nettype wire

@@ -102,9 +102,22 @@ module bt_disp
 
   logic [NUM_CORES-1:0][1:0] held;
   logic [NUM_CORES-1:0] waiting;
+  logic [NUM_CORES-1:0][WORK_W:0] waiting_work;
   logic region_writes;
-  logic region_known;
+  logic head_known;
   logic region_overlap;
+
+  // work of each core, the running pack's as reported and the waiting packs'
+  work_t [NUM_CORES-1:0] work_r;
+  logic [NUM_CORES-1:0][WORK_W:0] load;
+  logic [NUM_CORES-1:0] core_work;
+
+  // abort mask entry of the head task, from its second cycle on
+  logic head_abort_r;
+  logic head_abort_next;
+  logic abort_any;
+  logic abort_wait;
+  logic abort_now;
 
   logic aborted;
   logic short_path;
@@ -154,8 +167,15 @@ module bt_disp
   core_t free_done_core;
   logic free_done_buffer;
 
-  // an abort in this cycle already counts
-  assign aborted = abort_r[i_task.job.job] || (i_abort_valid && i_abort_job == i_task.job.job);
+  // The mask entry of the head's job is read through a register. While any bit of the mask is
+  // set, a new head therefore waits one cycle, which keeps the mask read off the task ready. An
+  // abort in this cycle already counts, and the register takes this cycle's abort and free.
+  assign abort_now = i_abort_valid && i_abort_job == i_task.job.job;
+  assign head_abort_next = (abort_r[i_task.job.job] || abort_now)
+      && !(i_job_free_valid && i_job_free_id == i_task.job.job);
+  assign abort_any = |abort_r;
+  assign abort_wait = abort_any && !head_known;
+  assign aborted = (head_known && head_abort_r) || abort_now;
   assign short_path = i_task.job.desc_err || aborted;
 
   assign slot_free = used_r != COUNT_W'(ROB_SLOTS);
@@ -184,10 +204,11 @@ module bt_disp
   assign same_kind = !short_path && i_task.job.bg2 == pack_bg2_r
       && i_task.job.zc <= pack_zc_limit_r;
   assign region_check = i_task.job.harq_en && !i_task.job.new_data && region_writes;
-  assign region_wait = region_check && !region_known;
-  assign region_hit = region_check && region_known && region_overlap;
+  assign region_wait = region_check && !head_known;
+  assign region_hit = region_check && head_known && region_overlap;
 
-  // A free core elsewhere, or an idle own core, ends the pack so that no core waits on it.
+  // A free core elsewhere, or an own core with nothing to decode, ends the pack so that no core
+  // waits on it. A closed pack that has not reached the core's work figure keeps a core busy.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       core_free[c] = !(&held[c]) && !i_core_busy[c] && !waiting[c];
@@ -195,7 +216,8 @@ module bt_disp
     end
   end
 
-  assign close_core_rule = |(core_free & ~own_core) || !i_core_busy[pack_core_r];
+  assign close_core_rule = |(core_free & ~own_core)
+      || (!i_core_busy[pack_core_r] && !waiting[pack_core_r]);
   assign close_task_rule = i_task_valid && (!same_kind || region_hit);
   assign close_reason = close_core_rule || close_task_rule;
 
@@ -204,7 +226,23 @@ module bt_disp
       && (!close_core_r || i_core_close_ready[close_r.core]);
   assign close_free = !close_valid_r || close_fire;
 
-  // placement of a new pack, an idle core first, else the least work left
+  // The reported work passes a register, so that the placement depends on registers only.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      work_r <= '0;
+    end else begin
+      work_r <= i_core_work_left;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_work[c] = i_core_work_left[c] != '0;
+      load[c] = {1'b0, work_r[c]} + waiting_work[c];
+    end
+  end
+
+  // placement of a new pack, an idle core first, else the least work
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       candidate[c] = i_core_blk_ready[c] && !(&held[c]);
@@ -214,10 +252,10 @@ module bt_disp
     for (int c = 0; c < NUM_CORES; c++) begin
       least_grant[c] = candidate[c];
       for (int d = 0; d < NUM_CORES; d++) begin
-        if (d < c && candidate[d] && !(i_core_work_left[c] < i_core_work_left[d])) begin
+        if (d < c && candidate[d] && !(load[c] < load[d])) begin
           least_grant[c] = 1'b0;
         end
-        if (d > c && candidate[d] && i_core_work_left[d] < i_core_work_left[c]) begin
+        if (d > c && candidate[d] && load[d] < load[c]) begin
           least_grant[c] = 1'b0;
         end
       end
@@ -249,12 +287,13 @@ module bt_disp
   // dispatch, by the state of the open pack
   assign close_open = open_r && close_reason && close_free;
   assign join_full = pack_count_r + 1'b1 == pack_count_t'(1) << pack_log_r;
-  assign join_go = open_r && i_task_valid && !close_reason && !region_wait && front_ready
-      && i_out_blk_ready && i_core_blk_ready[pack_core_r] && (!join_full || close_free);
-  assign open_go = !open_r && i_task_valid && !short_path && slot_free && front_ready
-      && i_out_blk_ready && |candidate && (new_log != '0 || close_free);
-  assign skip_go = !open_r && i_task_valid && short_path && slot_free && i_out_blk_ready
-      && close_free;
+  assign join_go = open_r && i_task_valid && !close_reason && !region_wait && !abort_wait
+      && front_ready && i_out_blk_ready && i_core_blk_ready[pack_core_r]
+      && (!join_full || close_free);
+  assign open_go = !open_r && i_task_valid && !short_path && !abort_wait && slot_free
+      && front_ready && i_out_blk_ready && |candidate && (new_log != '0 || close_free);
+  assign skip_go = !open_r && i_task_valid && short_path && !abort_wait && slot_free
+      && i_out_blk_ready && close_free;
 
   assign o_task_ready = join_go || open_go || skip_go;
   assign dispatch = o_task_ready;
@@ -331,6 +370,7 @@ module bt_disp
       close_valid_r <= 1'b0;
       close_core_r <= 1'b0;
       close_r <= '0;
+      head_abort_r <= 1'b0;
     end else begin
       if (open_go || skip_go) alloc_r <= alloc_r + 1'b1;
       used_r <= used_r + COUNT_W'(open_go || skip_go) - COUNT_W'(i_rob_free_valid);
@@ -361,6 +401,7 @@ module bt_disp
 
       if (i_abort_valid) abort_r[i_abort_job] <= 1'b1;
       if (i_job_free_valid) abort_r[i_job_free_id] <= 1'b0;
+      head_abort_r <= head_abort_next;
     end
   end
 
@@ -371,6 +412,8 @@ module bt_disp
       .i_dispatch_first(open_go),
       .i_dispatch_core(core),
       .i_dispatch_buffer(buffer),
+      .i_dispatch_limit(i_task.job.iter_limit),
+      .i_dispatch_bg2(i_task.job.bg2),
       .i_close(close_set_core),
       .i_close_core(close_nxt.core),
       .i_close_buffer(close_nxt.buffer),
@@ -379,6 +422,8 @@ module bt_disp
       .i_sent_buffer(close_r.buffer),
       .i_pack_start(i_core_pack_start),
       .i_pack_start_buffer(i_core_pack_start_buffer),
+      .i_core_busy,
+      .i_core_work(core_work),
       .i_release_valid,
       .i_release_core,
       .i_release_buffer,
@@ -386,7 +431,8 @@ module bt_disp
       .i_free_core(free_done_core),
       .i_free_buffer(free_done_buffer),
       .o_held(held),
-      .o_waiting(waiting)
+      .o_waiting(waiting),
+      .o_waiting_work(waiting_work)
   );
 
   bt_disp_region regions (
@@ -401,7 +447,7 @@ module bt_disp
       .i_dispatch_first(open_go),
       .i_dispatch_slot(lane_slot),
       .o_writes(region_writes),
-      .o_known(region_known),
+      .o_known(head_known),
       .o_overlap(region_overlap)
   );
 
@@ -554,7 +600,26 @@ module bt_disp
   bt_cover_other_core :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) close_open && |(core_free & ~own_core));
   bt_cover_own_core :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_open && !i_core_busy[pack_core_r]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_open && !i_core_busy[pack_core_r] && !waiting[pack_core_r]);
+
+  // waiting packs: an idle own core that holds one, and a placement that they decide
+  logic [NUM_CORES-1:0] reported_less;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      reported_less[c] = candidate[c] && work_r[c] < work_r[new_core];
+    end
+  end
+
+  bt_cover_own_waiting :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_r && !i_core_busy[pack_core_r] && waiting[pack_core_r] && !close_reason);
+  bt_cover_waiting_place :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_go && !use_idle && reported_less != '0);
+  bt_cover_abort_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_task_valid && abort_wait);
   for (genvar log = 0; log <= PACK_W; log++) begin : g_cover_slots
     bt_cover_slots :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) open_go && new_log == pack_log_t'(log));

@@ -34,8 +34,8 @@ module bt_disp_region
   logic      [PACK_SLOTS-1:0] valid_r;
   unit_t     [PACK_SLOTS-1:0] start_r;
   unit_end_t [PACK_SLOTS-1:0] end_r;
-  unit_end_t                  head_end_r;
   logic                       head_known_r;
+  logic                       overlap_r;
 
   unit_t                      head_start;
   unit_end_t                  head_end;
@@ -45,8 +45,9 @@ module bt_disp_region
   assign head_start = i_task_harq_start;
   assign head_end   = {1'b0, head_start} + unit_end_t'(i_task_harq_beats);
 
-  // The end goes through a register, so it is known from the head's second cycle on. The
-  // task stream holds a task that was not taken.
+  // The overlap goes through a register, so it is known from the head's second cycle on. It
+  // still holds then, because the task stream keeps a task that was not taken and no block was
+  // dispatched into the pack.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_known_r <= 1'b0;
@@ -56,7 +57,7 @@ module bt_disp_region
   end
 
   always_ff @(posedge i_clk) begin
-    head_end_r <= head_end;
+    overlap_r <= |hit;
   end
 
   // write regions of the open pack by lane slot
@@ -78,21 +79,21 @@ module bt_disp_region
 
   always_comb begin
     for (int slot = 0; slot < PACK_SLOTS; slot++) begin
-      hit[slot] = valid_r[slot] && {1'b0, start_r[slot]} < head_end_r
+      hit[slot] = valid_r[slot] && {1'b0, start_r[slot]} < head_end
           && {1'b0, head_start} < end_r[slot];
     end
   end
 
   assign o_writes  = |valid_r;
   assign o_known   = head_known_r;
-  assign o_overlap = |hit;
+  assign o_overlap = overlap_r;
 
 `ifndef SYNTHESIS
   bt_first_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dispatch && i_dispatch_first |-> i_dispatch_slot == '0);
   bt_known_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_known_r |-> head_end_r == head_end);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_known_r |-> overlap_r == |hit);
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ LANES = 384
 PACK_SLOTS = 8
 WORK_MAX = 2**14 - 1
 HARQ_UNIT = 64
+ITER_CYCLES = {0: 348, 1: 232}
 
 # cycles a close reason or a dispatch may stay unserved before the bench calls it a hang
 CLOSE_PATIENCE = 20
@@ -71,8 +72,9 @@ class Block:
 
 
 class Job:
-    def __init__(self, index, job_id, c, desc_err, harq_en, new_data, bg2, zc, ncb, harq_base):
+    def __init__(self, index, job_id, c, desc_err, harq_en, new_data, bg2, zc, ncb, harq_base, iter_limit):
         self.index = index
+        self.iter_limit = iter_limit
         self.job_id = job_id
         self.c = c
         self.desc_err = desc_err
@@ -99,6 +101,8 @@ class Pack:
         self.closed = False
         self.fired = False
         self.started = None
+        self.idle_from = None
+        self.counted_at = None
         self.released = 0
         self.last_dispatch = cycle
         self.reasons = set()
@@ -112,11 +116,21 @@ class Pack:
     def width(self):
         return LANES >> self.log
 
+    @property
+    def work(self):
+        """What the pack counts for while it waits: its largest limit times the iteration time."""
+        return max(b.job.iter_limit for b in self.blocks) * ITER_CYCLES[self.bg2]
+
+    def counted(self, cycle):
+        """Whether the core's work figure holds the pack in that cycle, as the unit sees it."""
+        return self.counted_at is not None and self.counted_at <= cycle
+
 
 class Env:
     def __init__(self, dut, seed, jobs=60, ready=0.8, abort_rate=0.02, free_rate=0.7, pack=False,
                  ctrl_rate=0.0, close_ready=0.9, harq_slots=64, multi=True, decode=(30, 200),
-                 zc_mix=(4, 2, 1, 1), bg2_rate=0.8, run=1, gap=0, harq_rate=0.5, new_rate=0.4):
+                 zc_mix=(4, 2, 1, 1), bg2_rate=0.8, run=1, gap=0, harq_rate=0.5, new_rate=0.4, load=(2, 20),
+                 early=0.5, lag=(0, 5)):
         self.dut = dut
         self.free_rate = free_rate
         self.rng = random.Random(seed)
@@ -125,6 +139,9 @@ class Env:
         self.ctrl_rate = ctrl_rate
         self.close_ready = close_ready
         self.decode = decode
+        self.load = load
+        self.early = early
+        self.lag = lag
         self.gap = gap
         self.task_at = 0
         self.pack_enable = int(pack)
@@ -150,7 +167,8 @@ class Env:
             ncb = rng.randrange(zc * 10, zc * 66 + 1)
             harq_base = rng.choice([0x100000, 2**40 - 0x20000 * harq_slots]) + rng.randrange(harq_slots) * 0x20000
             self.jobs.append(Job(index, index % JOB_SLOTS, c, desc_err, rng.random() < harq_rate,
-                                 rng.random() < new_rate, int(rng.random() < bg2_rate), zc, ncb, harq_base))
+                                 rng.random() < new_rate, int(rng.random() < bg2_rate), zc, ncb, harq_base,
+                                 rng.randrange(1, 32)))
         self.tasks = [b for j in self.jobs for b in j.blocks]
         self.next_task = 0
         self.alloc = 0
@@ -162,7 +180,13 @@ class Env:
         self.open = None
         self.unfired = []
         self.running = [None] * NUM_CORES
+        self.accepted = [None] * NUM_CORES
         self.run_end = [0] * NUM_CORES
+        self.work_from = [0] * NUM_CORES
+        self.idle_until = [0] * NUM_CORES
+        self.busy = [0] * NUM_CORES
+        self.work = [0] * NUM_CORES
+        self.last_work = [0] * NUM_CORES
         self.finished = [[] for _ in range(NUM_CORES)]
         self.presenting = [None] * NUM_CORES
         self.releases = []
@@ -175,6 +199,8 @@ class Env:
         self.sizes = {}
         self.full_sizes = {}
         self.least_checks = 0
+        self.waiting_choices = 0
+        self.own_waiting = set()
         self.ctrl_mid_pack = 0
         self.idle_closes = 0
 
@@ -192,12 +218,20 @@ class Env:
         return self.freed_at[core][buffer] <= self.cycle - (2 if strict else 1)
 
     def waiting(self, core, strict):
+        """A closed pack on the core that its work figure does not hold yet; strict also counts one
+        that the figure took only in this cycle."""
         for pack in self.packs_on(core):
             if pack is self.open:
                 continue
-            if pack.started is None or pack.started > self.cycle - (1 if strict else 0):
+            if not pack.counted(self.cycle - (1 if strict else 0)):
                 return True
         return False
+
+    def load_of(self, core):
+        """The work of a core as the placement sees it: the figure of the previous cycle and every
+        closed pack that the figure does not hold."""
+        waiting = sum(p.work for p in self.packs_on(core) if p is not self.open and not p.counted(self.cycle))
+        return self.last_work[core] + waiting
 
     def packs_on(self, core):
         return [p for p in self.owner[core] if p is not None]
@@ -227,6 +261,7 @@ class Env:
                 dut.task_zc.value = job.zc
                 dut.task_ncb.value = job.ncb
                 dut.task_harq_addr.value = block.region[0]
+                dut.task_iter_limit.value = job.iter_limit
 
         # packing control
         if self.ctrl_rate and rng.random() < self.ctrl_rate:
@@ -262,29 +297,52 @@ class Env:
             dut.abort_valid.value = 1
             dut.abort_job.value = job.job_id
 
-        # cores: a decode ends, then a closed and loaded pack starts
+        # Cores: a decode ends, and a closed and loaded pack is taken, while another decodes or
+        # once the core is idle. It decodes after at least one idle cycle, and its work is
+        # reported a few cycles after the busy level rises, as in the core.
+        self.last_work = list(self.work)
         start = 0
         start_buffer = 0
         for core in range(NUM_CORES):
             pack = self.running[core]
             if pack is not None and self.run_end[core] <= now:
                 self.running[core] = None
+                self.idle_until[core] = now + rng.randrange(1, 4)
                 for block in pack.blocks:
                     block.done_at = now + rng.randrange(0, 8)
                     self.finished[core].append(block)
                 rng.shuffle(self.finished[core])
-            if self.running[core] is None:
+            if self.accepted[core] is None and (self.running[core] is None or rng.random() < self.early):
                 ready = [p for p in self.packs_on(core) if p.fired and p.started is None
                          and all(b.load_at <= now for b in p.blocks)]
                 if ready:
                     pack = min(ready, key=lambda p: p.blocks[0].seq)
                     pack.started = now
-                    self.running[core] = pack
-                    self.run_end[core] = now + rng.randrange(*self.decode)
+                    self.accepted[core] = pack
                     start |= 1 << core
                     start_buffer |= pack.buffer << core
-        self.busy = [int(self.running[c] is not None and self.running[c].started < now) for c in range(NUM_CORES)]
-        self.work = [min(WORK_MAX, max(0, self.run_end[c] - now)) if self.busy[c] else 0 for c in range(NUM_CORES)]
+            pack = self.accepted[core]
+            if (self.running[core] is None and pack is not None and pack.started < now
+                    and self.idle_until[core] <= now):
+                self.accepted[core] = None
+                self.running[core] = pack
+                pack.run_start = now
+                self.run_end[core] = now + 1 + rng.randrange(*self.decode)
+                self.work_from[core] = now + 1 + rng.randrange(*self.lag)
+        self.busy = [int(self.running[c] is not None and self.running[c].run_start < now) for c in range(NUM_CORES)]
+        self.work = [min(WORK_MAX, self.run_end[c] - now) if self.busy[c] and now >= self.work_from[c] else 0
+                     for c in range(NUM_CORES)]
+
+        # the unit's view of each pack: the core seen idle since its start, then work reported
+        for core in range(NUM_CORES):
+            for pack in self.packs_on(core):
+                if pack.started is None or pack.counted_at is not None:
+                    continue
+                idle_seen = pack.idle_from is not None and pack.idle_from <= now
+                if idle_seen and self.busy[core] and self.work[core]:
+                    pack.counted_at = now + 1
+                if pack.idle_from is None and not self.busy[core]:
+                    pack.idle_from = now + 1
         dut.core_busy.value = sum(v << c for c, v in enumerate(self.busy))
         dut.core_work_left.value = sum(w << (14 * c) for c, w in enumerate(self.work))
         dut.core_pack_start.value = start
@@ -357,8 +415,12 @@ class Env:
                 loose.add("region")
             strict |= loose
         if not self.busy[pack.core]:
-            loose.add("own_core")
-            strict.add("own_core")
+            if not self.waiting(pack.core, False):
+                loose.add("own_core")
+            if not self.waiting(pack.core, True):
+                strict.add("own_core")
+            else:
+                self.own_waiting.add(pack)
         for core in range(NUM_CORES):
             if core == pack.core or self.busy[core]:
                 continue
@@ -508,7 +570,7 @@ class Env:
             pack.last_dispatch = now
             pack.reasons = set()
             pack.strict_since = None
-            block.load_at = now + self.rng.randrange(2, 20)
+            block.load_at = now + self.rng.randrange(*self.load)
             block.pass_ = int(self.rng.random() < 0.6)
             block.iterations = self.rng.randrange(32)
             if len(pack.blocks) == pack.slots:
@@ -545,7 +607,7 @@ class Env:
         if buffer == 1 and self.buffer_free(core, 0, True):
             self.error(f"core {core} buffer 1 chosen while buffer 0 is free")
 
-        # an idle core first, otherwise the least work left
+        # an idle core first, otherwise the least work, waiting packs included
         ready = [c for c in range(NUM_CORES) if self.core_ready[c]]
         idle_strict = [c for c in ready if all(self.buffer_free(c, b, True) for b in range(2))]
         idle_loose = [c for c in ready if all(self.buffer_free(c, b, False) for b in range(2))]
@@ -553,11 +615,14 @@ class Env:
             self.error(f"core {core} chosen while core {idle_strict} is idle")
         if core not in idle_loose:
             others = [c for c in ready if any(self.buffer_free(c, b, True) for b in range(2))]
-            if any(self.work[c] < self.work[core] for c in others):
-                self.error(f"core {core} with work {self.work[core]} chosen over {others} "
-                           f"with {[self.work[c] for c in others]}")
-            if len({self.work[c] for c in others}) > 1:
+            loads = {c: self.load_of(c) for c in others + [core]}
+            if any(loads[c] < loads[core] for c in others):
+                self.error(f"core {core} with work {loads[core]} chosen over {others} "
+                           f"with {[loads[c] for c in others]}")
+            if len({loads[c] for c in others}) > 1:
                 self.least_checks += 1
+            if any(self.last_work[c] < self.last_work[core] for c in others):
+                self.waiting_choices += 1
 
         pack = Pack(rob, core, buffer, job.bg2, log, False, now)
         self.sizes[log] = self.sizes.get(log, 0) + 1
@@ -692,7 +757,9 @@ async def run(dut, seed, clock=True, **kwargs):
         dut._log.error(line)
     dut._log.info(f"{env.cycle} cycles, packs by log2 size {sorted(env.sizes.items())}, full "
                   f"{sorted(env.full_sizes.items())}, closes {sorted(env.close_reasons.items())}, "
-                  f"least-work choices {env.least_checks}, control changes in a pack {env.ctrl_mid_pack}")
+                  f"least-work choices {env.least_checks}, of them decided by waiting packs {env.waiting_choices}, "
+                  f"packs held open by a waiting pack {len(env.own_waiting)}, "
+                  f"control changes in a pack {env.ctrl_mid_pack}")
     assert not env.errors, f"{len(env.errors)} mismatches"
     return env
 
@@ -748,6 +815,16 @@ async def test_pack_least_work(dut):
     env = await run(dut, 19, jobs=200, pack=True, multi=False, ready=1.0, abort_rate=0.0, close_ready=1.0,
                     decode=(200, 900), zc_mix=(1, 1, 1, 3), bg2_rate=0.5, gap=150)
     assert env.least_checks >= 10, f"only {env.least_checks} choices by least work"
+
+
+@cocotb.test()
+async def test_pack_waiting_work(dut):
+    """Slow loads, so that closed packs wait on their cores: they count as work in the placement
+    and keep an idle own core from closing the open pack."""
+    env = await run(dut, 47, jobs=300, pack=True, multi=False, ready=1.0, abort_rate=0.0, close_ready=1.0,
+                    decode=(200, 900), load=(200, 800), zc_mix=(1, 1, 1, 3), bg2_rate=0.5, gap=150)
+    assert env.waiting_choices >= 10, f"only {env.waiting_choices} choices decided by waiting packs"
+    assert len(env.own_waiting) >= 5, f"only {len(env.own_waiting)} packs held open by a waiting pack"
 
 
 @cocotb.test()

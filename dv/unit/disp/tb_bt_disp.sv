@@ -19,6 +19,7 @@ module tb_bt_disp
     input  logic    [ ZC_W-1:0] task_zc,
     input  logic    [NCB_W-1:0] task_ncb,
     input  addr_t               task_harq_addr,
+    input  logic    [ITER_W-1:0] task_iter_limit,
 
     input logic      pack_enable,
     input pack_log_t pack_max_log,
@@ -113,6 +114,7 @@ module tb_bt_disp
     task_in.job.new_data = task_new_data;
     task_in.job.bg2 = task_bg2;
     task_in.job.zc = task_zc;
+    task_in.job.iter_limit = task_iter_limit;
     task_in.job.ncb = task_ncb;
     task_in.job.harq_beats = HBEAT_W'((32'(task_ncb) + 63) / 64);
     task_in.harq_addr = task_harq_addr;

@@ -6,4 +6,4 @@ HERE = Path(__file__).resolve().parent
 
 
 def test_disp():
-    run_unit_bench("disp", HERE, 13)
+    run_unit_bench("disp", HERE, 14)
