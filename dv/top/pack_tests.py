@@ -348,6 +348,51 @@ async def test_pack_long_slot(dut):
 
 
 @cocotb.test()
+async def test_pack_long_slot_loading(dut):
+    """The case of test_pack_long_slot with the younger jobs sent together with the long one, so
+    that they are dispatched while the long pack still loads and its core decodes nothing yet.
+
+    A closed pack counts as work from its close, loaded or loading, so no younger block may be
+    placed behind the long one. The budget is that of test_pack_long_slot, 1,856 cycles after the
+    long job's completion.
+    """
+    bench = await bring_up(dut, seed=333, watchdog=400_000)
+    tb, rng = bench.tb, bench.rng
+    await tb.start_ring(0)
+    await tb.write(regs.CNT_CTRL, 1)
+    before = await counters(tb)
+    budget = 8 * ITER_CYCLES[1]
+
+    # three small jobs take three cores, then the long job and the younger ones follow at once
+    lead = [small_spec(rng, SIZES[1][8], iter_limit=8, et_en=0) for _ in range(3)]
+    long_spec = dict(a=200, bg2=1, rate=0.5, snr_db=-4.0, iter_limit=31, et_en=1, adapt_en=1)
+    younger = [small_spec(rng, SIZES[1][8], iter_limit=8, et_en=0) for _ in range(8)]
+    jobs = await submit_all(bench, 0, lead)
+    await cores_decoding(tb, 3)
+    jobs += await submit_all(bench, 0, [long_spec] + younger)
+
+    # the younger jobs must start their reads before the long pack starts to decode
+    start = tb.cycles
+    while sum([await tb.read(regs.core_counter(core, "packs")) for core in range(4)]) < 4:
+        await ClockCycles(tb.dut.clk, 10)
+        assert tb.cycles - start < 20_000, "the long pack did not start"
+    reads = started(tb, jobs[4])
+    assert reads is not None and reads < tb.cycles, "the younger jobs arrived after the long pack started"
+
+    await tb.wait_jobs(jobs, limit=300_000)
+    await bench.sb.check(jobs)
+    after = await counters(tb)
+    check_counters(before, after, jobs)
+
+    long_job = jobs[3]
+    assert long_job.expected["prediction"].blocks[0].status["iterations"] == 31, "the long block converged"
+    done = {job.index: [entry[0] for entry in tb.sys.b_log if entry[2] == job.desc.status_addr][0] for job in jobs}
+    late = {job.index: done[job.index] - done[long_job.index] for job in jobs[4:]}
+    LOG.info("younger jobs complete this many cycles after the long one: %s, budget %d", late, budget)
+    assert max(late.values()) <= budget, f"younger jobs completed {late} cycles after the long one, budget {budget}"
+
+
+@cocotb.test()
 async def test_pack_small_and_large(dut):
     """Small blocks interleaved with blocks too wide to share a core, and with a two-block job."""
     bench = await bring_up(dut, seed=341, watchdog=400_000)

@@ -51,6 +51,7 @@ PACK_TESTS = [
     "test_pack_slot_parameters",
     "test_pack_harq_retransmissions",
     "test_pack_long_slot",
+    "test_pack_long_slot_loading",
     "test_pack_small_and_large",
     "test_pack_on_off",
     "test_pack_ctrl",
@@ -70,11 +71,7 @@ PERF_TESTS = [
 ]
 
 # tests that fail on the design as it stands, with the reason
-KNOWN_ISSUES = {
-    "test_pack_small_jobs": "the core-time rule scaled to 32 jobs (32/3 single-block decodes) is missed, because the "
-                            "run opens with four single-block packs and packs close while their core's next pack "
-                            "still loads; the 64-job target of make perf is met",
-}
+KNOWN_ISSUES = {}
 
 
 def module_of(name):
