@@ -207,11 +207,15 @@ same base graph and its Zc is at most W. The pack closes:
 - when the next task's HARQ read overlaps the HARQ write region of a block in the open
   pack, because that write waits for the pack's decode and the pack waits for the read,
 - when another core has a free input buffer, no pack decoding and no closed pack assigned
-  to it, or when the open pack's own core has no pack decoding.
+  (loaded or loading), or when the open pack's own core has neither a pack decoding nor such
+  a closed pack.
 
 An open pack is placed on an idle core's free buffer first, otherwise on the free buffer
-of the core whose running pack has the least work left (``work_left`` below). A closed
-pack starts once every block that joined it is loaded and its core is free. Every block
+of the core with the least work. A core's work is the ``work_left`` of its running pack
+(below) plus, for every closed pack assigned to it that the core does not count yet,
+loaded or loading, that pack's largest iteration limit times ``ITER_CYCLES_BG1`` or
+``ITER_CYCLES_BG2``. A closed pack starts once every block that joined it is loaded and
+its core is free. Every block
 still reserves its hazard entries in dispatch order, and its task enters the front end at
 dispatch as before, so a pack's blocks are loaded in dispatch order.
 

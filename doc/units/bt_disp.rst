@@ -4,9 +4,9 @@ bt_disp
 ``bt_disp`` hands the code-block tasks of ``bt_jobq`` to the front end and the cores in
 task order, groups consecutive blocks into packs, and routes every block completion to
 ``bt_out`` and ``bt_harq``. It holds no block data. Its state is the reorder-slot count,
-the record of the open pack, one pending close, the pack state of each input buffer, a
-table of two bits per lane slot of each buffer, the write regions of the open pack and the
-mask of aborted jobs.
+the record of the open pack, one pending close, the pack state and work of each input
+buffer, the work each core reports, a table of two bits per lane slot of each buffer, the
+write regions of the open pack and the mask of aborted jobs.
 
 Submodules
 ----------
@@ -15,7 +15,7 @@ Submodules
 Module             Function
 ================== =========================================================================
 ``bt_disp``        resource checks, pack forming, core and buffer choice, block push, close
-``bt_disp_buf``    pack state of each input buffer, block release count
+``bt_disp_buf``    pack state of each input buffer, block release count, waiting work
 ``bt_disp_region`` HARQ write regions of the open pack, overlap with the head task's read
 ``bt_disp_done``   completion arbitration, status and write-back requests, block table
 ================== =========================================================================
@@ -29,6 +29,7 @@ Register                             Width                 Content
 ``alloc_r``                          4                     next reorder slot
 ``used_r``                           5                     reorder slots in use, one per pack
 ``abort_r``                          JOB_SLOTS             abort mask
+``head_abort_r``                     1                     abort mask entry of the head task
 ``open_r``                           1                     a pack is open
 ``pack_rob_r``, ``pack_core_r``,     rob_t, core_t, 1      place of the open pack
 ``pack_buffer_r``
@@ -37,11 +38,17 @@ Register                             Width                 Content
                                      pack_count_t
 ``close_valid_r``, ``close_r``,      1, pack_close_t, 1    pending close, and whether it goes
 ``close_core_r``                                           to a core
-``held_r`` and flags (per buffer)    4 x 2 x 4             held, closed, close sent, started
+``held_r`` and flags (per buffer)    4 x 2 x 6             held, closed, close sent, started,
+                                                           core seen idle, counted by the core
 ``blocks_r``, ``released_r``         4 x 2 x pack_count_t  blocks of the buffer's pack, releases
 (per buffer)
+``limit_r``, ``bg2_r`` (per buffer)  4 x 2 x (5 + 1)       largest iteration limit and base
+                                                           graph of the buffer's pack
+``work_r``                           4 x work_t            work left that each core reported
 ``valid_r``, ``start_r``, ``end_r``  8 x (1 + 34 + 35)     HARQ write regions of the open pack,
 (per lane slot)                                            in 64-byte beats
+``head_known_r``, ``overlap_r``      1, 1                  head task not taken in the last cycle,
+                                                           and its overlap with those regions
 ``harq_en_r``, ``single_r``          4 x 2 x 8 each        block table, by core, buffer and
                                                            lane slot
 ==================================== ===================== =====================================
@@ -88,15 +95,20 @@ buffer. The open pack closes:
 - when the head task reads HARQ data (HARQ enabled and not new data) and its read region
   overlaps the write region of a HARQ block already in the pack,
 - when another core has a free input buffer, no pack decoding (``i_core_busy`` low) and no
-  closed pack that has not started, or when the pack's own core has no pack decoding.
+  waiting pack, or when the pack's own core has neither a pack decoding nor a waiting pack.
 
 A block's HARQ region is ``job.harq_beats`` beats of 64 bytes from ``harq_addr``, as the
 hazard table of ``bt_harq`` sees it. A read that overlaps a write of its own pack would
 wait for that pack's decode, which waits for the read, so the pack is closed before the
-task joins. The end of the head task's region passes a register, so such a task waits one
-cycle at the head before it can join a pack that holds a HARQ block. The last rule closes
-a pack as soon as its own core frees, so a closed pack waits only for blocks that were
-dispatched before its close and never for a task that has not arrived.
+task joins. The overlap test passes a register, so such a task waits one cycle at the head
+before it can join a pack that holds a HARQ block.
+
+A waiting pack is a closed pack whose work the core does not report yet, loaded or still
+loading, accepted by the decoder or not (see Buffers and reorder slots). The last rule
+closes a pack as soon as its own core has nothing to decode, so a closed pack waits only
+for blocks that were dispatched before its close and never for a task that has not
+arrived. While the own core's next pack still loads, the open pack stays open and can
+take more blocks, because it could not start before that pack in any case.
 
 With S = 1 the pack closes at the dispatch of its only block, so with
 ``i_pack_enable`` clear every block is followed by its close and dispatch behaves as
@@ -107,8 +119,13 @@ Placement
 
 A new pack is placed on an idle, ready core first, in turn among the idle cores. A core is
 idle when neither of its two buffers is held. Otherwise the pack is placed on the ready
-core with a free buffer whose ``i_core_work_left`` is smallest, the lower core index on a
-tie. The chosen buffer is buffer 0 when it is free and buffer 1 otherwise.
+core with a free buffer whose work is smallest, the lower core index on a tie. The work of
+a core is its ``i_core_work_left`` of the previous cycle (``work_r``) plus the work of each
+of its waiting packs, which is the pack's largest iteration limit times ``ITER_CYCLES_BG1``
+or ``ITER_CYCLES_BG2``. A core that holds a long pack still loading is therefore not
+chosen over a core whose running pack ends sooner. The chosen buffer is buffer 0 when it
+is free and buffer 1 otherwise. The placement depends on registers and on the cores'
+readies only.
 
 Close
 -----
@@ -130,7 +147,17 @@ write-back or cancel (``i_release_*``), and a block of a job without HARQ is rel
 done of its core. The releases are counted against the pack's block count, and the buffer
 is free one cycle after the last one. ``bt_disp_buf`` also marks the buffer's pack closed
 when its close is decided and started when the core reports ``i_core_pack_start`` with the
-buffer. The last close rule reads these marks.
+buffer. It keeps the largest iteration limit of the pack's blocks and the pack's base
+graph.
+
+A closed pack is waiting until the core's work figure holds it. The decoder accepts the
+next pack while the running one decodes, raises ``i_core_busy`` for it only after the
+running pack has ended, and reports its work a few cycles after that. The pack is
+therefore counted by the core from the first cycle with ``i_core_busy`` high and
+``i_core_work_left`` above zero after the core was seen without a pack decoding since the
+pack's start. That cycle's work reaches ``work_r`` in the cycle the pack stops waiting. A
+pack that the core never reports, because all its blocks were aborted before it started,
+stays waiting until its buffer is free.
 
 A reorder slot is taken by each pack when it opens, so the slots in use are a count of
 packs. Slots are allocated circularly from slot 0 after reset. ``bt_out`` drains the
@@ -169,7 +196,11 @@ block.
 
 The abort mask has one bit per job identifier. A bit is set by the abort broadcast, which
 also applies to a task presented in the same cycle, and it is cleared when ``bt_out``
-returns the identifier at job completion. An abort of a job that is still queued in
+returns the identifier at job completion. The head task's entry of the mask is read
+through a register (``head_abort_r``), which takes the abort and the identifier return of
+its cycle. While any bit of the mask is set, a task therefore waits one cycle at the head
+before it is taken, as a task that reads HARQ data does. With the mask clear, only an
+abort in the task's own cycle can make it a short-path task. An abort of a job that is still queued in
 ``bt_jobq`` is therefore kept until its tasks arrive, which clearing at the first task
 would lose. The mask leaves on ``o_abort_mask``, so that ``bt_harq`` and the cores apply
 an abort to a block that was dispatched before the abort but reaches them after it.
@@ -209,7 +240,8 @@ o_out_close_valid          out    1                 close to ``bt_out``, for eve
 i_out_close_ready          in     1
 o_close                    out    pack_close_t      shared by both receivers
 i_core_busy                in     4                 a pack decoding, per core
-i_core_work_left           in     4 x work_t        work left of the running pack, per core
+i_core_work_left           in     4 x work_t        work left of the running pack, per core,
+                                                    registered before use
 i_core_pack_start          in     4                 the core's decoder took a pack
 i_core_pack_start_buffer   in     4                 the buffer of that pack
 i_rob_free_valid           in     1                 oldest reorder slot returned
@@ -236,13 +268,16 @@ Verification
 ------------
 
 The unit bench ``dv/unit/disp`` (``python3 -m pytest dv/unit/disp``) drives random tasks,
-receiver and close readiness, ``PACK_CTRL``, a model of each core that starts a closed and
-loaded pack when it is free and reports its blocks done in any order, buffer releases,
-slot returns in drain order and aborts. A Python model of the rules above checks every
-dispatch (reorder slot, lane slot, S, join test, HARQ overlap, core and buffer choice),
-every close (its fields and receivers, and that a close reason held since the pack's last
-block), and every status and write-back. It also fails a run when a close reason, or a
-dispatch the rules allow, stays unserved for longer than a few cycles.
+receiver and close readiness, ``PACK_CTRL``, buffer releases, slot returns in drain order,
+aborts and a model of each core. The core model takes a closed and loaded pack while
+another decodes or once it is free, decodes it after at least one cycle without a pack
+decoding, reports its work zero to four cycles after its busy level rises and reports its
+blocks done in any order. A Python model of the rules above checks every dispatch
+(reorder slot, lane slot, S, join test, HARQ overlap, core and buffer choice, the work of
+waiting packs included), every close (its fields and receivers, and that a close reason
+held since the pack's last block), and every status and write-back. It also fails a run
+when a close reason, or a dispatch the rules allow, stays unserved for longer than a few
+cycles.
 
 ================================ ==========================================================
 Test                             Content
@@ -255,6 +290,9 @@ test_pack_random                 packing, small jobs, random ``PACK_CTRL`` chang
 test_pack_each_size              runs of one lifting-size range, a full pack of each S
 test_pack_close_reasons          every close reason seen at least once
 test_pack_least_work             at least 10 placements decided by the least work left
+test_pack_waiting_work           slow loads, at least 10 placements that the waiting packs
+                                 decide and 5 packs kept open by a waiting pack on an idle
+                                 own core
 test_pack_ctrl_changes           ``PACK_CTRL`` changes while a pack is open, every S opened
 test_pack_aborts                 frequent aborts, an aborted block in a pack of several
 test_pack_close_on_free          tasks with gaps, packs closed by a free core alone
@@ -263,12 +301,16 @@ test_pack_seeds                  six runs with random parameters
 ================================ ==========================================================
 
 A proof on the whole unit (``formal/disp_close.sby``, tasks ``prove`` and ``cover``) shows
-by k-induction that an open pack whose own core has no pack decoding is closed within one
-cycle, and that a pending close is sent at once when both of its receivers are ready. The
+by k-induction that an open pack whose own core has neither a pack decoding nor a waiting
+pack is closed within one cycle, and that a pending close is sent at once when both of its
+receivers are ready. The
 receivers' readies are held high in that proof and every other input is free. The checker
 ``bt_disp_close_fv`` also has a concurrent form for simulation.
 
 The model checks the acceptance in the four tests without packing against the rules with a short
 tolerance, where the bench before packing required acceptance in the exact cycle. Cover
-properties in ``bt_disp`` mark each close reason and each S for a formal or coverage run.
-``make test`` runs the unit's thirteen tests, and the unit also runs in every top-level test.
+properties in ``bt_disp`` mark each close reason and each S, an open pack kept open by a
+waiting pack, a placement that the waiting packs decide and a task held for the abort
+mask, for a formal or coverage run. ``make test`` runs the unit's fourteen tests, and the
+unit also runs in every top-level test. ``test_pack_long_slot_loading`` checks the
+placement at the top level.
