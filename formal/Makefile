@@ -18,6 +18,8 @@ WR_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f) rtl/out/bt_
 WR_TASKS := rate rate_tags rate_cover
 WR_EXTRA := queue_bmc
 ENC_PACK_TASKS := prove cover
+DISP_CLOSE_RTL := rtl/pkg/bt_pkg.sv $(shell cat $(ROOT)/rtl/common/common.f $(ROOT)/rtl/disp/disp.f)
+DISP_CLOSE_TASKS := prove cover
 ENC_PACK_EXTRA := prove_full
 QUEUE_JOBS ?= $(shell nproc)
 ENC_HAND_RTL := rtl/enc/bt_enc_hand.sv
@@ -25,7 +27,7 @@ ENC_HAND_TASKS := prove cover
 
 PROOFS := $(addprefix rob_,$(ROB_TASKS)) $(addprefix haz_,$(HAZ_TASKS)) $(addprefix slot_,$(SLOT_TASKS)) \
           wr_queue $(addprefix wr_,$(WR_TASKS)) $(addprefix enc_hand_,$(ENC_HAND_TASKS)) \
-          $(addprefix enc_pack_,$(ENC_PACK_TASKS))
+          $(addprefix enc_pack_,$(ENC_PACK_TASKS)) $(addprefix disp_close_,$(DISP_CLOSE_TASKS))
 EXTRA := $(addprefix rob_,$(ROB_EXTRA)) $(addprefix wr_,$(WR_EXTRA)) $(addprefix enc_pack_,$(ENC_PACK_EXTRA))
 
 .PHONY: all extra lint sim sim-second sim-second-enc clean $(PROOFS) $(EXTRA)
@@ -66,6 +68,11 @@ $(BUILD)/enc_pack.f: Makefile
 	@printf '%s\n' $(ROOT)/rtl/enc/bt_enc_out_pack.sv $(CURDIR)/bt_enc_pack_fv.sv \
 	  $(CURDIR)/bt_enc_pack_env_fv.sv > $@
 
+$(BUILD)/disp_close.f: Makefile $(ROOT)/rtl/common/common.f $(ROOT)/rtl/disp/disp.f
+	@mkdir -p $(BUILD)
+	@printf '%s\n' $(addprefix $(ROOT)/,$(DISP_CLOSE_RTL)) $(CURDIR)/bt_disp_close_fv.sv \
+	  $(CURDIR)/bt_disp_close_env_fv.sv > $@
+
 $(EXTRA): TIME_LIMIT := $(EXTRA_TIME_LIMIT)
 
 $(addprefix rob_,$(ROB_TASKS) $(ROB_EXTRA)): rob_%: $(BUILD)/rob.f
@@ -85,6 +92,9 @@ $(addprefix enc_hand_,$(ENC_HAND_TASKS)): enc_hand_%: $(BUILD)/enc_hand.f
 
 $(addprefix enc_pack_,$(ENC_PACK_TASKS) $(ENC_PACK_EXTRA)): enc_pack_%: $(BUILD)/enc_pack.f
 	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/enc_pack_$* enc_pack.sby $*
+
+$(addprefix disp_close_,$(DISP_CLOSE_TASKS)): disp_close_%: $(BUILD)/disp_close.f
+	timeout $(TIME_LIMIT) sby -f -d $(BUILD)/disp_close_$* disp_close.sby $*
 
 # the base case by sby over the first two steps, because the induction step leaves out paths
 # through the initial state, then the step one assertion at a time on the same model

@@ -98,7 +98,7 @@ module bt_disp_close_env_fv
       .i_clk,
       .i_rst_n,
       .i_open(u_disp.open_r),
-      .i_core_free(!i_core_busy[u_disp.pack_core_r]),
+      .i_core_free(!i_core_busy[u_disp.pack_core_r] && !u_disp.waiting[u_disp.pack_core_r]),
       .i_close_valid(u_disp.close_valid_r),
       .i_close_sent(out_close_valid)
   );

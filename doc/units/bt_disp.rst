@@ -300,7 +300,8 @@ test_pack_harq_overlap           retransmissions over two HARQ regions, 10 overl
 test_pack_seeds                  six runs with random parameters
 ================================ ==========================================================
 
-A proof on the whole unit (``formal/disp_close.sby``, tasks ``prove`` and ``cover``) shows
+A proof on the whole unit (``formal/disp_close.sby``, tasks ``prove`` and ``cover``, run by
+``make formal``) shows
 by k-induction that an open pack whose own core has neither a pack decoding nor a waiting
 pack is closed within one cycle, and that a pending close is sent at once when both of its
 receivers are ready. The
