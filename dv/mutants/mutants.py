@@ -277,10 +277,24 @@ def shuffled(items, source=RANDOM_SOURCE):
     return result.stdout.splitlines()
 
 
-def draw_unit(unit, total, control, test, drawn=frozenset(), source=RANDOM_SOURCE):
+def changed_lines(path, since):
+    """Line numbers of the file that differ from its text at commit since (every line of a new file)."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=REPO,
+                            capture_output=True, text=True, check=True)
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
+def draw_unit(unit, total, control, test, drawn=frozenset(), source=RANDOM_SOURCE, since=None):
     pairs = {True: [], False: []}
     for path in unit_files(unit):
+        changed = changed_lines(path, since) if since else None
         for number, text, is_control in candidate_lines(path):
+            if changed is not None and number not in changed:
+                continue
             code = text.split("//")[0]
             for name, operator in OPERATORS.items():
                 if operator(code):
@@ -334,7 +348,8 @@ def draw(args):
             print(f"{unit}: no RTL yet, drawn later")
             continue
         taken = {(row["file"], row["line"]) for row in rows}
-        for row in draw_unit(unit, total, control, tests.get(unit, default_test(unit)), taken, source):
+        for row in draw_unit(unit, total, control, tests.get(unit, default_test(unit)), taken, source,
+                             args.since):
             row["id"] = f"M{next_id:02d}"
             next_id += 1
             rows.append(row)
@@ -825,6 +840,7 @@ def main():
     draw_parser.add_argument("--test", action="append", default=[], help="UNIT=TEST for the test column")
     draw_parser.add_argument("--more", action="store_true", help="add rows to units that already have some")
     draw_parser.add_argument("--seed", type=int, help="draw from this seed instead of the committed random source")
+    draw_parser.add_argument("--since", help="draw only from lines changed since this commit")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--unit", action="append", default=[], help="run only this unit's rows")
     run_parser.add_argument("--id", action="append", default=[])
