@@ -49,9 +49,9 @@ def again(job, rv, **fields):
     """
     desc = job.desc
     spec = dict(a=desc.tbs, bg2=desc.bg2, g=desc.g, qm=desc.qm, layers=desc.layers, rv=rv, bits=job.transport.a,
-                snr_db=FAILING["snr_db"],
-                fmt=desc.harq_fmt, scale=desc.harq_scale, tbs_lbrm=desc.tbs_lbrm, iter_limit=desc.iter_limit,
-                et_en=desc.et_en, harq_en=1, new_data=0, harq_slot=desc.harq_slot, harq_addr=desc.harq_addr)
+                snr_db=FAILING["snr_db"], fmt=desc.harq_fmt, scale=desc.harq_scale, tbs_lbrm=desc.tbs_lbrm,
+                iter_limit=desc.iter_limit, et_en=desc.et_en, harq_en=1, new_data=0, harq_slot=desc.harq_slot,
+                harq_addr=desc.harq_addr)
     spec.update(fields)
     return spec
 
@@ -150,8 +150,8 @@ def check_layout(tb, job):
         codes = btmodel.unpack_codes(tb.harq_region(start, end - start), seg.harq_fmt)
         assert codes.size == softbuf.units(seg.ncb, seg.harq_fmt) * softbuf.FORMATS[seg.harq_fmt][1]
         held = codes[seg.filler_start:seg.filler_end]
-        assert (held == filler).all(), \
-            f"format {seg.harq_fmt} scale {seg.harq_scale}: filler codes {sorted(set(held.tolist()))}, expected {filler}"
+        assert (held == filler).all(), (f"format {seg.harq_fmt} scale {seg.harq_scale}: filler codes "
+                                        f"{sorted(set(held.tolist()))}, expected {filler}")
         assert not codes[seg.ncb:].any(), f"format {seg.harq_fmt}: nonzero codes past Ncb = {seg.ncb}"
 
 
@@ -366,7 +366,7 @@ async def test_harq_fmt_read_error(dut):
                                             **FAILING) for index, (fmt, scale, _) in enumerate(cases)])
     retx = []
     for job, (fmt, _, beat) in zip(firsts, cases):
-        desc, transport = prepare(bench, **again(job, 0, snr_db=-3.0))
+        desc, transport = prepare(bench, **again(job, 0))
         visible = zeroing_visible(sb, desc, transport, beat)
         assert all(visible.values()), f"format {fmt} beat {beat}: positions whose zeroing cannot be seen {visible}"
         LOG.info("format %d beat %d: probes %s", fmt, beat, sorted(visible))
