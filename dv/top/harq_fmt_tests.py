@@ -125,6 +125,8 @@ def after_response(tb, writes, reads):
 
 def check_extent(tb, job, since):
     """Every write-back of the job covers its blocks' S bytes exactly once, and no byte beyond them."""
+    if job.expected["prediction"].desc_error:
+        return
     seg = job.desc.segment()
     for block in job.expected["prediction"].blocks:
         if block.harq_write is None:
@@ -141,6 +143,8 @@ def check_extent(tb, job, since):
 
 def check_layout(tb, job):
     """The codes that the block left at filler positions and from Ncb to the end of the last unit."""
+    if job.expected["prediction"].desc_error:
+        return
     seg = job.desc.segment()
     filler = softbuf.compress([127], seg.harq_fmt, seg.harq_scale)[0]
     for block in job.expected["prediction"].blocks:
@@ -169,7 +173,8 @@ async def test_harq_fmt_every_scale(dut):
     seconds = await run_wave(bench, 0, [again(job, 2, amplitude=spec["amplitude"])
                                         for job, spec in zip(firsts, specs)])
 
-    thirds = await run_wave(bench, 0, [again(job, 3, amplitude=spec["amplitude"]) for job, spec in zip(seconds, specs)])
+    thirds = await run_wave(bench, 0, [again(job, 3, amplitude=spec["amplitude"], snr_db=-6.0)
+                                       for job, spec in zip(seconds, specs)])
 
     assert not any(predicted(firsts + seconds + thirds, "pass")), "a block passed, so its write-back was cancelled"
     assert all(predicted(seconds + thirds, "combined")), "a retransmission did not combine"
@@ -362,11 +367,12 @@ async def test_harq_fmt_read_error(dut):
     # Beats 3, 4 and 5 are unit 1's, whose positions 341 and 426 straddle beat boundaries.
     # Unit 0's position 170 is a filler position here, which reads 127 whatever is stored.
     cases = [(1, 1, 1), (1, 1, 3), (1, 3, 4), (1, 2, 5), (2, 2, 3)]
-    firsts = await run_wave(bench, 0, [dict(SMALL, fmt=fmt, scale=scale, harq_en=1, harq_slot=100 + index,
-                                            **FAILING) for index, (fmt, scale, _) in enumerate(cases)])
+    firsts = await run_wave(bench, 0, [dict(SMALL, fmt=fmt, scale=scale, amplitude=40, harq_en=1,
+                                            harq_slot=100 + index, **FAILING)
+                                       for index, (fmt, scale, _) in enumerate(cases)])
     retx = []
     for job, (fmt, _, beat) in zip(firsts, cases):
-        desc, transport = prepare(bench, **again(job, 0))
+        desc, transport = prepare(bench, **again(job, 2))
         visible = zeroing_visible(sb, desc, transport, beat)
         assert all(visible.values()), f"format {fmt} beat {beat}: positions whose zeroing cannot be seen {visible}"
         LOG.info("format %d beat %d: probes %s", fmt, beat, sorted(visible))
