@@ -270,6 +270,107 @@ against its stop. The gap
 between a pack's input-buffer load and its first read, which the shift-table fill may
 lengthen, is not measured by any test.
 
+Soft-buffer formats
+-------------------
+
+The format tests compare every job with the model exactly as the other top-level tests do.
+The scoreboard compares each HARQ buffer byte for byte as the model packs it in its job's
+format, and the HARQ read and write beats against each block's storage beats. Where a test
+runs a wave of jobs on distinct HARQ areas, each write-back is also read back from memory.
+Its bursts must cover the block's ``S`` bytes exactly once and nothing beyond them, its filler
+positions must hold ``compress(127)`` and its positions from ``Ncb`` to the end of the last
+unit must hold 0.
+
+Unless a test says otherwise, a process is a one-block job on base graph 2 with ``A`` = 200
+(Zc = 28, ``Ncb`` = 1,400, 64 filler positions), and every transmission of it fails (-3 dB,
+three iterations, no early termination), so that every one writes back and every
+retransmission combines.
+
+=================================== ================================================================
+Test                                Content
+=================================== ================================================================
+``test_harq_fmt_every_scale``       thirteen processes: formats 1 and 2 at every scale and format 0
+                                    with scale fields 0, 5 and 7, soft bits at two amplitudes, new
+                                    data and then two retransmissions, packed eight to a core,
+                                    ``SLOT_RECORD`` format and scale at the end
+``test_harq_fmt_repetition``        repetition (``E`` = 1,200 over a limited ``Ncb`` of 300, and
+                                    ``E`` = 1,600 over 1,400) in formats 1 and 2 at three scales
+                                    each and in format 0, then RV 3, which wraps the limited
+                                    buffer, and RV 1 posted four cycles later, whose read must
+                                    follow the response of RV 3's write-back
+``test_harq_fmt_unaligned_ncb``     back-to-back combining blocks in formats 1 and 2 whose ``Ncb``
+                                    ends inside a unit: six packed processes of ``Ncb`` = 1,400,
+                                    a two-block job of ``Ncb`` = 2,000 (``A`` = 3,832) and a
+                                    limited ``Ncb`` = 25,000 at Zc = 384 (``A`` = 8,424), with RV 3
+                                    retransmissions
+``test_harq_fmt_change``            a scale change and then a format change on one process, each
+                                    restarting it, format 0 written with scale field 5 and combined
+                                    with 0 and then 3, a change from format 0 to 1, and a format
+                                    change while the older write-back's response is held, whose
+                                    write-back must follow that response and leave a buffer that the
+                                    next retransmission combines
+``test_harq_fmt_descriptor_errors`` ``VERSION``, ``SLOT_RECORD`` of records in every format,
+                                    ``harq_fmt`` = 3 and scales 5, 6 and 7 with and without HARQ, new
+                                    data and combining, each a descriptor error that leaves
+                                    ``SLOT_INFO`` and ``SLOT_RECORD`` of its slot unchanged, then
+                                    retransmissions that combine what each slot held
+``test_harq_fmt_read_error``        an error response on beats 1, 3, 4 and 5 of 6-bit buffers and
+                                    beat 3 of a 4-bit buffer, then retransmissions that restart
+``test_harq_fmt_abort``             an abort found while a 6-bit write-back's responses are held
+                                    past the header, and an abort of a 4-bit two-block job once
+                                    block 0's write-back is issued, then retransmissions that
+                                    restart and a fresh process that combines
+``test_harq_fmt_reset``             reset while 6-bit and 4-bit retransmissions read their buffers
+                                    and new jobs of both formats are in flight, a read of
+                                    ``VERSION`` in the first cycle after it, slots and
+                                    ``SLOT_RECORD`` at their reset values, a write of ``SLOT_SEL``
+                                    in the first cycle after a second reset, then retransmissions
+                                    that restart and new processes that combine
+``test_harq_fmt_mixed_pack``        a pack of eight small blocks of all three formats behind four
+                                    primers, and their retransmissions in a second such pack,
+                                    ``PACKS`` exact
+``test_harq_fmt_footprint``         one two-block process (``A`` = 3,832, ``Ncb`` = 10,400) in
+                                    each format at its recommended scale, new data and a
+                                    retransmission, beats read and written at the port
+``test_harq_fmt_throughput_6bit``   the throughput workload of ``test_throughput`` with 6-bit
+(perf)                              buffers at scale 1
+``test_harq_fmt_throughput_4bit``   the same with 4-bit buffers at scale 2
+(perf)
+=================================== ================================================================
+
+The read-error test checks its own premise before it posts each retransmission. For the
+positions at both ends of the failing beat and the positions just outside it, the model's
+write-back must differ between the stored value read as 0 and as stored, so that the byte
+compare sees a straddling position left as stored or a neighbour zeroed by mistake. In
+format 1 beat 1 holds positions 85 to 170, beat 3 positions 256 to 341, beat 4 positions 341
+to 426 and beat 5 positions 426 to 511, so every straddling position of a unit is probed.
+Position 170 of unit 0 is a filler position of these blocks, which reads 127 whatever is
+stored, so unit 1's straddling positions stand in for it.
+
+``test_harq_fmt_footprint`` requires every block of a 6-bit job to move 3/4 and of a 4-bit
+job 1/2 of the beats of the same block in 8 bits, to within one unit (three beats and one),
+and every read and write-back to move exactly the block's storage beats. In ``make test`` a
+block of ``Ncb`` = 10,400 moved 163, 123 and 82 beats in formats 0, 1 and 2, that is 0.755
+and 0.503 of 8-bit storage. The test writes its figures to ``footprint.txt`` in its test
+folder.
+
+The throughput tests apply the 90% busy rule of ``test_throughput``, which is the 8-bit run
+of the same workload, and write their figures with the HARQ beats moved to
+``throughput.txt`` in their test folder. Measured by ``make perf``:
+
+====== ===================== ================= =====================
+Format Busy in the window    Window (cycles)   HARQ beats written,
+                                               read
+====== ===================== ================= =====================
+8-bit  95.5%                 40,463            19,008, 9,504
+6-bit  95.5%                 40,478            14,256, 7,128
+4-bit  95.5%                 40,472            9,504, 4,752
+====== ===================== ================= =====================
+
+The 8-bit beats are those that the scoreboard requires of ``test_throughput``, 396 for each
+write-back and read of a block of ``Ncb`` = 25,344. The busy fraction is the same in every
+format.
+
 Random regression
 -----------------
 
@@ -839,7 +940,7 @@ it in every CI run.
 =========================== ================================================== ===================
 Target                      Tests                                              Where
 =========================== ================================================== ===================
-``make test``               every unit bench and the 29 top-level tests of     CI
+``make test``               every unit bench and the 52 top-level tests of     CI
                             the decoder and 26 of the encoder, with the
                             shortened cases below, built for coverage
 ``make coverage``           the coverage of ``make test``'s runs               CI
@@ -850,7 +951,9 @@ Target                      Tests                                              W
 ``make test-sim2``          every top-level test of both blocks on the         before a release
                             second simulator
 ``make perf``               the tests marked ``perf``: ``test_large_blocks``,  on demand
-                            ``test_throughput``, ``test_full_size_all`` and
+                            ``test_throughput`` and its 6-bit and 4-bit
+                            variants, ``test_pack_small_jobs_target``,
+                            ``test_pack_random``, ``test_full_size_all`` and
                             the twenty ``test_ram_tiled`` cases ending in
                             ``_long``
 ``make regress``            ``test_random_jobs`` and ``test_random_mixed``     on demand
@@ -866,7 +969,9 @@ bench (both base graphs at Zc = 384), the core bench (the full-width core) and
 ``test_harq_multiblock`` and ``test_random_jobs``. ``test_throughput`` measures the
 cores' busy fraction over 48 blocks of K = 8448. It adds a figure, and the blocks, HARQ
 reads and four-core dispatch it drives are those of ``test_random_jobs`` and
-``test_harq_multiblock`` at a larger size.
+``test_harq_multiblock`` at a larger size. Its 6-bit and 4-bit variants add the same figure
+for compressed storage, whose gearboxes, limited buffers and blocks of Zc = 384 CI covers
+with the format tests, ``test_harq_fmt_unaligned_ncb`` among them.
 
 Two unit tests run shorter in CI and in full in ``make perf``:
 
