@@ -117,10 +117,10 @@ def by_job(log, start, end, since, counts):
     return groups
 
 
-def after_response(tb, writes, reads):
-    """Whether every read burst was issued after the response of every write burst."""
+def after_response(tb, writes, later):
+    """Whether every burst of later was issued after the response of every write burst."""
     responses = {entry[4]: entry[0] for entry in tb.harq.b_log}
-    return min(entry[1] for entry in reads) > max(responses[entry[0]] for entry in writes)
+    return min(entry[1] for entry in later) > max(responses[entry[0]] for entry in writes)
 
 
 def check_extent(tb, job, since):
