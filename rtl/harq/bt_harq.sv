@@ -144,7 +144,6 @@ module bt_harq
   unit_end_t alloc_end_r;
   pack_log_t alloc_slots_log_r;
   store_t alloc_store_r;
-  logic alloc_abort_r;
   stage_cmd_t blk_cmd;
   store_t blk_store;
   unit_end_t blk_end;
@@ -169,12 +168,11 @@ module bt_harq
   logic [1:0] blk_entries;
   logic blk_room;
   logic [1:0] retired;
+  logic [HAZ_ENTRIES-1:0] taken;
   logic [HAZ_ENTRIES-1:0] free;
-  logic [2:0][HAZ_ENTRIES-1:0] first_free;
-  logic [2:0][HAZ_ENTRIES-1:0] second_free;
-  logic [1:0] taken;
-  logic [HAZ_ENTRIES-1:0] first_mask_r;
-  logic [HAZ_ENTRIES-1:0] second_mask_r;
+  logic [HAZ_ENTRIES-1:0] rest;
+  logic [HAZ_ENTRIES-1:0] first_free;
+  logic [HAZ_ENTRIES-1:0] second_free;
   haz_t first_entry_r;
   haz_t second_entry_r;
   haz_t alloc_read_entry;
@@ -354,7 +352,6 @@ module bt_harq
       alloc_end_r <= blk_end;
       alloc_slots_log_r <= i_blk.pack.slots_log;
       alloc_store_r <= blk_store;
-      alloc_abort_r <= i_abort_mask[blk_cmd.job] || (i_abort_valid && i_abort_job == blk_cmd.job);
     end
   end
 
@@ -362,39 +359,28 @@ module bt_harq
 
   // The two lowest entries free after this cycle's allocation are found a cycle ahead, the
   // first for the read and the second for the write. The room counted at acceptance leaves
-  // enough of them for the next block, and only an allocation takes an entry. The lowest
-  // two are formed for none, one or both of this cycle's entries taken, and the count taken
-  // picks among them last.
-  assign free = ~(read_active | write_active);
-  assign taken = (alloc_valid_r && alloc_cmd_r.harq_en) ? (alloc_cmd_r.harq_read ? 2'd2 : 2'd1) : 2'd0;
-
+  // enough of them for the next block, and only an allocation takes an entry.
   always_comb begin
-    logic [HAZ_ENTRIES-1:0] left;
-    logic [HAZ_ENTRIES-1:0] rest;
-    for (int count = 0; count < 3; count++) begin
-      left = free;
-      if (count > 0) left = left & ~first_mask_r;
-      if (count > 1) left = left & ~second_mask_r;
-      rest = left & (left - 1'b1);
-      first_free[count] = left & (~left + 1'b1);
-      second_free[count] = rest & (~rest + 1'b1);
+    taken = '0;
+    if (alloc_valid_r && alloc_cmd_r.harq_en) begin
+      taken[alloc_write_entry] = 1'b1;
+      if (alloc_cmd_r.harq_read) taken[alloc_read_entry] = 1'b1;
     end
   end
 
+  assign free = ~(read_active | write_active | taken);
+  assign rest = free & (free - 1'b1);
+  assign first_free = free & (~free + 1'b1);
+  assign second_free = rest & (~rest + 1'b1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_mask_r   <= HAZ_ENTRIES'(1);
-      second_mask_r  <= HAZ_ENTRIES'(2);
       first_entry_r  <= haz_t'(0);
       second_entry_r <= haz_t'(1);
     end else begin
-      first_mask_r  <= first_free[taken];
-      second_mask_r <= second_free[taken];
-      first_entry_r  <= '0;
-      second_entry_r <= '0;
       for (int e = 0; e < HAZ_ENTRIES; e++) begin
-        if (first_free[taken][e]) first_entry_r <= haz_t'(e);
-        if (second_free[taken][e]) second_entry_r <= haz_t'(e);
+        if (first_free[e]) first_entry_r <= haz_t'(e);
+        if (second_free[e]) second_entry_r <= haz_t'(e);
       end
     end
   end
@@ -444,10 +430,10 @@ module bt_harq
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .i_data ({alloc_stage, alloc_store_r}),
+      .i_data ({alloc_store_r, alloc_stage}),
       .o_valid(stage_valid),
       .i_ready(stage_pop),
-      .o_data ({stage_cmd, stage_store}),
+      .o_data ({stage_store, stage_cmd}),
       .o_count(stage_count)
   );
 
@@ -474,12 +460,15 @@ module bt_harq
   end
 
   // The head's operation is formed a cycle before it is offered. Its conditions cannot fall
-  // meanwhile: a wait only clears, and only this stage fills the queues behind it.
+  // meanwhile: a wait only clears, and only this stage fills the queues behind it. A first
+  // block accepted for the head's job identifier would change its restart flag, so the
+  // operation is formed again after one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_op_ready_r <= 1'b0;
     end else begin
-      stage_op_ready_r <= stage_op_ok && !stage_op_take;
+      stage_op_ready_r <= stage_op_ok && !stage_op_take
+          && !(accept && blk_cmd.first && blk_cmd.job == stage_cmd.job);
     end
   end
 
@@ -569,10 +558,10 @@ module bt_harq
       .i_rst_n,
       .i_valid(stage_read_valid),
       .o_ready(read_push_ready),
-      .i_data ({stage_read, stage_keep}),
+      .i_data ({stage_keep, stage_read}),
       .o_valid(read_cmd_valid),
       .i_ready(read_cmd_ready),
-      .o_data ({read_cmd, read_keep}),
+      .o_data ({read_keep, read_cmd}),
       // fill level not needed
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count()
@@ -611,14 +600,12 @@ module bt_harq
             - BLOCKS_W'(stage_pop && stage_cmd.job == job_id_t'(j));
       end
 
-      // A first block can arrive after its job's abort, which the dispatch mask still holds.
-      // The job is entered a cycle after acceptance, to keep the many loads of the table off
-      // the block's input, with an abort of either cycle.
-      if (alloc_valid_r && alloc_cmd_r.first) begin
-        job_live_r[alloc_cmd_r.job] <= alloc_cmd_r.harq_en;
-        abort_pending_r[alloc_cmd_r.job] <= alloc_cmd_r.harq_en
-            && (alloc_abort_r || (i_abort_valid && i_abort_job == alloc_cmd_r.job));
-        invalid_pending_r[alloc_cmd_r.job] <= 1'b0;
+      // a first block can arrive after its job's abort, which the dispatch mask still holds
+      if (accept && blk_cmd.first) begin
+        job_live_r[blk_cmd.job] <= blk_cmd.harq_en;
+        abort_pending_r[blk_cmd.job] <= blk_cmd.harq_en && (i_abort_mask[blk_cmd.job]
+            || (i_abort_valid && i_abort_job == blk_cmd.job));
+        invalid_pending_r[blk_cmd.job] <= 1'b0;
       end
 
       // an abort waits for the job's blocks at the read stage and its writes in flight
