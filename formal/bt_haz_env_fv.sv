@@ -83,6 +83,7 @@ module bt_haz_env_fv
     blk.task_info.job.new_data = i_blk_new_data;
     blk.task_info.job.c = cb_t'(1);
     blk.task_info.job.harq_beats = i_blk_beats;
+    blk.task_info.job.harq_groups = i_blk_beats;
     blk.task_info.first = i_blk_first;
     blk.task_info.last = 1'b1;
     blk.task_info.harq_addr = ADDR_W'({i_blk_unit, 6'd0});
@@ -153,6 +154,8 @@ module bt_haz_env_fv
       .o_slot_rec_valid(),
       .o_slot_rec_c(),
       .o_slot_rec_ncb(),
+      .o_slot_rec_fmt(),
+      .o_slot_rec_scale(),
       .i_slot_clear,
       .i_slot_clear_slot,
       .o_harq_wr_err_valid(),
@@ -402,20 +405,21 @@ module bt_haz_env_fv
     return (index >= depth) ? index - depth : index;
   endfunction
 
+  // queue entries hold the block's command in their low bits
   function automatic stage_cmd_t stage_entry(input int unsigned offset);
-    return stage_cmd_t
-        '(u_harq.stage_fifo.storage_r[wrap(32'(u_harq.stage_fifo.read_ptr_r)+offset, STAGE_DEPTH)]);
+    return stage_cmd_t'(u_harq.stage_fifo.storage_r[
+        wrap(32'(u_harq.stage_fifo.read_ptr_r)+offset, STAGE_DEPTH)][$bits(stage_cmd_t)-1:0]);
   endfunction
 
   function automatic read_cmd_t read_entry(input int unsigned offset);
-    return read_cmd_t
-        '(u_harq.read_fifo.storage_r[wrap(32'(u_harq.read_fifo.read_ptr_r)+offset, ROB_SLOTS)]);
+    return read_cmd_t'(u_harq.read_fifo.storage_r[
+        wrap(32'(u_harq.read_fifo.read_ptr_r)+offset, ROB_SLOTS)][$bits(read_cmd_t)-1:0]);
   endfunction
 
-  // bursts as {entry, last}
+  // bursts as {entry, last}, below the beats to land
   function automatic logic [HAZ_W:0] read_burst(input int unsigned offset);
     return u_harq.reads.burst_fifo.storage_r[
-        wrap(32'(u_harq.reads.burst_fifo.read_ptr_r)+offset, READ_BURSTS)];
+        wrap(32'(u_harq.reads.burst_fifo.read_ptr_r)+offset, READ_BURSTS)][HAZ_W:0];
   endfunction
 
   function automatic logic [HAZ_W:0] write_burst(input int unsigned offset);
@@ -603,7 +607,25 @@ module bt_haz_env_fv
                   && rg[u_harq.reads.cur_entry_r] && passed_r[owner_r[u_harq.reads.cur_entry_r]]
                   && u_harq.reads.cur_left_r != '0
                   && 32'(u_harq.reads.cur_left_r) <= MAX_BEATS
-                  && u_harq.reads.cur_unit_r < UNIT_LIMIT));
+                  && u_harq.reads.cur_unit_r < UNIT_LIMIT
+                  && u_harq.reads.length_r
+                     == burst_beats(u_harq.reads.cur_unit_r[5:0], u_harq.reads.cur_left_r)
+                  && u_harq.reads.final_r
+                     == (u_harq.reads.cur_left_r == beats_t'(u_harq.reads.length_r))));
+      // the entries found a cycle ahead are free for the block that takes them
+      l_entries_free :
+      assert (!(u_harq.alloc_valid_r && u_harq.alloc_cmd_r.harq_en)
+              || (32'(u_harq.first_entry_r) < ENTRIES_USED
+                  && !(ra[u_harq.first_entry_r] || wa[u_harq.first_entry_r])
+                  && (!u_harq.alloc_cmd_r.harq_read
+                      || (32'(u_harq.second_entry_r) < ENTRIES_USED
+                          && u_harq.second_entry_r != u_harq.first_entry_r
+                          && !(ra[u_harq.second_entry_r] || wa[u_harq.second_entry_r])))));
+      // a slot operation formed a cycle ahead is offered only while its head may take it
+      l_stage_op :
+      assert (!u_harq.stage_op_ready_r
+              || (u_harq.stage_valid && u_harq.stage_state_r == 2'd0 && u_harq.needs_op
+                  && !(u_harq.needs_order && u_harq.blocked[u_harq.stage_cmd.read_entry])));
       l_retire_stage :
       assert ((u_harq.read_retire_stage & ~ra) == '0 && one_at_most(u_harq.read_retire_stage));
       l_retire_data :

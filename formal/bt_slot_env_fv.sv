@@ -81,7 +81,10 @@ module bt_slot_env_fv
   end
 
   if (SWEPT) begin : g_swept
-    localparam slot_word_t swept = '{info: '{gen: '0, state: SLOT_INVALID, default: '0}, bitmap: '0};
+    localparam slot_word_t swept = '{
+        info: '{gen: '0, state: SLOT_INVALID, rec_fmt: HARQ_FMT_8, default: '0},
+        bitmap: '0
+    };
     always_comb begin
       if (!started_r) begin
         assume (!u_slot.sweep_r && !u_slot.s1_valid_r && !u_slot.fwd_valid_r);

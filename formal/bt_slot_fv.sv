@@ -37,7 +37,7 @@ module bt_slot_fv
   endfunction
 
   function automatic slot_word_t cleared(input gen_t gen);
-    return '{info: '{gen: gen + 1'b1, state: SLOT_EMPTY, default: '0}, bitmap: '0};
+    return '{info: '{gen: gen + 1'b1, state: SLOT_EMPTY, rec_fmt: HARQ_FMT_8, default: '0}, bitmap: '0};
   endfunction
 
   // reference copy of the table, written from the table's own write port
@@ -72,6 +72,15 @@ module bt_slot_fv
   assign retire = i_op.kind inside {OP_SET, OP_UNSET, OP_WRITE_ERR};
   assign stale = i_op.gen != old_word.info.gen;
   assign invalid_kept = new_word.info.state == SLOT_INVALID && !new_word.info.rec_valid
+      && new_word.bitmap == '0;
+
+  // a combining decision on a record of another storage format or scale
+  logic store_changed;
+  logic restarted;
+  assign store_changed = on_watch && i_op.kind == OP_DECIDE && !i_op.new_data
+      && (old_word.info.rec_fmt != i_op.fmt || old_word.info.rec_scale != i_op.scale);
+  assign restarted = new_word.info.gen == old_word.info.gen + 1'b1 && new_word.info.rec_valid
+      && new_word.info.rec_fmt == i_op.fmt && new_word.info.rec_scale == i_op.scale
       && new_word.bitmap == '0;
 
   // the operation of the cycle before, for a clear that follows a retire
@@ -122,6 +131,7 @@ module bt_slot_fv
                 && new_word.info.gen == old_word.info.gen) || invalid_kept);
       f_clear : assert (!(on_watch && i_op.kind == OP_SW_CLEAR) || new_word == cleared(old_word.info.gen));
       f_clear_wins : assert (!clear_after_retire || new_word == cleared(prev_gen_r));
+      f_store_restart : assert (!store_changed || restarted);
     end
   end
 
@@ -136,6 +146,9 @@ module bt_slot_fv
       cover (on_watch && i_op.kind == OP_DECIDE && old_word.info.state == SLOT_INVALID);
       c_clear_after_set : cover (clear_after_retire && prev_state_r == SLOT_HELD);
       c_retire_after_clear : cover (on_watch && retire && prev_clear_r && prev_slot_r == i_op.slot);
+      c_store_restart :
+      cover (store_changed && old_word.info.rec_valid && old_word.info.state != SLOT_INVALID
+             && old_word.info.rec_c == i_op.c && old_word.info.rec_ncb == i_op.ncb);
     end
   end
 
@@ -168,6 +181,8 @@ module bt_slot_fv
   assert property (on_watch && i_op.kind == OP_SW_CLEAR |-> new_word == cleared(old_word.info.gen));
   a_clear_wins :
   assert property (clear_after_retire |-> new_word == cleared(prev_gen_r));
+  a_store_restart :
+  assert property (store_changed |-> restarted);
   c_stale_set :
   cover property (on_watch && i_op.kind == OP_SET && stale);
   c_stale_error :
@@ -181,6 +196,9 @@ module bt_slot_fv
   cover property (clear_after_retire && prev_state_r == SLOT_HELD);
   c_retire_after_clear :
   cover property (on_watch && retire && prev_clear_r && prev_slot_r == i_op.slot);
+  c_store_restart :
+  cover property (store_changed && old_word.info.rec_valid && old_word.info.state != SLOT_INVALID
+                  && old_word.info.rec_c == i_op.c && old_word.info.rec_ncb == i_op.ncb);
 
 `endif
 

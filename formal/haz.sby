@@ -32,6 +32,7 @@ pair: read_slang -DSYNTHESIS -DFORMAL --top bt_haz_pair_env_fv -f ../../haz.f
 harq: prep -top bt_haz_env_fv
 harq: cutpoint w:u_harq.op_ready w:u_harq.result_valid w:u_harq.result w:u_harq.view
 harq: cutpoint w:u_harq.comb_cmd_ready w:u_harq.land_take w:u_harq.comb_invalid_valid w:u_harq.comb_invalid_job
+harq: cutpoint w:u_harq.unpack_push_ready w:u_harq.block_err_take
 table: prep -top bt_haz_table_env_fv
 pair: prep -top bt_haz_pair_env_fv
 opt_clean
