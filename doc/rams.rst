@@ -112,8 +112,8 @@ Instance                                             Ports Depth Width Macros   
 ``bt_load g_buffer[0..1].g_bank[0..47].u_ram``       1RW      66    64 1 x 1 ``fakeram7_128x64`` each     52%
 ``bt_rrec g_bank[0..1].u_bank.g_buffer[0..1].u_ram`` 1R1W    396   384 4 x 6 ``fakeregfile_128x64`` each  77%
 ``bt_ingest u_stream.u_buffer``                      1R1W    512   256 4 x 4 ``fakeregfile_128x64``      100%
-``bt_harq slots.slot_ram``                           1R1W    256   185 2 x 3 ``fakeregfile_128x64``       96%
-``bt_harq slots.view_ram``                           1R1W    256    33 2 x 1 ``fakeregfile_128x64``       52%
+``bt_harq slots.slot_ram``                           1R1W    256   190 2 x 3 ``fakeregfile_128x64``       99%
+``bt_harq slots.view_ram``                           1R1W    256    38 2 x 1 ``fakeregfile_128x64``       59%
 ``bt_harq reads.land_ram``                           1R1W    512   513 4 x 9 ``fakeregfile_128x64``       89%
 ``bt_out rob.ram``                                   1R1W    640   256 5 x 4 ``fakeregfile_128x64``      100%
 ``bt_out g_ram_queue.blk_fifo.u_ram``                1R1W    128   196 1 x 4 ``fakeregfile_128x64``       77%

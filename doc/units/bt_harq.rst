@@ -14,12 +14,15 @@ Structure
 Module         Function
 ============== ==============================================================================
 bt_harq        block queue, in-order read stage, job generation and abort bookkeeping
-bt_harq_slot   slot table in a RAM wrapper (generation, record, bitmap, state), one update
-               per cycle with forwarding, a copy for software, and a sweep after reset
+bt_harq_slot   slot table in a RAM wrapper (generation, record of ``C``, ``Ncb``, format and
+               scale, bitmap, state), one update per cycle with forwarding, a copy for
+               software, and a sweep after reset
 bt_harq_haz    ``HAZ_ENTRIES`` (64) hazard entries shared by reads and writes, address-range
                compare at allocation
 bt_harq_read   HARQ read bursts in dispatch order, 512-beat landing buffer with space
-               reserved per burst, 32 bursts outstanding
+               reserved per burst, 32 bursts outstanding, the error response of each block
+bt_harq_unpack unpacking gearbox and decompression, 64 stored values per cycle in every
+               storage format
 bt_harq_comb   saturating combine at 64 positions per cycle, filler and ``Ncb`` rules
 bt_harq_wb     write-back requests, core read-out, 16-beat bursts, response counting,
                entry retirement and buffer release
@@ -36,9 +39,12 @@ the pool holds its entries. A room counter is lowered at acceptance by the entri
 block needs and raised at every retire, so the block input is not ready while the table is
 full and a block without HARQ is never held by it.
 
-One cycle after acceptance the entries are allocated: the lowest free entry for the read and
-the next free one for the write. Both entries store the block's address range
-``[addr, addr + S)``, whose end is summed when the block is accepted. At allocation each
+One cycle after acceptance the entries are allocated. The two lowest entries that are free
+after the allocation of the cycle before are found a cycle ahead, the first for the read and
+the second for the write, or the first for the write of a block that reads nothing. The room
+counted at acceptance leaves enough of them, because only an allocation takes an entry.
+Both entries store the block's address range ``[addr, addr + S)`` in storage beats, whose end
+is summed when the block is accepted. At allocation each
 entry records which older active entries overlap that range: a read waits for older writes,
 and a write waits for older reads and writes, its own block's read included. These wait bits
 clear as the older entries retire, so a blocked check is one OR over ``HAZ_ENTRIES`` bits.
@@ -46,17 +52,20 @@ The write entry of each block is kept in a table indexed by ``blkid_t``, through
 write-back request finds it.
 
 The read stage takes one block at a time. At a job's first block it reads the slot and
-takes the generation decision of the interface chapter. A combining block waits until its
-read entry no longer waits on any write, reads its bitmap bit, and either issues
-``ceil(Ncb / 64)`` beats of reads in bursts of up to 16 beats that never cross 4 KB, or
-reads nothing. Reads are issued in the order blocks leave the read stage, and landing space
-is reserved before each burst, so ``RREADY`` never stalls. A read entry retires on the last
-R beat of its block, or at the read stage when it reads nothing.
+takes the generation decision of the interface chapter, in which the record's ``C``,
+``Ncb``, format and scale must all match for the block to combine. The stage forms its slot
+operation a cycle before it offers it, which is safe because a wait only clears and only the
+stage itself fills the queues behind it. A combining block waits until its read entry no
+longer waits on any write, reads its bitmap bit, and either issues its storage beats of
+reads in bursts of up to 16 beats that never cross 4 KB, or reads nothing. Reads are issued
+in the order blocks leave the read stage, and landing space is reserved before each burst,
+so ``RREADY`` never stalls. A read entry retires on the last R beat of its block, or at the
+read stage when it reads nothing.
 
-The combine stage pairs each sum beat with its landing beat (or zero), saturates to
--127 .. 127, reads a stored -128 as -127, forces filler positions to 127 and positions at or
-above ``Ncb`` to 0. Its flags for the block (combined, restarted, HARQ read error, soft-bit
-error) go to ``bt_out`` with the last beat.
+The combine stage pairs each sum beat with a group of 64 stored values from the gearbox (or
+zeros), saturates to -127 .. 127, forces filler positions to 127 and positions at or above
+``Ncb`` to 0. Its flags for the block (combined, restarted, HARQ read error, soft-bit error)
+go to ``bt_out`` with the last beat.
 
 A write-back request arrives with the core's done. A cancel or an aborted block retires its
 write entry without traffic. An abort also marks every write entry of its job that has not
@@ -66,6 +75,67 @@ read out and written in 16-beat bursts. The read-out start carries the buffer, t
 and the block's ``lane_slot`` and ``slots_log``. At the last write response the slot update
 is queued under the generation rule and the block's release goes to ``bt_disp``, once per
 block, which frees the buffer when every block of its pack is released.
+
+Compressed read
+---------------
+
+A block is described by two counts. Its storage beats, ``ceil(Ncb / P) * B`` for a unit of
+``P`` positions in ``B`` beats, size its reads, its hazard range and its read entry. Its
+position groups, ``ceil(Ncb / 64)``, size the sum stream, the combine and the fill. Both
+counts, the format and the scale (0 in format 0, whatever the descriptor holds) are taken
+from the task at acceptance and travel with the block through the stage queue.
+
+All storage beats of a combining block are read, but only those that hold a position below
+``Ncb`` are landed, ``ceil(G * b / 8)`` of them for ``G`` groups of ``b``-bit codes. In
+format 1 the last unit can end in one or two beats of padding codes only, which are read for
+their responses and dropped. Each landed beat keeps its error bit in the landing buffer, and
+``bt_harq_read`` keeps one more bit per block, set by an error response on any of its beats,
+landed or not, in a queue of 16 blocks. That bit is the block's HARQ read-error flag.
+
+``bt_harq_unpack`` holds a window of three landed beats, refilled from the landing buffer
+whenever fewer than three are held or on their way, so the refill depends on registers
+only. It gives one group of 64 codes a cycle from the first two beats of the window:
+
+====== ============= ============================================================================
+Format Groups a unit Bits of a group
+====== ============= ============================================================================
+0      1             the whole beat, which is released after it
+1      4             group 0 bits 0 to 383 of beat 0, group 1 bits 384 to 511 of beat 0 and 0 to
+                     255 of beat 1, group 2 bits 256 to 511 of beat 1 and 0 to 127 of beat 2,
+                     group 3 bits 128 to 511 of beat 2; a beat is released after the last group
+                     that uses it
+2      2             the low half, then the high half, after which the beat is released
+====== ============= ============================================================================
+
+The block's last group releases every beat of its last unit still in the window and returns
+the phase to the start of a unit, so the next block starts clean and the codes of the last
+unit past the last group are never given. Codes from ``Ncb`` to the end of the last group are
+given and set to 0 by the combine. A code is 0 when its beat failed, and in format 1
+positions 85 and 170 of a unit (lane 21 of group 1 and lane 42 of group 2) are 0 when either
+of their beats failed.
+
+The gearbox has two register stages before the combine, and the combine one of its own:
+
+=========== ================================== =====================================================
+Stage       Register                           Work
+=========== ================================== =====================================================
+select      64 codes of 8 bits, scale, last    codes of the group picked from the window and
+            group, read-error flag             sign-extended, 0 for a failed beat
+decompress  output queue of 3 groups           ``min(127, |c| << k)`` with the sign of ``c``, so a
+                                               stored -128 reads as -127 in format 0
+combine     sums and stored values, then the   saturated sum, filler and ``Ncb`` rules
+            fill slice
+=========== ================================== =====================================================
+
+The select stage fires only while the output queue has a place that no group in flight has
+claimed, so no stage between the window and the queue ever stalls, and the combine's ready
+reaches neither the window nor the landing buffer. A beat read from the landing buffer in
+cycle ``t`` is in the window at ``t + 2``. Its first group is selected at ``t + 2``, can be
+taken by the combine at ``t + 4`` and leaves for the core at ``t + 6``, four cycles later than
+a beat was combined in release 1.0. The gearbox keeps 64 positions a cycle in every format:
+a 4-bit block takes a landed beat every second cycle and a 6-bit block three in four. A
+block with ``Ncb`` = 25,344 combined 396 groups in 396 cycles in each format without stalls
+(HARQ bench, test ``stream_rate``, run by ``make test``).
 
 Ports
 -----
@@ -87,7 +157,9 @@ Port group                        Dir    Content
 ``o_release_*``                   out    block release to ``bt_disp``
 ``i_jobend_*``                    in     job end from ``bt_out``
 ``i_abort_*``                     in     abort broadcast and the dispatch abort mask
-``i_slot_sel``, ``o_slot_*``      both   software view of one slot, ``i_slot_clear_*``
+``i_slot_sel``, ``o_slot_*``      both   software view of one slot (state, generation,
+                                         record valid, ``C``, ``Ncb``, format and scale),
+                                         ``i_slot_clear_*``
 ``o_harq_wr_err_*``               out    HARQ write error, to ``HARQ_ERR``
 ``o_harq_*``, ``i_harq_*``        both   512-bit AXI4 port, ID 0
 ================================= ====== =====================================================
@@ -120,8 +192,13 @@ Verification
 
 The bench in ``dv/unit/harq`` (run by ``make test``) drives ``bt_harq`` in place of the
 dispatcher, the cores and the output unit, with a HARQ memory model that answers after 300
-cycles and stalls 10% of cycles on every channel and stream. Expected memory contents, flags
-and slot states come from the model's ``combine`` and ``harq_region``.
+cycles and stalls 10% of cycles on every channel and stream. A read with an error response
+returns a fixed pattern, so the unit must clear the failed beat's values itself. Expected
+values come from the model's ``combine`` and from the bench's own reference of the storage
+formats and the compression rule (``harq_store.py``), written from the interface chapter
+(Data in memory) and the decoder arithmetic chapter (Soft-buffer compression). Every test
+checks the fill of each block, and the tests that write back compare the stored buffers
+byte for byte.
 
 ===================================== ==========================================================
 Test                                  Case
@@ -134,6 +211,8 @@ r1_retransmission_behind_writeback    a retransmission dispatched while the writ
                                       flight combines it
 r2_r3_reuse_and_mismatch              slot reuse with another size, a mismatched retransmission
 errors                                HARQ read, HARQ write and soft-bit errors
+read_error_last_beat                  a read error on a block's last beat flags that block and
+                                      not the next
 r4_abort_vs_jobend                    a job end after an abort leaves the slot INVALID
 j0_j1_j2_same_slot                    a reader combines although a younger job takes a new
                                       generation behind it
@@ -156,6 +235,23 @@ pack_lane_slots_two, _four, _eight    blocks sharing a reorder slot in 2, 4 and 
 pack_random_one, _two, _four, _eight  40 random one-block jobs on six HARQ slots in packs of
                                       up to 1, 2, 4 and 8, every block against the sequential
                                       model
+stream_rate                           ``Ncb`` = 25,344 in formats 0, 1 and 2 without stalls,
+                                      one fill beat a cycle
+gearbox_restart                       back-to-back combining blocks in formats 1 and 2 with
+                                      ``Ncb`` of 1,400, 1,300, 1,200 and 396, whose buffers hold
+                                      nonzero padding codes
+read_error_straddle                   format 1 read errors on beats 1, 2, 3 and 5, which clear
+                                      both sides of positions 85 and 170, and on a beat of
+                                      padding only, which flags the block and clears nothing
+restart_on_format_change              a scale change, a format change to 4 bits and to 8 bits
+                                      restart, the same format and scale combine, each
+                                      dispatched while the older write-back is in flight
+format0_scale_field                   format 0 with scale fields 5, 0 and 7 combines, and the
+                                      record shows scale 0
+compressed_every_scale                formats 1 and 2 at every scale and format 0, written
+                                      back and combined
+backpressure_formats                  random jobs in every format with 30% stalls on every
+                                      AXI channel and every stream
 ===================================== ==========================================================
 
 The bench's dispatcher forms packs of consecutive blocks and closes a pack before a block
@@ -163,3 +259,8 @@ whose read overlaps the write region of a block already in it, as ``bt_disp`` do
 hazard-table proofs (``make -C formal haz_order haz_order_cover haz_bound haz_table
 haz_pair``) check the ordering rules on the unit with a few blocks in flight, and on the
 table alone at every entry through the pair proof.
+
+The bench's top (``tb_harq.sv``) holds three covergroups, which the coverage build records:
+``cg_harq_store`` (each format and scale that a block reads, 11 bins), ``cg_harq_straddle``
+(the failed beat on either side of positions 85 and 170, 4 bins) and ``cg_harq_restart``
+(a restart on a format change and one on a scale change).
