@@ -757,6 +757,8 @@ async def restart_on_format_change(dut):
     h4 = check_block(jobs[4].blocks[0], restarted=1)
     h5 = check_block(jobs[5].blocks[0], prev_h=h4, combined=1)
     assert [harness.gens[j][0] for j in range(6)] == [1, 2, 3, 3, 4, 4], harness.gens
+    for older, younger in zip(jobs, jobs[1:]):
+        assert younger.blocks[0].dispatch_cycle < older.blocks[0].done_cycle, "dispatched after the older decode"
     check_region(harness, jobs[5].blocks[0], h5)
     assert_slot(await harness.slot_info(120), SLOT_HELD, 4, seg, fmt=0, scale=0)
     del h0, h1, h3
