@@ -621,6 +621,11 @@ module bt_haz_env_fv
                       || (32'(u_harq.second_entry_r) < ENTRIES_USED
                           && u_harq.second_entry_r != u_harq.first_entry_r
                           && !(ra[u_harq.second_entry_r] || wa[u_harq.second_entry_r])))));
+      // a head past its slot operation needed one, and reads only if it is a reading block
+      l_stage_taken :
+      assert (u_harq.stage_state_r == 2'd0 || (u_harq.stage_valid && u_harq.needs_op));
+      l_stage_combine :
+      assert (!(u_harq.stage_state_r == 2'd2 && u_harq.stage_combine_r) || u_harq.stage_cmd.harq_read);
       // a slot operation formed a cycle ahead is offered only while its head may take it
       l_stage_op :
       assert (!u_harq.stage_op_ready_r
