@@ -249,7 +249,7 @@ restart_on_format_change              a scale change, a format change to 4 bits 
 format0_scale_field                   format 0 with scale fields 5, 0 and 7 combines, and the
                                       record shows scale 0
 compressed_every_scale                formats 1 and 2 at every scale and format 0, written
-                                      back and combined
+                                      back and combined, across a 64 KB boundary
 backpressure_formats                  random jobs in every format with 30% stalls on every
                                       AXI channel and every stream
 ===================================== ==========================================================

@@ -784,11 +784,13 @@ async def format0_scale_field(dut):
 
 @cocotb.test()
 async def compressed_every_scale(dut):
-    """Each format and scale written back and combined, filler positions included."""
+    """Each format and scale written back and combined, filler positions included, in
+    regions that cross a 64 KB boundary."""
     harness = await start(dut, seed=66)
     seg = seg_of(*SMALL)
     specs = [(seg, 0, 0)] + [(seg, fmt, scale) for fmt in (1, 2) for scale in range(SCALE_MAX + 1)]
-    writers, readers = await writers_then_readers(harness, specs, 0x50000)
+    writers, readers = await writers_then_readers(harness, specs, 0x4F000)
+    assert any(job.blocks[0].region < 0x50000 < job.blocks[0].region + job.blocks[0].size for job in writers)
     await harness.finish()
     for writer, reader in zip(writers, readers):
         h1 = check_block(reader.blocks[0], prev_h=check_fill(writer.blocks[0]), combined=1)
