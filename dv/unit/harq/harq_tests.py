@@ -757,6 +757,8 @@ async def restart_on_format_change(dut):
     h4 = check_block(jobs[4].blocks[0], restarted=1)
     h5 = check_block(jobs[5].blocks[0], prev_h=h4, combined=1)
     assert [harness.gens[j][0] for j in range(6)] == [1, 2, 3, 3, 4, 4], harness.gens
+    for older, younger in zip(jobs, jobs[1:]):
+        assert younger.blocks[0].dispatch_cycle < older.blocks[0].done_cycle, "dispatched after the older decode"
     check_region(harness, jobs[5].blocks[0], h5)
     assert_slot(await harness.slot_info(120), SLOT_HELD, 4, seg, fmt=0, scale=0)
     del h0, h1, h3
@@ -782,11 +784,13 @@ async def format0_scale_field(dut):
 
 @cocotb.test()
 async def compressed_every_scale(dut):
-    """Each format and scale written back and combined, filler positions included."""
+    """Each format and scale written back and combined, filler positions included, in
+    regions that cross a 64 KB boundary."""
     harness = await start(dut, seed=66)
     seg = seg_of(*SMALL)
     specs = [(seg, 0, 0)] + [(seg, fmt, scale) for fmt in (1, 2) for scale in range(SCALE_MAX + 1)]
-    writers, readers = await writers_then_readers(harness, specs, 0x50000)
+    writers, readers = await writers_then_readers(harness, specs, 0x4F000)
+    assert any(job.blocks[0].region < 0x50000 < job.blocks[0].region + job.blocks[0].size for job in writers)
     await harness.finish()
     for writer, reader in zip(writers, readers):
         h1 = check_block(reader.blocks[0], prev_h=check_fill(writer.blocks[0]), combined=1)
