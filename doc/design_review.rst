@@ -268,3 +268,75 @@ The three faults below were fixed in the plan before the RTL was written.
        one circulant behind.
      - scheduler bench ``fill_follow`` and ``rom_contention``, and the core-time figure of
        ``test_pack_small_jobs_target``
+
+Compressed soft-buffer storage
+------------------------------
+
+The plan for compressed storage was reviewed in the same way, by a reviewer who read the
+requirements, the decoder and packing plans, the interface, HARQ and job-queue chapters
+and the compression plan. Ordering with a format change or an abort during write-back,
+read errors on a straddling beat, the redundancy version 3 wrap, repetition and
+overlapping regions held. The reviewer also noted that the new descriptor fields lie in
+bits that older software could leave with junk in them, so the interface chapter says
+that they are now meaningful and ``VERSION`` reads 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The gearboxes ran at 32 codes a cycle, half the rate of the combine and of the
+       core's read-out. A largest BG1 block (``Ncb`` = 25,344) then needs about 880 cycles
+       to combine against the 735 that four busy cores allow, so the throughput run's RV2
+       blocks hold the cores at about 84 %, and write-backs back up and hold input
+       buffers, in every format.
+     - performance
+     - Both gearboxes run at 64 codes a cycle: a beat a cycle at 8 bits, one in two at 4
+       bits and three in four at 6 bits.
+     - HARQ bench ``stream_rate``, write-back bench ``throughput``, and
+       ``test_throughput`` with ``test_harq_fmt_throughput_6bit`` and ``_4bit``
+       (``make perf``)
+   * - C2
+     - One beat count stood for two things. A 6-bit block with ``Ncb`` = 1,400 has 18
+       storage beats but 22 groups of 64 positions, so two padding groups would pair with
+       the next block's soft bits, and a write-back that asked the core for 18 groups would
+       never store positions 1,152 to 1,399.
+     - data corruption
+     - The task carries storage beats (bursts, hazard range, overlap test) and position
+       groups (combine, fill and read-out) apart. The gearboxes start clean at each block,
+       drop the padding codes of the last unit on read and pad zero codes on write.
+     - job-queue bench ``test_soft_buffer_formats``, HARQ bench ``gearbox_restart``,
+       write-back bench ``ncb_not_a_unit_multiple``, and ``test_harq_fmt_unaligned_ncb``
+       with ``Ncb`` = 1,400 and a limited ``Ncb`` = 25,000
+   * - C3 (minor)
+     - Filler positions were to hold the format's largest code, while the write-back
+       compresses the 127 that the core holds there, which at 6 bits and ``k = 3`` gives
+       16, not 31.
+     - data corruption
+     - Filler positions hold ``compress(127)``, stated once in the decoder arithmetic
+       chapter.
+     - ``test_harq_fmt_every_scale``, which checks every write-back byte for byte,
+       filler positions included, at every scale
+   * - C4 (minor)
+     - Format 0 ignored the scale while the slot record compared it, so a format-0 job
+       written with a scale field of 5 followed by one with 0 would restart under one rule
+       and combine under the other.
+     - data corruption
+     - Format 0 takes the scale as 0 everywhere, the slot record included.
+     - HARQ bench ``format0_scale_field`` and ``restart_on_format_change``,
+       ``test_harq_fmt_change``
+   * - C5 (minor)
+     - The accuracy target named neither the soft-bit quantization nor the codes, and the
+       scale could be chosen per point after the run. An RV0 block that passed cancels its
+       write-back, yet its RV2 would have counted.
+     - test gap
+     - The decoder accuracy test's quantization, iteration limit and blocks per point, BG1
+       R = 2/3 (K = 8,448) and BG2 R = 1/2, one scale per format recommended by the
+       decoder arithmetic chapter before the run, and only blocks whose first decode
+       failed counted.
+     - ``make accuracy``, compressed-storage curves
