@@ -53,6 +53,13 @@ Decoder:
   size, factor table, iteration limit, early termination, CRC and HARQ process, through
   segmented shifters, per-slot iteration control and per-slot hard-decision banks. Packing
   is invisible in every output and is set by `PACK_CTRL`.
+- Compressed soft-buffer storage: each job keeps its HARQ soft buffer in 8, 6 or 4 bits a
+  position with a scale of 0 to 4, chosen in the descriptor. The write-back compresses
+  (round half away from zero, symmetric saturation) and packs whole beats, and the read
+  side unpacks and decompresses, both at 64 positions a cycle, so a 6-bit job moves three
+  quarters and a 4-bit job half the beats of an 8-bit one. The decoder always decodes the
+  8-bit combined values. `VERSION` reads 1.1, and `SLOT_RECORD` shows the record's format
+  and scale.
 - Every RAM above 4,096 bits is built from the ASAP7 platform's memory macros inside one of
   two wrappers, with the team's own simulation models of the macros.
 
@@ -200,6 +207,26 @@ memory latency and 10 % random backpressure on every AXI channel.
 | Cores busy, 48 blocks K = 8448, 8 iterations, half at RV2, sustained window | `580211f` | 90% or more | 95.5% (40,463 cycles); 90.9% from the first doorbell to the last completion; `test_large_blocks` passed | `make perf` (`test_throughput`) |
 | Accuracy gap at BLER 10%, four codes | `11b6b01` (model unchanged by packing) | 0.25 dB or less | -0.113, -0.014, -0.115, +0.008 dB | `make accuracy` |
 
+### Compressed soft-buffer storage
+
+The figures below were measured on the compressed-storage work, on a machine shared with
+other runs. The accuracy curves store redundancy version 0 after a failed decode and combine
+redundancy version 2 at the same Es/N0, QPSK, with the decoder accuracy test's quantization
+(4 steps per unit of LLR), iteration limit and blocks per point, at the scales that the
+decoder arithmetic chapter recommends (1 for 6 bits, 2 for 4 bits).
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Bit-exactness, every format and scale, HARQ bytes included | every byte of every buffer, bits, status and iterations as the model | the ten soft-buffer format tests pass: every scale three transmissions deep, repetition, the RV3 wrap, `Ncb` = 1,400 and a limited 25,000, filler at every scale, format and scale changes, descriptor errors, straddling read errors, aborts, reset and a pack of mixed formats | `make test` (`dv/top/harq_fmt_tests.py`) |
+| Storage beats a block at `Ncb` = 10,400, formats 0, 1 and 2 | 3/4 and 1/2 of 8-bit, within one unit | 163, 123 and 82 beats (0.755 and 0.503), each read and write-back exactly the block's storage beats | `make test` (`test_harq_fmt_footprint`) |
+| Read stream and combine, `Ncb` = 25,344 | 64 positions a cycle | 396 groups in 396 cycles in every format | `make test` (`dv/unit/harq`, `stream_rate`) |
+| Write-back gearbox, `Ncb` = 25,344 | 64 positions a cycle | a read-out group every cycle in every format, 396, 297 and 198 beats | `make test` (`dv/unit/harq_pack`, `throughput`) |
+| Cores busy, sustained-throughput run, each format | 90% or more | 95.5% in formats 0, 1 and 2 (40,463, 40,478 and 40,472 cycles) | `make perf` (`test_throughput`, `test_harq_fmt_throughput_6bit`, `_4bit`) |
+| Accuracy, 6-bit against 8-bit storage at combined BLER 10% | 0.1 dB or less | +0.036 dB (BG1 R = 2/3, K = 8,448), +0.036 dB (BG2 R = 1/2) | `make accuracy` |
+| Accuracy, 4-bit against 8-bit storage at combined BLER 10% | 0.5 dB or less | +0.089 dB (BG1 R = 2/3), +0.086 dB (BG2 R = 1/2) | `make accuracy` |
+| Slack at 2,500 ps, slow corner, estimate and wire loads by fan-out | 125 ps or more | `bt_csr` +277 and +357 ps; `bt_jobq` +17 and +94 ps; `bt_harq` +2 and -115 ps (WC setup +206 ps); missed in `bt_jobq` and `bt_harq` after two attempts (known issues) | `make synth-csr`, `make synth-jobq`, `make synth-harq` |
+| Netlists proved equal to their RTL | every changed unit | `bt_csr` and `bt_jobq` under the normal rule; `bt_harq` from reset with an unknown of the RTL standing for any value, as before | `make equiv-run EQUIV_UNIT=<unit>` |
+
 ### Encoder
 
 The encoder's figures were measured on the commits that added it, on a machine shared with
@@ -226,6 +253,30 @@ other runs, as the last column gives.
 ## Known issues
 
 Each line names the issue and its reason or best figure.
+
+Compressed soft-buffer storage:
+
+- Synthesis misses the 125 ps of slack that the units changed for compressed storage must
+  keep, after two attempts each. `bt_jobq` has +17 ps on the estimate and +94 ps with wire
+  loads by fan-out, on the abort answer's lowest-identifier search, its port paths from
+  `i_job_free_id` and `i_hdr_issue_job` to `o_abort_valid`, and the head-wait subtraction.
+  `bt_harq` has +2 ps and -115 ps, on the search for the next two free hazard entries
+  (`alloc_cmd_r` to `second_entry_r`) and from the block's HARQ enable to `o_blk_ready`; a
+  parallel-prefix search for the free entries and a job table entered a cycle after
+  acceptance were not tried. Between runs of one RTL the figures move by about 20 ps on the
+  estimate and 60 ps with wire loads (`make synth-jobq`, `make synth-harq`).
+- A write-back takes a few cycles more per block than in release 1.0 (the entry's counts
+  load a cycle after its selection, the read-out start is registered and the gearbox
+  drains), about 1 % of a largest block, and the read side gives a combined group four
+  cycles later. The throughput runs are unchanged at 95.5 %. The write-back gearbox adds
+  about 3,250 registers.
+- `bt_harq`, `bt_jobq` and `bt_csr` were not laid out from this RTL.
+- In the top-level tests the blocks with `A` = 200 have a filler position at position 170
+  of their first unit, so the straddling read error is checked at positions 341 and 426 of
+  the second unit. Which blocks of the aborted two-block job end aborted depends on timing,
+  and the scoreboard accepts either outcome.
+- The accuracy curves reached a combined BLER of 10 % where every first decode had failed,
+  so counting only failed first decodes changed no point.
 
 Code-block packing:
 
