@@ -254,8 +254,11 @@ The three faults below were fixed in the plan before the RTL was written.
      - The open pack goes to the core with the least work left (the largest remaining
        iteration limit of its running slots times the iteration time). The close rule
        counts only another core with a free buffer, no pack decoding and no closed pack
-       assigned, or the pack's own core being free.
-     - top-level ``test_pack_long_slot`` with a cycle budget for the younger blocks,
+       assigned, or the pack's own core being free. A closed pack that waits on a core,
+       loaded or still loading, counts as that core's work in the placement and keeps the
+       own-core rule from firing.
+     - top-level ``test_pack_long_slot`` and ``test_pack_long_slot_loading`` (the younger
+       jobs sent while the long pack still loads) with a cycle budget for the younger blocks,
        dispatch bench least-work and close-reason tests, and the dispatch unit's cover
        properties for each close reason
    * - P3 (minor)

@@ -181,6 +181,8 @@ Test                                Content
 ``test_pack_long_slot``             a never-converging slot with a limit of 31 on one core
                                     while small packs run on the others, the younger jobs
                                     submitted once all four cores decode, with the budget below
+``test_pack_long_slot_loading``     the same, with the younger jobs submitted while the long
+                                    job's pack still loads, with the same budget
 ``test_pack_small_and_large``       small blocks interleaved with blocks of Zc 208 and above and
                                     a two-block job, on two rings
 ``test_pack_on_off``                twelve random small jobs with packing on and then off, every
@@ -223,9 +225,6 @@ last ring head write, within 64 x 150 + 4,000 = 13,600 cycles of the doorbell, a
 cycles of one such block decoded alone, measured in the same test. ``test_pack_small_jobs``
 applies the same two rules to 32 jobs (8,800 cycles and 32/3 single-block decodes) and
 ``make test`` runs it. Each run writes its figures to ``small_jobs.txt`` in its test folder.
-The scaled core-time rule is a known issue: the run opens with four single-block packs, one
-per idle core, and a pack also closes while its own core's next pack still loads, which
-weighs more in 32 jobs than in 64.
 
 The core bench drives ``bt_core`` at its ports with blocks, their fill and the pack close,
 and checks every done, every reorder-buffer word at its place (block g of a pack of S
