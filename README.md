@@ -195,8 +195,10 @@ memory latency and 10 % random backpressure on every AXI channel.
 |---|---|---|---|---|
 | Bit-exactness: every block's bits, status, iterations and HARQ contents packed as alone | `580211f` | every S, every mix of slot parameters | every output of the packing tests in `make test` equal to the model's, which decodes each block alone, at S = 1, 2, 4 and 8 with mixed lifting sizes, factor tables, adaptive and fixed normalization, limits, early termination, CRC16 and CRC24A, retransmissions, aborts, read errors and resets; the same random jobs with packing on and off give identical outputs | `make test` (`dv/top/pack_tests.py`) |
 | Cycles per pack iteration, every S | BG1 379, BG2 236 | 348 (BG1) and 232 (BG2) at S = 1 to 8, unchanged from one block | `make test` (`dv/unit/dec/test_dec.py::test_full_size`, `dv/unit/dsched`, `dv/unit/chk/test_core.py`) |
-| 64 one-block jobs (BG2, A = 200, QPSK, G = 1,200, 8 iterations, new data, HARQ) | `b1cb545` | complete within 13,600 cycles of the first doorbell | 10,471 cycles (32,720 on the release RTL without packing) | `make perf` (`test_pack_small_jobs_target`) |
-| Same run, four cores' busy cycles summed | `b1cb545` | at most 64 / 3 single-block decodes, 41,280 cycles | 32,085 cycles in 15 packs (one block alone 1,935) | `make perf` (`test_pack_small_jobs_target`) |
+| 64 one-block jobs (BG2, A = 200, QPSK, G = 1,200, 8 iterations, new data, HARQ) | `bdd69fb` | complete within 13,600 cycles of the first doorbell | 8,542 cycles with waiting packs counted as work (10,471 before, 32,720 on the release RTL without packing) | `make perf` (`test_pack_small_jobs_target`) |
+| Same run, four cores' busy cycles summed | `bdd69fb` | at most 64 / 3 single-block decodes, 41,472 cycles | 26,135 cycles in 12 packs (one block alone 1,944) | `make perf` (`test_pack_small_jobs_target`) |
+| The same rules scaled to 32 jobs | `bdd69fb` | 8,800 cycles, 32 / 3 single-block decodes (20,736 cycles) | 6,301 cycles, 17,659 busy cycles | `make test` (`test_pack_small_jobs`) |
+| Younger jobs behind a never-converging slot, sent once every core decodes or while the long pack still loads | `bdd69fb` | each within 1,856 cycles of the long job | 4 to 31 cycles while it loads (2,127 to 2,150 without waiting packs counted) | `make test` (`test_pack_long_slot`, `test_pack_long_slot_loading`) |
 | Cores busy, 48 blocks K = 8448, 8 iterations, half at RV2, sustained window | `580211f` | 90% or more | 95.5% (40,463 cycles); 90.9% from the first doorbell to the last completion; `test_large_blocks` passed | `make perf` (`test_throughput`) |
 | Accuracy gap at BLER 10%, four codes | `11b6b01` (model unchanged by packing) | 0.25 dB or less | -0.113, -0.014, -0.115, +0.008 dB | `make accuracy` |
 
@@ -233,19 +235,12 @@ Code-block packing:
   116 CPU-minutes on `c89931c`). With packing, `.ci/run` passed on eight cores in 32.8
   minutes and 156 CPU-minutes (`ae0cb26`), which at the same use of two cores would take
   about 80 minutes, within the 100 that a two-core machine allows, but that run was not made.
-- `test_pack_small_jobs`, the small-jobs core-time rule scaled to 32 jobs, misses: the cores'
-  busy cycles sum to 23,609 against a third of 32 single-block decodes (20,640), because the
-  run opens with four single-block packs while the other cores are idle and some packs close
-  while their core's next pack still loads. Its completion time is met (8,336 against
-  8,800). The test stays in `make test` as an expected failure. The requirement's own 64-job
-  run meets both targets (`make perf`, `test_pack_small_jobs_target`).
-- The design review's P2 rule leaves a gap that a probe found: when the younger jobs arrive
-  while the long job's pack is still loading, five of them complete 1,933 to 1,949 cycles
-  after the long job, over the test's budget of 1,856 (eight BG2 iterations). A loading pack
-  counts as no work left, and the own-core close rule fires while that core's next pack
-  loads. `test_pack_long_slot` sends the younger jobs once every core decodes, where the
-  budget holds. Counting a closed pack, loaded or loading, in the placement and in that
-  close rule would close the gap, and has not been built.
+- A closed pack that waits on a core counts as that core's work from its close until the
+  first cycle in which the core is busy with it and reports work left. `bt_disp` infers that
+  hand-over from the decoder's pipeline, which reports the previous pack's work as zero
+  before the next pack starts. That reasoning is not proved. A pack whose blocks are all
+  aborted before it starts counts as waiting until its buffer is free, so its core's work is
+  overcounted until then.
 - Synthesis misses 2,500 ps on the estimate in two changed units, each after one run: `bt_disp`
   by 39 ps (from the head task's job identifier to `o_task_ready`, and from its HARQ
   address to `o_core_blk_valid`) and `bt_jobq` by 35 ps (from `i_job_free_id` to
@@ -254,14 +249,11 @@ Code-block packing:
   by fan-out `bt_disp` (-136 ps), `bt_harq` (-114 ps) and `bt_chk` (-259 ps) fall below zero.
   The whole top was not synthesized again.
 - Equivalence of the changed units' netlists holds under the normal rule for `bt_csr`,
-  `bt_jobq`, `bt_disp` and `bt_out`. `bt_harq` is proved from reset with an unknown of the
-  RTL standing for any value, `bt_chk` and `bt_load` with that freedom, and `bt_dec` and
-  `bt_core` from reset with it, after the normal rule gave no answer for `bt_chk`, `bt_load`
-  and `bt_dec` (`make equiv`). The freedom is needed because three reads can pass the end of
-  their array: the hard-decision groups of `bt_chk_bank` (44 words, 6-bit address), the
-  five context flags that `bt_dsched_issue` reads with a 3-bit index, and the lane-group
-  rotation of `bt_load`, whose wrapped groups appear unused. No assertion yet states that
-  these reads stay in range. No unit was laid out again, so the layout figures below are
+  `bt_jobq`, `bt_disp`, `bt_out`, `bt_chk`, `bt_load`, `bt_dec` and `bt_core`, the last two
+  from reset and from power-up (`make equiv-run EQUIV_UNIT=<unit>`, on the commit that
+  bounded their reads). `bt_harq` is still proved from reset with an unknown of the RTL
+  standing for any value. The dispatch unit's netlist was not proved again after its
+  waiting-pack rule. No unit was laid out again, so the layout figures below are
   those of the RTL before packing. `bt_load` now holds 96
   `fakeram7_128x64` macros per core (52 % fill, against 24 `fakeram7_256x256` at 26 %), and
   `bt_chk`'s hard-decision banks, 16,896 bits a core, are built of flops because each of
@@ -270,9 +262,10 @@ Code-block packing:
   slots); at packs of four it had not finished after 1,500 s. The hazard-table proof's
   harness uses 2 reorder slots of 2 lane slots and at most 8 entries by assumption. Larger
   packs and the full table rest on simulation and the checkers that run in it.
-- Mutant M41 survives again: with 64 job slots, the proof of the bound on the scheduler's
-  input (`dv/mutants/sby/M41_feed.sby`) did not finish in 30 minutes, while the scheduler's
-  own proof under that bound passes.
+- M41's two proofs rest on each other's assumptions: the scheduler's proof assumes the
+  bound on its input, and the feed's proof assumes that the scheduler delivers only jobs it
+  holds. Each assumption can always be met by the free input of the current cycle, which is
+  argued in the test plan (section Mutants) and not checked by a tool.
 
 - Registered unit boundaries were tested in parts before they joined the encoder, not in
   one `make test` run on their own commit. On `4e7e185` the 193 tests outside the top level
@@ -377,8 +370,8 @@ Code-block packing:
   layout is clean, and the core's routed netlist has no equivalence proof.
 - Equivalence: `bt_harq` and `bt_rrec` are proved only from reset, and only with an unknown
   of the RTL allowed to stand for whatever value the netlist gives. Each indexes an array
-  with an index wider than the array in one place (`rtl/harq/bt_harq_slot.sv` line 114,
-  `rtl/rrec/bt_rrec_bank.sv` line 148). The units' assertions keep the index in range
+  with an index wider than the array in one place (`rtl/harq/bt_harq_slot.sv` line 115,
+  `rtl/rrec/bt_rrec_bank.sv` line 149). The units' assertions keep the index in range
   wherever the value read is used, but the checker does not take them, and under the normal
   rule `bt_harq` stayed undecided on the register loaded from that read. `make
   equiv-routed` ran one unit at a time on the nine layouts, and the routed netlists of
@@ -427,9 +420,9 @@ Code-block packing:
   equivalent with 16 job slots by two proofs: on the scheduler alone, that it never takes a
   job into a full queue while fewer than `JOB_SLOTS` jobs are held between its input and its
   deliveries, and on the job queue that feeds it, that it keeps that bound (test plan,
-  section Mutants). With the decoder's 64 job slots the scheduler's proof still passes, but
-  the feed's proof did not finish in 30 minutes, so M41 is listed as a known survivor again
-  (above, under code-block packing). The scheduler's proof takes the pick as free among the
+  section Mutants). With the decoder's 64 job slots the feed's proof is made inductive by
+  counts of allocated identifiers per group of eight, proved alongside it, and passes in
+  about 15 s (`make mutants`). The scheduler's proof takes the pick as free among the
   queues that hold a job, which the scheduler's `pick_from_present` assertion checks in
   simulation and no proof covers. The feed's proof assumes that the output unit returns
   only identifiers of delivered jobs.
