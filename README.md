@@ -241,13 +241,13 @@ Code-block packing:
   before the next pack starts. That reasoning is not proved. A pack whose blocks are all
   aborted before it starts counts as waiting until its buffer is free, so its core's work is
   overcounted until then.
-- Synthesis misses 2,500 ps on the estimate in two changed units, each after one run: `bt_disp`
-  by 39 ps (from the head task's job identifier to `o_task_ready`, and from its HARQ
-  address to `o_core_blk_valid`) and `bt_jobq` by 35 ps (from `i_job_free_id` to
-  `o_abort_job`), both on paths from a port straight to an output, which the unit
-  constraints give 20 % of the period (`make synth-disp`, `make synth-jobq`). By wire loads
-  by fan-out `bt_disp` (-136 ps), `bt_harq` (-114 ps) and `bt_chk` (-259 ps) fall below zero.
-  The whole top was not synthesized again.
+- Synthesis: `bt_disp` meets 2,500 ps on the estimate by 0 ps and misses by 116 ps with
+  wire loads by fan-out (WC setup +57 ps) after its overlap test and abort-mask lookup were
+  registered (`make synth-disp`, from -39 and -136 ps). `bt_jobq` misses by 35 ps on the
+  estimate (from `i_job_free_id` to `o_abort_job`), a path from a port straight to an
+  output, which the unit constraints give 20 % of the period (`make synth-jobq`). By wire
+  loads by fan-out `bt_harq` (-114 ps) and `bt_chk` (-191 ps) fall below zero. The whole top
+  was not synthesized again.
 - Equivalence of the changed units' netlists holds under the normal rule for `bt_csr`,
   `bt_jobq`, `bt_disp`, `bt_out`, `bt_chk`, `bt_load`, `bt_dec` and `bt_core`, the last two
   from reset and from power-up (`make equiv-run EQUIV_UNIT=<unit>`, on the commit that
