@@ -294,11 +294,9 @@ Code-block packing:
   overcounted until then.
 - Synthesis: `bt_disp` meets 2,500 ps on the estimate by 0 ps and misses by 116 ps with
   wire loads by fan-out (WC setup +57 ps) after its overlap test and abort-mask lookup were
-  registered (`make synth-disp`, from -39 and -136 ps). `bt_jobq` misses by 35 ps on the
-  estimate (from `i_job_free_id` to `o_abort_job`), a path from a port straight to an
-  output, which the unit constraints give 20 % of the period (`make synth-jobq`). By wire
-  loads by fan-out `bt_harq` (-114 ps) and `bt_chk` (-191 ps) fall below zero. The whole top
-  was not synthesized again.
+  registered (`make synth-disp`, from -39 and -136 ps). By wire loads by fan-out `bt_chk`
+  falls below zero (-191 ps); `bt_jobq` and `bt_harq` are given under compressed storage.
+  The whole top was not synthesized again.
 - Equivalence of the changed units' netlists holds under the normal rule for `bt_csr`,
   `bt_jobq`, `bt_disp`, `bt_out`, `bt_chk`, `bt_load`, `bt_dec` and `bt_core`, the last two
   from reset and from power-up (`make equiv-run EQUIV_UNIT=<unit>`, on the commit that
