@@ -563,13 +563,13 @@ Covergroup                       Sampled and binned
 ``cg_shift_modulo``              ``bt_dsched_fill``: a shift-table word with a value at or
                                  above the lifting size, reduced modulo Zc, for Zc = 2, 3 to
                                  7 and larger, on each base graph
-``cg_harq_store``                 HARQ bench (``dv/unit/harq/tb_harq.sv``): the first group
+``cg_harq_store``                HARQ bench (``dv/unit/harq/tb_harq.sv``): the first group
                                  of every block that the unpacking gearbox delivers, by
                                  format and scale (format 0 at scale 0, formats 1 and 2 at
                                  every scale 0 to 4)
-``cg_harq_straddle``              HARQ bench: a 6-bit group that needs two beats of which one
+``cg_harq_straddle``             HARQ bench: a 6-bit group that needs two beats of which one
                                  failed, by which of the two failed
-``cg_harq_restart``               HARQ bench: a read-stage decision that restarts a combining
+``cg_harq_restart``              HARQ bench: a read-stage decision that restarts a combining
                                  job because the record's format, or its scale, differs
 ================================ ============================================================
 
