@@ -27,7 +27,8 @@ Bench                                Content                                    
                                      Qm and RV, limited buffer, three-segment runs,
                                      word forwarding, stalls
 ``dv/unit/harq``                     combining and write-back against the model, slot    R1 to R4,
-                                     rules, errors, ordering cases of the HARQ models    R8, D1
+                                     rules, errors, ordering cases of the HARQ models,   R8, D1
+                                     a block accepted into the last free hazard entry
 ``dv/unit/dec``                      decoder bit-true against the model, every lifting   R7, R11,
                                      set including Zc 2 to 6 and 384, normalization      D2
                                      modes, early termination, limits, abort,

@@ -527,6 +527,40 @@ async def pack_table_full_waits(dut):
     check_fill(plain.blocks[0])
 
 
+@cocotb.test()
+async def hazard_room_last_entry(dut):
+    """With 63 entries held by write-backs, a new-data block that needs only the last free
+    entry is accepted without waiting for a retire."""
+    harness = await start(dut, seed=32, pack_slots=8)
+    seg = seg_of(*SMALL)
+    writers = [harness.add_job(new_job(j, j, seg, 0x10000 + 0x800 * j)) for j in range(HAZ_ENTRIES - 1)]
+    last = harness.add_job(new_job(HAZ_ENTRIES - 1, HAZ_ENTRIES - 1, seg, 0x10000 + 0x800 * (HAZ_ENTRIES - 1)))
+    assert writers[0].blocks[0].size <= 0x800
+    assert sum(entries_of(job) for job in writers) == HAZ_ENTRIES - 1 and entries_of(last) == 1
+    harness.hold_wb |= {job.job for job in writers}
+
+    # once every block ahead is filled the stage queue is empty and only the pool can hold the
+    # block back. It gets 100 cycles of margin, and no entry retires while the write-backs are held.
+    ahead = [job.blocks[0] for job in writers]
+
+    def dispatched():
+        return last.blocks[0].rob is not None
+
+    await harness.run(lambda: dispatched() or all(block.h is not None for block in ahead), limit=50_000)
+    drained = harness.cycle
+    await harness.run(lambda: dispatched() or harness.cycle >= drained + 100)
+    assert all(block.rob is not None for block in ahead), "blocks ahead not dispatched"
+    assert dispatched(), (f"block refused for {last.blocks[0].refused} cycles with one entry free,"
+                          f" {harness.cycle - drained} of them after the blocks ahead were filled")
+    assert not harness.release_log, "a write-back retired while held"
+
+    harness.hold_wb.clear()
+    await harness.finish()
+    assert last.blocks[0].dispatch_cycle < min(cycle for cycle, _, _ in harness.release_log)
+    for job in writers + [last]:
+        check_region(harness, job.blocks[0], check_block(job.blocks[0]))
+
+
 async def lane_slot_rounds(dut, seed, pack_slots):
     """Two rounds of eight one-block jobs in packs, the second reading what the first writes."""
     harness = await start(dut, seed=seed, pack_slots=pack_slots)

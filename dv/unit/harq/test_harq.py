@@ -41,6 +41,7 @@ TESTS = (
     "abort_while_done_waits",
     "two_block_jobs_behind_restart",
     "pack_table_full_waits",
+    "hazard_room_last_entry",
     "pack_lane_slots_two",
     "pack_lane_slots_four",
     "pack_lane_slots_eight",
