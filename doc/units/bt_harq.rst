@@ -342,6 +342,8 @@ compressed_every_scale                formats 1 and 2 at every scale and format 
                                       back and combined, across a 64 KB boundary
 backpressure_formats                  random jobs in every format with 30% stalls on every
                                       AXI channel and every stream
+hazard_room_last_entry                63 held write entries, and a new-data block that takes the
+                                      last free entry without waiting for a retire
 ===================================== ==========================================================
 
 The bench's dispatcher forms packs of consecutive blocks and closes a pack before a block
