@@ -252,7 +252,7 @@ bt_out    ``rob.ram``                                       1R1W  640   256   16
 bt_out    ``g_ram_queue.blk_fifo.u_ram``                    1R1W  128   196   25,088  4 x ``fakeregfile_128x64``       77 %
 bt_out    ``burst_former.wdata_fifo.u_ram``                 1R1W  64    289   18,496  5 x ``fakeregfile_64x64``        90 %
 bt_out    ``hdr.rec_fifo.u_ram``                            1R1W  64    129   8,256   3 x ``fakeregfile_64x64``        67 %
-bt_jobq   ``u_sched.u_jobs``                                1R1W  64    466   29,824  8 x ``fakeregfile_64x64``        91 %
+bt_jobq   ``u_sched.u_jobs``                                1R1W  64    480   30,720  8 x ``fakeregfile_64x64``        94 %
 ========= ================================================= ===== ===== ===== ======= ================================ ====
 
 A core holds 323 macros (88,611 µm²), so the four cores hold 1,292. ``bt_jobq``,

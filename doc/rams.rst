@@ -119,7 +119,7 @@ Instance                                             Ports Depth Width Macros   
 ``bt_out g_ram_queue.blk_fifo.u_ram``                1R1W    128   196 1 x 4 ``fakeregfile_128x64``       77%
 ``bt_out burst_former.wdata_fifo.u_ram``             1R1W     64   289 1 x 5 ``fakeregfile_64x64``        90%
 ``bt_out hdr.rec_fifo.u_ram``                        1R1W     64   129 1 x 3 ``fakeregfile_64x64``        67%
-``bt_jobq u_sched.u_jobs``                           1R1W     64   466 1 x 8 ``fakeregfile_64x64``        91%
+``bt_jobq u_sched.u_jobs``                           1R1W     64   480 1 x 8 ``fakeregfile_64x64``        94%
 ==================================================== ===== ===== ===== ================================= ====
 
 The rows are given first. The figures are those of ``make synth-<unit>``. A core holds 323
