@@ -545,9 +545,13 @@ module bt_haz_env_fv
     return write_ptr == wrap(read_ptr + count, depth) && read_ptr < depth;
   endfunction
 
-  // the write-back engine before its burst is issued
+  // The write-back engine from its start until its burst is issued. Its counts load a cycle
+  // after the start, so in that cycle the entry is named while the counts are still zero.
+  logic engine_load;
   logic engine_loading;
-  assign engine_loading = u_harq.writes.eng_valid_r && u_harq.writes.aw_left_r != '0;
+  assign engine_load = u_harq.writes.eng_load_r;
+  assign engine_loading = u_harq.writes.eng_valid_r
+      && (engine_load || u_harq.writes.aw_left_r != '0);
 
   // blocks between acceptance and the read stage
   always_comb begin
@@ -638,13 +642,18 @@ module bt_haz_env_fv
           u_harq.read_retire_data
       ) && (u_harq.read_retire_data & u_harq.read_retire_stage) == '0);
       l_write_retire : assert (one_at_most(u_harq.write_retire));
+      l_engine_idle :
+      assert (u_harq.writes.eng_valid_r || (!engine_load && u_harq.writes.aw_left_r == '0));
+      l_engine_load :
+      assert (!engine_load || (u_harq.writes.aw_left_r == '0 && !u_harq.writes.eng_started_r));
       l_engine :
       assert (!engine_loading
               || (32'(u_harq.writes.eng_entry_r) < ENTRIES_USED
                   && u_harq.writes.issued_r[u_harq.writes.eng_entry_r]
                   && we[u_harq.writes.eng_entry_r] && !u_harq.write_retire[u_harq.writes.eng_entry_r]
-                  && 32'(u_harq.writes.aw_left_r) <= MAX_BEATS
-                  && u_harq.writes.aw_unit_r < UNIT_LIMIT));
+                  && (engine_load
+                      || (32'(u_harq.writes.aw_left_r) <= MAX_BEATS
+                          && u_harq.writes.aw_unit_r < UNIT_LIMIT))));
     end
   end
 
