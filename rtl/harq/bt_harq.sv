@@ -450,7 +450,7 @@ module bt_harq
     stage_op = '0;
     stage_op.kind = stage_cmd.first ? OP_DECIDE : OP_QUERY;
     stage_op.slot = stage_cmd.slot;
-    stage_op.gen = job_gen_r[stage_cmd.job];
+    stage_op.gen = stage_cmd.first ? '0 : job_gen_r[stage_cmd.job];
     stage_op.r = stage_cmd.r;
     stage_op.c = stage_cmd.c;
     stage_op.ncb = stage_cmd.ncb;
