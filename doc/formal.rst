@@ -247,18 +247,19 @@ passed every step up to 13 and did not finish step 14 in 6 minutes.
 HARQ hazard table
 -----------------
 
-``bt_harq_haz`` holds a read and a write entry per reorder slot. When a HARQ block is
-allocated, each of its entries records which older entries of an overlapping range it
-waits for. The read stage of ``bt_harq`` takes a block's slot operation, and with it the
-decision to combine, only when its read waits for nothing. ``bt_harq_wb`` starts or
-cancels a write-back only when its write waits for nothing. Reads retire on the last
-read response, and write-backs retire through the retire queue after their last write
-response, their cancel or their drop.
+``bt_harq_haz`` holds 64 entries (``HAZ_ENTRIES``), which ``bt_harq`` takes from a pool: a
+write entry for every HARQ block, and a read entry as well unless the block is new data. When a
+HARQ block is allocated, each of its entries records which older entries of an overlapping
+range it waits for. The read stage of ``bt_harq`` takes a block's slot operation, and with it
+the decision to combine, only when its read waits for nothing. ``bt_harq_wb`` starts or cancels
+a write-back only when its write waits for nothing. Reads retire on the last read response, and
+write-backs retire through the retire queue after their last write response, their cancel or
+their drop.
 
-The checker ``bt_haz_fv`` follows the table with a reference of its own: per slot the two
-entries, the range, which blocks are older (the order of allocation, the read of a block
-before its write), and whether each entry was granted, took effect and finished its access.
-It reads these events:
+The checker ``bt_haz_fv`` follows the table with a reference of its own: per entry whether it
+is an active read or write, the range, which blocks are older (the order of allocation, the
+read of a block before its write), and whether each entry was granted, took effect and finished
+its access. It reads these events:
 
 ============== ================================================================================
 Event          Signal in ``bt_harq``
@@ -295,8 +296,8 @@ write_retire_bound  a write entry retires within ``RETIRE_BOUND`` cycles of its 
                     response, cancel or drop
 =================== ========================================================================
 
-``RETIRE_BOUND`` is 18 cycles (``ROB_SLOTS + 2``), because the retire queue serves one
-entry per cycle and holds at most one entry per slot. Note that the table does not order a
+``RETIRE_BOUND`` is 66 cycles (``HAZ_ENTRIES + 2``), because the retire queue serves one
+entry per cycle and holds each entry once at most. Note that the table does not order a
 block's write-back after the block's own read. The data path does: the core finishes the
 block only after its last combined beat, so its write-back request follows the read's last
 beat. The harnesses make this an assumption and ``write_order`` checks it. An aborted
@@ -310,21 +311,20 @@ Harnesses
 ~~~~~~~~~
 
 The proofs split at the table's outputs. ``bt_haz_table_env_fv`` proves the table itself,
-``bt_haz_pair_env_fv`` carries that result to all 16 entries, and ``bt_haz_env_fv`` proves
+``bt_haz_pair_env_fv`` carries that result to all 64 entries, and ``bt_haz_env_fv`` proves
 the users of the table (the read stage, ``bt_harq_read`` and ``bt_harq_wb``).
 
-``bt_haz_table_env_fv`` instantiates ``bt_harq_haz`` alone. Blocks take 4 of the 16 slots
-(``SLOTS_USED``), with ranges of any start and length. The users are free within the rules
-that ``bt_harq`` keeps: every HARQ block has a write entry, a slot is allocated again only
-after both its entries have retired, a read is granted only while the table shows it
-unblocked, a write-back starts or cancels only while the table shows it unblocked and after
-the block's own read has retired, a burst is issued only for a granted read, and only
-granted (or dropped) entries retire, any number in one cycle. Every property of the list
-except the two bounds is then a property of the table. The checker looks at the events of
-one entry, chosen freely by the solver and fixed for the run, so the proof holds for every
-entry in use. The lemmas tie the table's active bits and ranges to the reference for every
-entry, and the chosen entry's three wait rows to the older active entries of an overlapping
-range.
+``bt_haz_table_env_fv`` instantiates ``bt_harq_haz`` alone. Blocks take 4 of the 64 entries
+(``ENTRIES_USED``), with ranges of any start and length. The users are free within the rules
+that ``bt_harq`` keeps: every HARQ block has a write entry, an entry is allocated only while it
+is free, a read is granted only while the table shows it unblocked, a write-back starts or
+cancels only while the table shows it unblocked and after the block's own read has retired, a
+burst is issued only for a granted read, and only granted (or dropped) entries retire, any
+number in one cycle. Every property of the list except the two bounds is then a property of the
+table. The checker looks at the events of one entry, chosen freely by the solver and fixed for
+the run, so the proof holds for every entry in use. The lemmas tie the table's active bits and
+ranges to the reference for every entry, and the chosen entry's three wait rows to the older
+active entries of an overlapping range.
 
 Every property of the list, for an event of entry ``q``, is a rule on ``q`` alone or a rule
 on ``q`` and each other entry ``p`` in turn (``p`` older, active, overlapping). The pair
@@ -335,16 +335,17 @@ runs two tables, one holding the pair at two entries chosen freely by the solver
 entries 0 and 1, gives both the same allocations and retires of the pair and leaves every
 other entry free in each, and proves by induction that the two pairs stay equal. The rules
 of the users restricted to a pair follow from the full rules (a grant needs the whole row
-clear, so the bit of ``p`` as well). Every history of a pair in a table with 16 entries in
+clear, so the bit of ``p`` as well). Every history of a pair in a table with 64 entries in
 use is thus a history of entries 0 and 1 with the other entries idle, which
 ``bt_haz_table_env_fv`` covers, so the ordering rules hold at the full size.
 
-``bt_haz_env_fv`` wraps ``bt_harq``. The table and its users are read at the full size (16
-slots, 34-bit ranges), but the blocks use 4 of the 16 reorder slots (``SLOTS_USED``), a
-range start of 0 to 7 units (``UNIT_BITS``) and 1 to 4 beats (``MAX_BEATS``), so ranges
-overlap often and every access is one burst. It proves the whole list, including that the
-users keep the rules the table harness assumes, and the two bounds. A slot takes a new block
-only after its previous block has left the core: a HARQ block with its write-back request,
+``bt_haz_env_fv`` wraps ``bt_harq``. The table and its users are read at the full size (64
+entries, 34-bit ranges), but the blocks use 2 reorder slots (``SLOTS_USED``) and 2 lane slots
+(``LANES_USED``), so 4 blocks and 8 entries at most, a range start of 0 to 7 units
+(``UNIT_BITS``) and 1 to 4 beats (``MAX_BEATS``), so ranges overlap often and every access is
+one burst. It proves the whole list, including that the users keep the rules the table
+harness assumes, and the two bounds. A block's reorder and lane slot take a new block only
+after the previous block has left the core: a HARQ block with its write-back request,
 any other block with a free event after the read stage. A write-back is requested once per
 block, after the block has passed the read stage and its read entry has retired. Job fields,
 aborts, job ends and software clears are free. A read response arrives only while a read
@@ -355,14 +356,15 @@ for one, and landed beats are taken only once they are there. The bounds assume 
 slot table takes an operation in every cycle, which it does after its reset sweep. Reset is
 applied in the first cycle only.
 
-The users consult the table per entry, by the same expression for every slot: the read
-stage waits on ``read_blocked`` of the block's slot, and ``bt_harq_wb`` treats an entry as a
-candidate only when its ``i_blocked`` bit is low. That they keep these rules is proved with
-four blocks in flight only. With more blocks in flight their queues hold more entries (the
-read stage up to 18, the read commands, bursts and retire queue up to 16 each), and that
-part, with the retire bound, is not proved. A direct proof of ``bt_haz_env_fv`` with all 16
-slots in use (``SLOTS_USED = 16``) did not finish in 22 minutes, and one of
-``bt_haz_table_env_fv`` with all 16 entries in use did not finish in 30.
+The users consult the table per entry, by the same expression for every entry: the read
+stage waits on the ``o_blocked`` bit of the block's read entry, and ``bt_harq_wb`` treats an
+entry as a candidate only when its ``i_blocked`` bit is low. That they keep these rules is
+proved with four blocks in flight only. With more blocks in flight their queues hold more
+entries (the read stage up to 18, the read commands up to 16, the read and write bursts up
+to 32 each and the retire queue up to 64), and that part, with the retire bound, is not
+proved. Before the entries came from a pool, a direct proof of ``bt_haz_env_fv`` with all 16
+reorder slots in use (``SLOTS_USED = 16``) did not finish in 22 minutes, and one of
+``bt_haz_table_env_fv`` with all its entries in use did not finish in 30.
 
 Proofs
 ~~~~~~
@@ -370,27 +372,50 @@ Proofs
 =============== ================ ====================== ============================== =====
 Task            Engine           Result                 Scope                          Time
 =============== ================ ====================== ============================== =====
-haz_table       smtbmc yices     unbounded, k-induction every property except the      69 s
+haz_table       smtbmc yices     unbounded, k-induction every property except the      60 s
                                  (depth 1)              bounds, the table alone, 4
                                                         entries in use
-haz_pair        smtbmc yices     unbounded, k-induction any pair of entries behaves    47 s
+haz_pair        smtbmc yices     unbounded, k-induction any pair of entries behaves    176 s
                                  (depth 1)              as entries 0 and 1
-haz_order       smtbmc bitwuzla  unbounded, k-induction every property except the      130 s
-                                 (depth 2)              bounds, 4 slots in use
-haz_order_cover smtbmc yices     all covers reached by  a read waiting on a write, a   53 s
+haz_order       smtbmc bitwuzla  unbounded, k-induction every property except the      472 s
+                                 (depth 2)              bounds, 4 blocks in use
+haz_order_cover smtbmc yices     all covers reached by  a read waiting on a write, a   118 s
                                  step 8                 write waiting on a read, a
                                                         write after a write, cancel,
                                                         drop, read burst
-haz_bound       smtbmc bitwuzla  unbounded, k-induction the two retire bounds, 4 slots 144 s
-                                 (depth 2)              in use
+haz_bound       smtbmc bitwuzla  unbounded, k-induction the two retire bounds, 4       448 s
+                                 (depth 2)              blocks in use
 =============== ================ ====================== ============================== =====
 
-``haz_pair`` took 47 s of processor time (``make -C formal haz_pair``).
+The times are from ``make formal JOBS=3`` after the write-back engine took its load cycle, at a
+load of 11 to 20 on 8 cores. The earlier figures (69 s, 47 s, 130 s, 53 s and 144 s in the
+order of the table) were measured on a quieter machine and before the hazard entries came from
+a pool of 64, so the two sets do not compare directly. ``haz_table`` and ``haz_pair`` do not
+contain the write-back engine. ``haz_order`` took 547 s and ``haz_bound`` 518 s of wall time,
+against the limit of 900 s.
+
+In a trial of ``haz_bound`` with yices in place of bitwuzla, the induction step reported a
+failure of ``l_entries_free`` that the Yosys simulator did not reproduce from the same witness.
+In the solver's trace the lowest free entry of an all-free table came out as 63, so the two
+proofs of ``bt_haz_env_fv`` keep bitwuzla.
 
 The lemmas of ``haz_order`` and ``haz_bound`` tie the table's active bits, ranges and wait
 rows to the reference, and give the contents of every queue between allocation and retire:
 the read stage, the read commands, the read bursts, the write bursts and the retire queue,
-each entry with its slot, its entry state and unique among the others.
+each entry with its block, its entry state and unique among the others.
+
+The write-back engine has lemmas of its own for the span from its start until its burst is
+issued. The engine holds its entry from the cycle after the selection, a cycle in which
+``eng_load_r`` is high, loads the entry's beats, start unit and gearbox settings at the end of
+that cycle, and only then offers the read-out start. In that load cycle no address beats are
+left and the read-out has not started (``l_engine_load``), and an idle engine has no load
+pending and no address beats left (``l_engine_idle``). Over the whole span the engine's entry
+is one of those in use, issued, took effect and is not retiring (``l_engine``), and it is in
+neither the write burst queue nor the retire queue (``l_write_burst_engine``,
+``l_retire_engine``). Once the counts are loaded, the beats left and the start unit stay within
+the harness's ranges. The data side of the engine (the beats left on W, the burst count behind
+``WLAST`` and the gearbox) has no lemma, because it only decides when the engine is free again
+and the proofs need none there.
 
 HARQ slot table
 ---------------
@@ -484,7 +509,7 @@ Simulation
 ----------
 
 ``make -C formal sim`` builds the HARQ unit bench and the top-level bench in Verilator with
-the three checkers bound in (``BT_SVA`` defined) and runs all 15 HARQ tests and the 14
+the three checkers bound in (``BT_SVA`` defined) and runs all 33 HARQ tests and the 29
 top-level tests of ``make test``. ``make -C formal sim-second`` runs top-level tests with the
 checkers bound in on the second simulator (``test_smoke``, ``test_random_jobs``,
 ``test_harq_retx_behind_writeback`` and ``test_harq_slot_reuse`` unless ``SECOND_TESTS``
@@ -508,12 +533,23 @@ Before this, the checker followed the allocations at ``bt_disp``'s side, one cyc
 ======================================= ==================================================
 Run                                     Result
 ======================================= ==================================================
-``make -C formal sim``, HARQ bench      all 15 tests passed
-``make -C formal sim``, top-level tests all 14 tests passed on an earlier RTL, not run
-                                        since the reorder checker moved
-``make -C formal sim-second``           all four tests passed
+``make -C formal sim``, HARQ bench      all 33 tests passed
+``make -C formal sim``, top-level tests all 29 tests passed
+``make -C formal sim-second``           ``test_smoke`` passed. The other three tests passed
+                                        their checks, but the simulator failed
+                                        ``a_stage_op_head`` of ``bt_harq`` (see below)
 ``make -C formal sim-second-enc``       all 26 encoder tests passed
 ======================================= ==================================================
+
+``a_stage_op_head`` compares the read stage's registered slot operation with the one formed
+again in the cycle it is offered. For the first block of a job the operation is a decision,
+whose generation field is read from the generation register of the job's identifier, which is
+not reset and is first written when a first block of that identifier passes the read stage.
+That field is unknown on the second simulator, so the comparison is unknown and the assertion
+fails, although a decision does not use the generation. Verilator has no unknown values and
+passes. All 22 failures (2 in ``test_harq_slot_reuse``, 16 in ``test_random_jobs`` and 4 in
+``test_harq_retx_behind_writeback``) were decoded with a probe bound into ``bt_harq`` for the
+run, and each is a decision whose two operations differ only in the unknown generation.
 
 To show that the bound checkers are active, a copy of the bind files with
 ``PROGRESS_BOUND`` set to 2, ``RETIRE_BOUND`` set to 1 and the slot checker's current word
@@ -540,3 +576,6 @@ of the two chains takes about 340 s. On the shared machine, at a
 load of about 30 on 8 cores, ``make -C formal -j2`` took 22.6 minutes of wall time. The time
 of ``wr_queue`` is wall time, base case and step together, from ``make formal JOBS=1``, which
 ran every CI task in turn, ``wr_queue`` included, in 20.5 minutes at a load of about 17.
+After the write-back engine took its load cycle, ``make formal JOBS=3 QUEUE_JOBS=1`` passed
+every task in 14.4 minutes of wall time at a load of 11 to 20, with the step of ``wr_queue``
+on one process in 343 s.
