@@ -535,21 +535,16 @@ Run                                     Result
 ======================================= ==================================================
 ``make -C formal sim``, HARQ bench      all 33 tests passed
 ``make -C formal sim``, top-level tests all 29 tests passed
-``make -C formal sim-second``           ``test_smoke`` passed. The other three tests passed
-                                        their checks, but the simulator failed
-                                        ``a_stage_op_head`` of ``bt_harq`` (see below)
+``make -C formal sim-second``           all four tests passed
 ``make -C formal sim-second-enc``       all 26 encoder tests passed
 ======================================= ==================================================
 
 ``a_stage_op_head`` compares the read stage's registered slot operation with the one formed
-again in the cycle it is offered. For the first block of a job the operation is a decision,
-whose generation field is read from the generation register of the job's identifier, which is
-not reset and is first written when a first block of that identifier passes the read stage.
-That field is unknown on the second simulator, so the comparison is unknown and the assertion
-fails, although a decision does not use the generation. Verilator has no unknown values and
-passes. All 22 failures (2 in ``test_harq_slot_reuse``, 16 in ``test_random_jobs`` and 4 in
-``test_harq_retx_behind_writeback``) were decoded with a probe bound into ``bt_harq`` for the
-run, and each is a decision whose two operations differ only in the unknown generation.
+again in the cycle it is offered. It failed on the second simulator while a decision's
+generation field was read from the generation register of the job's identifier, which is not
+reset and is first written when a first block of that identifier passes the read stage, so
+the comparison was unknown. A decision takes its generation from the slot, and the field is
+now 0 for it, after which all four tests pass.
 
 To show that the bound checkers are active, a copy of the bind files with
 ``PROGRESS_BOUND`` set to 2, ``RETIRE_BOUND`` set to 1 and the slot checker's current word
