@@ -272,7 +272,10 @@ Compressed soft-buffer storage:
   drains), about 1 % of a largest block, and the read side gives a combined group four
   cycles later. The throughput runs are unchanged at 95.5 %. The write-back gearbox adds
   about 3,250 registers.
-- `bt_harq`, `bt_jobq` and `bt_csr` were not laid out from this RTL.
+- `bt_harq`, `bt_jobq` and `bt_csr` were not laid out from this RTL. The synthesis and
+  equivalence figures of `bt_harq` are of the RTL before a read-stage decision's generation
+  field was set to 0 (an unknown there failed `a_stage_op_head` on the second simulator,
+  whose checker runs in CI); that one-line change was not synthesized again.
 - In the top-level tests the blocks with `A` = 200 have a filler position at position 170
   of their first unit, so the straddling read error is checked at positions 341 and 426 of
   the second unit. Which blocks of the aborted two-block job end aborted depends on timing,
