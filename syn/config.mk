@@ -62,6 +62,14 @@ macro_halo_enc_rm = 4 2
 macro_halo_enc_top = 4 2
 export MACRO_PLACE_HALO = $(or $(macro_halo_$(BT_UNIT)),2 2)
 
+# A unit with a macro script of its own (syn/macros_<unit>.tcl) has its macros placed by it in
+# columns whose pins face channels of logic, and its pins kept to the channels' ends by
+# syn/pins_<unit>.tcl. The macro placer places the macros of the other units.
+export MACRO_PLACEMENT_TCL = $(wildcard $(BT_ROOT)/syn/macros_$(BT_UNIT).tcl)
+export PRE_IO_PLACEMENT_TCL = $(wildcard $(BT_ROOT)/syn/pins_$(BT_UNIT).tcl)
+# the flow drops MACRO_PLACE_HALO after the floorplan, and the pin script needs it
+export BT_MACRO_HALO = $(MACRO_PLACE_HALO)
+
 # The macros block M1 to M4, so only M6 runs horizontally over them, and global routing
 # overflowed on M6 over and beside the macros of bt_harq and bt_load. Such units also route on
 # M8.
@@ -69,6 +77,13 @@ routing_top_harq = M8
 routing_top_load = M8
 routing_top_core = M8
 export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
+
+# Hold is repaired to 20 ps beyond the check, in the clock tree stage on the placement's wires
+# and after global routing on its estimate, because the routed clock tree and wires can take
+# that much from a path that the repair left at zero. bt_out keeps the settings of its best
+# layout, which was made without the margin.
+hold_margin_out = 0
+export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(BT_UNIT)),20)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that
 # one unit cannot hold the run for an hour.
