@@ -413,10 +413,10 @@ bt_core   708,155 from reset, x as any     281 s    equivalent
 bt_csr    10,103  routed                   17 s     equivalent
 bt_disp   1,081   routed                   4 s      equivalent
 bt_jobq   31,448  routed                   68 s     equivalent
-bt_ingest 24,090  routed                   30 s     equivalent
-bt_out    68,151  routed                   44 s     equivalent
+bt_ingest 23,802  routed                   4 s      equivalent
+bt_out    72,804  routed, not clean        20 s     equivalent
 bt_chk    22,281  routed, not clean        35 s     equivalent
-bt_rrec   108,681 routed, not clean, reset 63 s     equivalent
+bt_rrec   100,791 routed, not clean, reset 22 s     equivalent
 bt_harq   79,372  routed, not clean, reset 46 s     equivalent
 bt_load   107,852 routed, not clean        63 s     equivalent
 ========= ======= ======================== ======== ===============
@@ -438,8 +438,9 @@ The rows of ``bt_ingest`` and ``bt_rrec`` whose cell count is that of the result
 of ``make equiv`` before code-block packing, on the RTL that they still have. The other rows
 of synthesized netlists are of earlier netlists. The routed rows were measured by ``make
 equiv-routed`` on the layouts of the layout table, one unit at a time
-(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. These layouts are
-of the netlists before code-block packing. Those marked not clean are the layouts that miss,
+(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. The layouts of
+``bt_ingest``, ``bt_out`` and ``bt_rrec`` are of the present RTL, the others of the netlists
+before code-block packing. Those marked not clean are the layouts that miss,
 and ``bt_harq`` and ``bt_rrec`` are proved from reset with an unknown of the RTL as any
 value. The times of the routed rows run from the job file to the verdict.
 
@@ -554,16 +555,21 @@ stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
 ``make pnr-run PNR_UNIT=<unit>`` lays out one, and ``PNR_UNIT=core`` lays out one
 ``bt_core`` with its macros. Every unit takes ``syn/config.mk`` and ``syn/bt_top.sdc``
 (``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for ``bt_disp``, whose die is sized
-by its 1,303 ports, and 35 % for ``bt_core``). The macros are placed by the flow's macro
-placer with a halo of 2 µm. ``bt_ingest``, ``bt_rrec``, ``bt_harq`` and ``bt_core`` keep
-4 µm to the left and right of each macro, where the pins are, and ``bt_out`` 8 µm
-(``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and
+by its 1,303 ports, and 35 % for ``bt_core``). The macros of ``bt_rrec`` are placed by a
+script of its own, and its pins are kept to the ends of its channels (section Floorplans).
+The macros of the other units are placed by the flow's macro placer with a halo of 2 µm.
+``bt_ingest``, ``bt_rrec``, ``bt_harq`` and ``bt_core`` keep 4 µm to the left and right of
+each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and
 ``bt_core`` also on M8 (``routing_top_<unit>``), because only M6 runs horizontally over the
 macros. Cells are placed at a density of 0.60, and those of ``bt_core`` at 0.45
 (``place_density_<unit>``).
 ``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below, and
 the macros' Liberty models are the platform's (section Macro clock pins). The port delays
-follow the clock tree from clock tree synthesis on (section Constraints). Detailed routing
+follow the clock tree from clock tree synthesis on (section Constraints). Hold is repaired
+to 20 ps above its check (``HOLD_SLACK_MARGIN``), in the clock tree stage on the placement's
+wires and after global routing on their estimate, because the routed tree and wires take up
+to that much from a path that the repair left at zero (17 ps in the fifth core layout,
+below). ``bt_out`` is repaired to zero, as in its best layout (``hold_margin_out``). Detailed routing
 stops after 20 passes, and a unit that has not converged by then is
 reported with its violations. ``PNR_BUDGET`` (seconds) ends the long steps of a run early,
 and the run then fails.
@@ -580,12 +586,13 @@ with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
 never counted as clean.
 
-The rows of the nine units were laid out on this branch with the settings that
-``syn/config.mk`` and ``syn/bt_top.sdc`` now hold, from the netlists of ``make synth``, which
-the changed SDC leaves as they were (``bt_chk``, ``bt_rrec`` and ``bt_disp`` gave the cells
-and slacks of the synthesis table again). The row of ``bt_core`` is its second layout with
-these settings, described below, and the row of ``bt_dec`` is that of the release, with its
-SDC and settings.
+The rows of ``bt_ingest``, ``bt_out`` and ``bt_rrec`` were laid out from the netlists of the
+present RTL, with the settings that ``syn/config.mk`` and ``syn/bt_top.sdc`` now hold (``make
+pnr-run PNR_UNIT=<unit>``). The rows of the other six units were laid out from the netlists of
+the RTL before code-block packing, before the hold margin was added, and were not laid out
+again. The row of ``bt_core`` is its second layout with the port delays taken from a
+register, described below, and the row of ``bt_dec`` is that of the release, with its SDC
+and settings.
 
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
@@ -594,10 +601,10 @@ Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC
 bt_csr    10,103  0      2,560     0 (0)         0          300      364      42      20      finished, clean  3        pnr-run
 bt_disp   1,081   0      1,060     0 (0)         0          32       230      5       2       finished, clean  3        pnr-run
 bt_jobq   31,448  8      12,165    0 (0)         0          50       242      38      16      finished, clean  3        pnr-run
-bt_ingest 24,090  16     15,332    0 (0)         0          873      1,165    12      8       finished, clean  5        pnr-run
-bt_out    68,151  25     32,744    0 (0)         0          156      294      37      9       finished, clean  6        pnr-run
+bt_ingest 23,802  16     15,372    0 (0)         0          642      1,126    23      13      finished, clean  7        pnr-run
+bt_out    72,804  32     37,749    1 (1)         0          106      269      38      12      finished         9        pnr-run
 bt_chk    22,281  6      8,849     3 (2)         0          268      347      17      13      finished         5        pnr-run
-bt_rrec   108,681 96     81,694    18 (13)       0          601      1,087    38      2       finished         6        pnr-run
+bt_rrec   100,791 96     81,694    4 (4)         0          665      1,092    34      15      finished         9        pnr-run
 bt_harq   79,372  44     44,512    6 (4)         4          98       265      28      7       finished         6        pnr-run
 bt_load   107,852 24     172,800   310 (281)     6          302      363      31      7       finished         6        pnr-run
 bt_core   868,262 242    597,252   329 (243)     2          241      827      9       -17     finished         6        pnr-run  
@@ -632,13 +639,12 @@ M4, away from the macros, and the cause was not found. Its release layout, with 
 edges, is still its best. The table gives the layout at 45 %, whose settings ``syn/config.mk``
 holds.
 
-``bt_rrec`` was laid out twice more, with the port delays taken from a register and a halo of
-4 µm. Routed up to M8, global routing ends with no overflow and timing is met at both corners,
-but detailed routing leaves 2 ``Min Step`` violations on M8, on one net. Routed up to M7, as
-``syn/config.mk`` now holds and the table gives, detailed routing ends with no violation and
-timing is met, but global routing overflows by 18 tracks (13 edges after repair), all on M6.
-Its clock tree stage added 1,500 hold buffers. Neither layout is clean. The cause is that of
-``bt_harq``, the horizontal wiring over and beside the ``fakeregfile_128x64`` columns on M6.
+``bt_rrec`` was laid out twice more with the port delays taken from a register and a halo of
+4 µm, before the hold margin and its floorplan script. Routed up to M8, global routing ended
+with no overflow but detailed routing left 2 ``Min Step`` violations on M8. Routed up to M7,
+global routing overflowed by 18 tracks (13 edges after repair), all on M6. Its present
+layout and the floorplans that were tried on it and on ``bt_out`` are described in section
+Floorplans.
 
 ``bt_load`` was laid out three times more. Again with the release's settings, global routing
 ended with 5,988 tracks of overflow on 5,897 edges, after 15,919 hold buffers in the clock
@@ -654,6 +660,80 @@ or M7. Of the 296 edges in the congestion report, 256 are vertical edges within 
 macro, and M7 holds 223 of the edges over capacity. The buffers are 26 % full (section
 Memories), and a narrower organisation behind the RAM wrapper or a floorplan with channels
 between the macro columns was not tried.
+
+Floorplans
+~~~~~~~~~~
+
+A unit with a script ``syn/macros_<unit>.tcl`` has all its macros placed by it, which the flow
+takes as ``MACRO_PLACEMENT_TCL``. The script places every macro with ``place_macro`` in
+columns whose pin edges face channels of logic, using the procedures of
+``syn/floorplan.tcl``. The flow's macro placer then only adds the halos. A unit's
+``syn/pins_<unit>.tcl`` runs before pin placement (``PRE_IO_PLACEMENT_TCL``). It gives the
+ports their edges and closes every stretch of an edge that lies beside a macro and its halo
+(``exclude_io_pin_region``), so that the pins meet the channels. ``bt_rrec`` is the only unit
+with such scripts.
+
+In ``bt_rrec`` each of the 12 columns holds the eight macros of one bank and one 64-bit slice,
+the four rows of buffer 0 below those of buffer 1, spread evenly over the height of the core
+(1.9 µm apart). The columns of bank 0 and bank 1 of a slice face each other across a channel
+of 22 µm, which holds the slice's adders, registered writes and read multiplexers, and the
+columns of neighbouring slices stand back to back. Slices 0 to 2 stand left of the die's
+middle and slices 3 to 5 right of it, with a middle channel of 54 µm between their outer
+columns for the soft-bit tiles and the placement logic. The inputs take the bottom edge and
+the sums the top edge, each only where a channel meets the edge.
+
+========================== ============= ========== ======== ======== ======= ======= =======
+``bt_rrec`` layout         Overflow      Router DRC WC setup BC setup WC hold BC hold Cells
+                           (edges)
+========================== ============= ========== ======== ======== ======= ======= =======
+macro placer, no margin    12 (10)       0          621      1,093    44      4       110,243
+columns, equal channels    6 (3)         0          667      1,110    41      15      101,678
+columns, middle channel    4 (4)         0          665      1,092    34      15      100,791
+========================== ============= ========== ======== ======== ======= ======= =======
+
+Each row is one ``make pnr-run PNR_UNIT=rrec`` on the netlist of the present RTL, the first
+with the macro placer and without the hold margin, the other two with the margin. The macro
+placer put the 96 macros in rows that span the die, with the buffers and slices mixed and
+many pin edges 4.9 µm from the back of the next macro, and the overflow lay on M6 at those
+pin edges. With six equal channels of 31 µm the tile registers of the soft-bit ingest and the
+placement logic were spread over all channels, and their wiring crossed the columns on M6,
+the only horizontal layer over the macros, where it overflowed at the pin edges of slice 5
+and slice 3 (y = 52 to 56 µm). With the middle channel that wiring stays between the columns,
+but the slice channels are 22 µm wide. Three of the four edges left lie in the channel of
+slice 3, vertical on M3 and M5 beside the pin edge of bank 0's column at y = 103 µm, and one
+on M6 at that pin edge (y = 128 µm). The layout is not clean after these two attempts. Slice
+channels of about 26 µm with a narrower middle channel were not tried. In the last layout
+the clock tree stage added 3,983 hold buffers and the repair after global routing 569, where
+the first row's repair after global routing added 2,624.
+
+``bt_out`` had two floorplans of its own, both worse than the macro placer's, so it keeps
+the macro placer, its halo of 8 µm and no hold margin. With the macro placer, global routing
+ends with one track of overflow on M6 at (11.4, 98.6) µm, at the pin edge of a reorder-buffer
+macro that stands at the left edge, where the pins of the 1,024 bits of the cores' words
+(``i_rob_data``) are, and those wires cross it on M6.
+
+=============================================== ============= ========== ======= =======
+``bt_out`` layout                               Overflow      Router DRC WC hold BC hold
+                                                (edges)
+=============================================== ============= ========== ======= =======
+macro placer                                    1 (1)         0          38      12
+reorder buffer in columns, queues right         214 (175)     0          37      8
+reorder buffer in columns, queues facing logic  31 (26)       0          33      4
+=============================================== ============= ========== ======= =======
+
+Both floorplans put the four reorder-buffer columns of five macros in two pairs that face
+their channels, with a channel of 18 µm at the left edge for the cores' words, and the ports
+on the left (cores), top (system bus) and bottom (the rest). The first put the 12 queue
+macros in two columns facing a channel at the right edge. The queue column beside the
+read-out channel then stood 190 µm tall with 0.5 µm between its macros, 1,550 nets crossed it
+on M6, and the overflow lay over it (x = 150 to 160 µm). The second turned both queue
+columns to face the read-out channel, one of them back to back with slice 3. The overflow
+then lay on M6 over the back-to-back columns of slices 1 and 2, which 950 nets crossed, and
+over slice 3 and the block queue (740 nets). Each column blocks M2 and M4 over its whole
+height, and in ``bt_out`` more wiring has to cross the columns than M6 carries, where the
+macro placer's scattered macros leave passages on every layer. Both met setup (+146 and
++140 ps at WC) with a hold margin of 20 ps. The scripts of these two floorplans were not
+kept.
 
 Macros with pins beside their supply rails
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -894,10 +974,12 @@ Not run
   built the buffer trees and before ``bt_out`` registered its write response. They have not
   been repeated.
 - The whole top was not laid out, because no core layout finished.
-- ``bt_out`` has no netlist of the current RTL, so it has no timing, equivalence proof,
-  layout or gate-level run of it (section Results).
-- The layouts, the gate-level runs and ``make synth-top`` are of the netlists before
-  code-block packing and were not repeated on commit ``42581f9``.
+- ``bt_out``'s row in the results table and the proof of its synthesized netlist are of
+  commit ``dd2c73a``, and it has no gate-level run of the current RTL. Its layout and the
+  proof of its routed netlist are of the current RTL (section Layout).
+- The layouts of every unit but ``bt_ingest``, ``bt_out`` and ``bt_rrec``, the gate-level
+  runs and ``make synth-top`` are of the netlists before code-block packing and were not
+  repeated on commit ``42581f9``.
 - ``bt_core`` has not been checked from power-up.
 - ``make synth`` and ``make equiv`` have not run through all their units in one go on
   commit ``42581f9``. Each changed unit ran alone, by ``make synth-<unit>`` and ``make equiv
