@@ -12,16 +12,16 @@ parity column, because its diagonal circulant is an identity.
 Submodules
 ----------
 
-===================== ===========================================================================
-Module                Function
-===================== ===========================================================================
-``bt_enc_ldpc_front`` step list of the base graph, set select, shift reduction modulo ``Zc``
-``bt_shift_mod``      shared modulo pipeline (``rtl/common``), two conditional subtractions a stage
-``bt_dpath_shift``    shared cyclic lane shifter (``rtl/common``), 1-bit lanes here
-``bt_enc_ldpc_pack``  repacking of ``Zc``-bit columns into 256-bit words in position order
-``bt_ram_1r1w``       info buffers, 64 words of 384 bits
-``bt_fifo``           column queue of four columns in front of the packer
-===================== ===========================================================================
+====================== ================================================================================
+Module                 Function
+====================== ================================================================================
+``bt_enc_ldpc_front``  step list of the base graph, set select, shift reduction modulo ``Zc``
+``bt_shift_mod``       shared modulo pipeline (``rtl/common``), two conditional subtractions a stage
+``bt_dpath_seg_shift`` the decoder's cyclic lane shifter (``rtl/common``), one slot of 1-bit lanes here
+``bt_enc_ldpc_pack``   repacking of ``Zc``-bit columns into 256-bit words in position order
+``bt_ram_1r1w``        info buffers, 64 words of 384 bits
+``bt_fifo``            column queue of four columns in front of the packer
+====================== ================================================================================
 
 Step list
 ---------
@@ -62,14 +62,14 @@ modulo ``Zc``. The sum of the four core rows is ``P^b p0``, so the solve passes 
 through the shifter once for ``P^(a-b)`` and once for ``P^-b``. With ``v = P^a p0`` and
 ``lambda_i`` the sum of core row ``i``:
 
-============ ========================== ==========================
-Column       Base graph 1               Base graph 2
-============ ========================== ==========================
-``p0``       ``P^-b (lambda_0 + ... + lambda_3)``
-``p1``       ``lambda_0 + v``           ``lambda_0 + v``
-``p2``       ``lambda_2 + lambda_3 + v`` ``lambda_0 + lambda_1 + v``
-``p3``       ``lambda_3 + v``           ``lambda_3 + v``
-============ ========================== ==========================
+============ ==================================== ====================================
+Column       Base graph 1                         Base graph 2
+============ ==================================== ====================================
+``p0``       ``P^-b (lambda_0 + ... + lambda_3)`` ``P^-b (lambda_0 + ... + lambda_3)``
+``p1``       ``lambda_0 + v``                     ``lambda_0 + v``
+``p2``       ``lambda_2 + lambda_3 + v``          ``lambda_0 + lambda_1 + v``
+``p3``       ``lambda_3 + v``                     ``lambda_3 + v``
+============ ==================================== ====================================
 
 The step list stores ``a - b`` and ``b`` per set with a sign, so the same reduction serves
 every set, including set 6 of base graph 1 (``a = 0``, ``b = 105``). The four core sums
