@@ -44,6 +44,9 @@ export CORE_MARGIN = 2
 # sits between the macro columns at the density the other units take, so its cells are spread
 # further and it also routes on M8
 place_density_core = 0.45
+# bt_chk has no macros, and its global routing overflowed by one track among the XOR gates of
+# its unpacker and CRC, which the placer packed at the density of the other units
+place_density_chk = 0.50
 export PLACE_DENSITY = $(or $(place_density_$(BT_UNIT)),0.60)
 
 # Units with fakeregfile_128x64 columns keep more room to the left and right of each macro, where
@@ -69,6 +72,12 @@ export MACRO_PLACEMENT_TCL = $(wildcard $(BT_ROOT)/syn/macros_$(BT_UNIT).tcl)
 export PRE_IO_PLACEMENT_TCL = $(wildcard $(BT_ROOT)/syn/pins_$(BT_UNIT).tcl)
 # the flow drops MACRO_PLACE_HALO after the floorplan, and the pin script needs it
 export BT_MACRO_HALO = $(MACRO_PLACE_HALO)
+
+# Pins stand at least four tracks apart in bt_chk, where the 256 bits of its reorder-buffer
+# words were packed into 28 um of the edge beside the unpacker and CRC logic that drive them,
+# and global routing overflowed on M2 there.
+place_pins_args_chk = -min_distance 4 -min_distance_in_tracks
+export PLACE_PINS_ARGS = $(place_pins_args_$(BT_UNIT))
 
 # The macros block M1 to M4, so only M6 runs horizontally over them, and global routing
 # overflowed on M6 over and beside the macros of bt_harq and bt_load. Such units also route on
