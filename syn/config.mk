@@ -38,7 +38,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 utilization_disp = 10
 utilization_core = 35
 export CORE_UTILIZATION = $(or $(utilization_$(BT_UNIT)),45)
-export CORE_ASPECT_RATIO = 1
+# bt_load is taller than wide, so that the band between its two rows of lane groups has room
+# for the fill assembly and the lane-group shifts (syn/macros_load.tcl)
+aspect_ratio_load = 1.25
+export CORE_ASPECT_RATIO = $(or $(aspect_ratio_$(BT_UNIT)),1)
 export CORE_MARGIN = 2
 # bt_core's global routing overflowed in the middle of its die, where the decoder's lane logic
 # sits between the macro columns at the density the other units take, so its cells are spread
@@ -55,6 +58,7 @@ macro_halo_ingest = 4 2
 macro_halo_out = 8 2
 macro_halo_rrec = 4 2
 macro_halo_harq = 4 2
+macro_halo_load = 4 2
 macro_halo_core = 4 2
 # bt_enc_jobq and bt_enc_ldpc overflowed by one or two M6 tracks at the pin column of a
 # fakeregfile_64x64 with 2 um, and bt_enc_rm where the write data of one fakeregfile_128x64
@@ -92,6 +96,10 @@ export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
 # that much from a path that the repair left at zero. bt_out keeps the settings of its best
 # layout, which was made without the margin.
 hold_margin_out = 0
+# In bt_load the tree reaches the macros about 250 ps before the decoder read registers that
+# they feed, and the estimate before routing put the macros' clock 65 ps later than the routed
+# tree has it, so these paths lost 35 ps after the repair with 20 ps.
+hold_margin_load = 50
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(BT_UNIT)),20)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that

@@ -65,7 +65,7 @@ proc place_stack {macros x facing y_low y_high} {
     set used [expr {$used + [macro_height $inst]}]
   }
   set gap [expr {($y_high - $y_low - $used) / ([llength $macros] + 1)}]
-  if {$gap < 0} {
+  if {$gap < -1e-6} {
     error "floorplan: [llength $macros] macros do not fit between y = $y_low and $y_high"
   }
   set y [expr {$y_low + $gap}]
@@ -105,4 +105,25 @@ proc close_edges_at_macros {edges reach} {
       }
     }
   }
+}
+
+# the extent in x or y of a list of macros, as {low high} in microns
+proc macros_span {macros axis} {
+  set low 1e9
+  set high -1e9
+  foreach inst $macros {
+    set box [$inst getBBox]
+    if {$axis eq "x"} {
+      set low [expr {min($low, [microns [$box xMin]])}]
+      set high [expr {max($high, [microns [$box xMax]])}]
+    } else {
+      set low [expr {min($low, [microns [$box yMin]])}]
+      set high [expr {max($high, [microns [$box yMax]])}]
+    }
+  }
+  return [list $low $high]
+}
+
+proc port_names {pattern} {
+  return [lmap port [get_ports $pattern] {get_full_name $port}]
 }
