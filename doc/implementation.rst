@@ -437,11 +437,11 @@ bt_core   606,767 synthesized              1,450 s  equivalent
 bt_core   711,172 synthesized, from reset  229 s    equivalent
 bt_core   711,172 synthesized              294 s    equivalent
 bt_csr    10,103  routed                   17 s     equivalent
-bt_disp   1,081   routed                   4 s      equivalent
+bt_disp   8,714   routed                   67 s     equivalent
 bt_jobq   31,448  routed                   68 s     equivalent
 bt_ingest 23,802  routed                   4 s      equivalent
 bt_out    72,804  routed, not clean        20 s     equivalent
-bt_chk    22,281  routed, not clean        35 s     equivalent
+bt_chk    89,334  routed                   29 s     equivalent
 bt_rrec   100,791 routed, not clean, reset 22 s     equivalent
 bt_harq   79,372  routed, not clean, reset 46 s     equivalent
 bt_load   107,852 routed, not clean        63 s     equivalent
@@ -466,8 +466,8 @@ of ``make equiv`` before code-block packing, on the RTL that they still have. Th
 of synthesized netlists are of earlier netlists. The routed rows were measured by ``make
 equiv-routed`` on the layouts of the layout table, one unit at a time
 (``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. The layouts of
-``bt_ingest``, ``bt_out`` and ``bt_rrec`` are of the present RTL, the others of the netlists
-before code-block packing. Those marked not clean are the layouts that miss,
+``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_chk`` and ``bt_rrec`` are of the present RTL,
+the others of the netlists before code-block packing. Those marked not clean are the layouts that miss,
 and ``bt_harq`` and ``bt_rrec`` are proved from reset with an unknown of the RTL as any
 value. The times of the routed rows run from the job file to the verdict.
 
@@ -611,11 +611,11 @@ with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
 never counted as clean.
 
-The rows of ``bt_ingest``, ``bt_out`` and ``bt_rrec`` were laid out from the netlists of the
-present RTL, with the settings that ``syn/config.mk`` and ``syn/bt_top.sdc`` now hold (``make
-pnr-run PNR_UNIT=<unit>``). The rows of the other six units were laid out from the netlists of
-the RTL before code-block packing, before the hold margin was added, and were not laid out
-again. The row of ``bt_core`` is its second layout with the port delays taken from a
+The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_chk`` and ``bt_rrec`` were laid
+out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
+``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
+``bt_jobq`` and ``bt_harq`` were laid out from the netlists of the RTL before code-block
+packing, before the hold margin was added, and were not laid out again. The row of ``bt_core`` is its second layout with the port delays taken from a
 register, described below, and the row of ``bt_dec`` is that of the release, with its SDC
 and settings.
 
@@ -624,14 +624,14 @@ Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC
                          (µm²)     (edges)
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
 bt_csr    10,103  0      2,560     0 (0)         0          300      364      42      20      finished, clean  3        pnr-run
-bt_disp   1,081   0      1,060     0 (0)         0          32       230      5       2       finished, clean  3        pnr-run
+bt_disp   8,714   0      8,348     0 (0)         0          28       228      40      18      finished, clean  4        pnr-run
 bt_jobq   31,448  8      12,165    0 (0)         0          50       242      38      16      finished, clean  3        pnr-run
 bt_ingest 23,802  16     15,372    0 (0)         0          642      1,126    23      13      finished, clean  7        pnr-run
 bt_out    72,804  32     37,749    1 (1)         0          106      269      38      12      finished         9        pnr-run
-bt_chk    22,281  6      8,849     3 (2)         0          268      347      17      13      finished         5        pnr-run
+bt_chk    89,334  0      26,200    0 (0)         0          196      310      32      19      finished, clean  8        pnr-run
 bt_rrec   100,791 96     81,694    4 (4)         0          665      1,092    34      15      finished         9        pnr-run
 bt_harq   79,372  44     44,512    6 (4)         4          98       265      28      7       finished         6        pnr-run
-bt_load   107,852 24     172,800   310 (281)     6          302      363      31      7       finished         6        pnr-run
+bt_load   139,580 96     105,404   5 (1)         4          259      346      39      24      finished         10       pnr-run
 bt_core   868,262 242    597,252   329 (243)     2          241      827      9       -17     finished         6        pnr-run  
 bt_dec    737,328 212    281,655   1,003 (802)   0          138      837      22      -5      finished         2        pnr-run
 ========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
@@ -656,13 +656,18 @@ Constraints), which cleared the timing misses of ``bt_harq`` and cut the overflo
 ``bt_harq`` from 644 to 6 tracks and of ``bt_load`` from 6,740 to 310. Except in ``bt_chk``,
 the overflow that is left lies over and beside the macros, where M1 to M4 are blocked.
 
-``bt_chk`` was laid out twice more, with the port delays taken from a register. At 45 %
-utilization global routing ends with 3 tracks of overflow (2 edges after repair), and at 40 %
-with 5 (5 edges), each with no DRC violation and timing met at both corners. The edges lie
-among the cells near the left edge of the die (x = 12 to 19 µm, y = 42 to 63 µm), on M2 and
-M4, away from the macros, and the cause was not found. Its release layout, with 1 track on 3
-edges, is still its best. The table gives the layout at 45 %, whose settings ``syn/config.mk``
-holds.
+``bt_chk`` was laid out twice more with the port delays taken from a register, from the
+netlists before code-block packing: at 45 % utilization with 3 tracks of overflow and at 40 %
+with 5, among the cells near the left edge of the die. With the RTL of the in-range reads its
+hard-decision banks are flops and it has no macros. Laid out with the settings of the other
+units, it routes with no DRC violation and meets timing, but global routing ends with one
+track of overflow on M2 at (17.7, 121.4) µm. There the placer had packed the XOR gates of the
+unpacker and the CRC (``u_unpack``, ``crc_r``) at the density of 0.60, next to the 256 pins of
+the reorder-buffer words (``o_rob_data``), which ``place_pins`` had put into 28 µm of the left
+edge. With the pins at least four tracks apart (``place_pins_args_chk``) those pins spread
+over 49 µm, but one track of overflow was left on M4 among the same gates (13.1, 127.1 µm).
+With the cells also placed at a density of 0.50 (``place_density_chk``) the layout is clean,
+and the table gives it.
 
 ``bt_rrec`` was laid out twice more with the port delays taken from a register and a halo of
 4 µm, before the hold margin and its floorplan script. Routed up to M8, global routing ended
@@ -671,20 +676,11 @@ global routing overflowed by 18 tracks (13 edges after repair), all on M6. Its p
 layout and the floorplans that were tried on it and on ``bt_out`` are described in section
 Floorplans.
 
-``bt_load`` was laid out three times more. Again with the release's settings, global routing
-ended with 5,988 tracks of overflow on 5,897 edges, after 15,919 hold buffers in the clock
-tree stage and 7,938 after global routing, most of them on the input paths. The clock
-tree's latency was 547 to 577 ps at WC. That run was stopped in detailed routing. The run with
-the early-clock macro models was stopped in global routing (section Macro clock pins). With
-the port delays taken from a register, the platform's models and routing up to M8, the clock
-tree stage found no hold violation, timing is met at both corners, and global routing ends
-with 310 tracks of overflow (281 edges), with 6 ``Min Step`` violations on M8 on three nets.
-The 24 ``fakeram7_256x256`` macros stand in an array of three rows that spans the die from
-x = 26 to 418 µm, so every vertical wire between the logic above and below crosses them on M5
-or M7. Of the 296 edges in the congestion report, 256 are vertical edges within 3 µm of a
-macro, and M7 holds 223 of the edges over capacity. The buffers are 26 % full (section
-Memories), and a narrower organisation behind the RAM wrapper or a floorplan with channels
-between the macro columns was not tried.
+``bt_load`` was laid out three times more on the netlists before code-block packing, whose
+read-out buffers were 24 ``fakeram7_256x256`` in three rows across the die, and its best
+overflowed by 310 tracks. With the RTL of the in-range reads each buffer is 48 banks of one
+``fakeram7_128x64``. Its present layout and the floorplans tried on it are described in
+section Floorplans.
 
 Floorplans
 ~~~~~~~~~~
@@ -695,8 +691,8 @@ columns whose pin edges face channels of logic, using the procedures of
 ``syn/floorplan.tcl``. The flow's macro placer then only adds the halos. A unit's
 ``syn/pins_<unit>.tcl`` runs before pin placement (``PRE_IO_PLACEMENT_TCL``). It gives the
 ports their edges and closes every stretch of an edge that lies beside a macro and its halo
-(``exclude_io_pin_region``), so that the pins meet the channels. ``bt_rrec`` is the only unit
-with such scripts.
+(``exclude_io_pin_region``), so that the pins meet the channels. ``bt_rrec`` and
+``bt_load`` have such scripts.
 
 In ``bt_rrec`` each of the 12 columns holds the eight macros of one bank and one 64-bit slice,
 the four rows of buffer 0 below those of buffer 1, spread evenly over the height of the core
@@ -730,6 +726,47 @@ on M6 at that pin edge (y = 128 µm). The layout is not clean after these two at
 channels of about 26 µm with a narrower middle channel were not tried. In the last layout
 the clock tree stage added 3,983 hold buffers and the repair after global routing 569, where
 the first row's repair after global routing added 2,624.
+
+In ``bt_load`` each of the eight lane groups (six banks of 64 bits, two buffers each) has a
+tile of two columns of six macros that face a channel, where the group's registered writes,
+read multiplexers and decoder read registers sit. Groups 0 to 3 stand in a row at the bottom of
+the die and groups 4 to 7 at the top, neighbouring tiles back to back, and the band between
+the rows holds the fill assembly, the read-out and the lane-group shifts, whose wiring runs
+across all groups. Each group's 384 read bits (``o_rd_data``) leave at its end of the die,
+within the width of its tile, the fill beats come in on the left edge and the read-out beats
+leave on the right edge, both within the band. The die is 1.25 times as tall as wide
+(``aspect_ratio_load``), the halo is 4 µm to the left and right (``macro_halo_load``), and it
+routes up to M8.
+
+========================================= ============= ========== ======= ======= ======= =======
+``bt_load`` layout                        Overflow      Router DRC WC hold BC hold WC      Cells
+                                          (edges)                                  setup
+========================================= ============= ========== ======= ======= ======= =======
+macro placer, hold margin 20 ps           1,543 (1,111) 1          13      16      281     123,643
+tiles, square die, margin 20 ps           101 (78)      0          -15     -7      292     124,535
+tiles, taller die, margin 50 ps           5 (1)         4          39      24      259     139,580
+========================================= ============= ========== ======= ======= ======= =======
+
+Each row is one ``make pnr-run PNR_UNIT=load`` on the netlist of the present RTL. The macro
+placer put the 96 macros over the upper two thirds of the die and the logic below them, and
+the overflow lay on M7 and M5 over the lowest macros (y = 100 to 120 µm), where the wiring
+between the logic and everything above crosses the macros on M5 and M7 only. With the tiles
+on a square die the band was 60 µm tall, the logic of the band (9,100 µm², half its area)
+spilled into the top of a middle channel (65 % full there), and its wiring crossed the
+columns on M6 and M8. On that layout hold was missed on the paths from the macros to the
+decoder read registers (``o_rd_data``): the clock tree reaches the macros some 230 ps before
+those registers (its latency runs from 192 to 456 ps), and the routed tree brought the
+macros' clock 65 ps earlier than the estimate after global routing had it, so that paths
+repaired to 20 ps above their check ended 15 ps below it. The taller die gives the band
+98 µm, and the repair keeps 50 ps (``hold_margin_load``), which added 18,744 hold buffers in
+the clock tree stage and 2,418 after global routing. One edge of overflow is left, on M6 at
+the pin edge of group 1's right column at the top of the lower row (130.0, 112.3 µm), and
+detailed routing leaves 4 ``Min Step`` violations on M8, on two nets. The layout is not
+clean after these two attempts. The last row is its second attempt run again after the
+script was changed to place the tiles on whole sites: in the first run of that attempt
+neighbouring tiles overlapped by 1 nm, which gave 48 spacing violations between the macros
+on M1 to M4 (16 tracks of overflow on 6 edges, 2 ``Min Step`` violations on M8). Routing up
+to M7 only, which would remove the M8 violations, was not tried.
 
 ``bt_out`` had two floorplans of its own, both worse than the macro placer's, so it keeps
 the macro placer, its halo of 8 µm and no hold margin. With the macro placer, global routing

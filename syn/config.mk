@@ -78,8 +78,9 @@ export PRE_IO_PLACEMENT_TCL = $(wildcard $(BT_ROOT)/syn/pins_$(BT_UNIT).tcl)
 export BT_MACRO_HALO = $(MACRO_PLACE_HALO)
 
 # Pins stand at least four tracks apart in bt_chk, where the 256 bits of its reorder-buffer
-# words were packed into 28 um of the edge beside the unpacker and CRC logic that drive them,
-# and global routing overflowed on M2 there.
+# words were packed into 28 um of the edge beside the unpacker and CRC logic that drive them.
+# With them spread, its one track of overflow stayed among those gates until the cells were
+# also placed at a lower density (place_density_chk).
 place_pins_args_chk = -min_distance 4 -min_distance_in_tracks
 export PLACE_PINS_ARGS = $(place_pins_args_$(BT_UNIT))
 
@@ -96,7 +97,7 @@ export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
 # that much from a path that the repair left at zero. bt_out keeps the settings of its best
 # layout, which was made without the margin.
 hold_margin_out = 0
-# In bt_load the tree reaches the macros about 250 ps before the decoder read registers that
+# In bt_load the tree reaches the macros about 230 ps before the decoder read registers that
 # they feed, and the estimate before routing put the macros' clock 65 ps later than the routed
 # tree has it, so these paths lost 35 ps after the repair with 20 ps.
 hold_margin_load = 50
