@@ -444,7 +444,7 @@ bt_out    72,804  routed, not clean        20 s     equivalent
 bt_chk    89,334  routed                   29 s     equivalent
 bt_rrec   100,791 routed, not clean, reset 22 s     equivalent
 bt_harq   79,372  routed, not clean, reset 46 s     equivalent
-bt_load   107,852 routed, not clean        63 s     equivalent
+bt_load   139,580 routed, not clean        41 s     equivalent
 ========= ======= ======================== ======== ===============
 
 The rows of the changed units whose cell count is that of the results table were measured
@@ -466,8 +466,8 @@ of ``make equiv`` before code-block packing, on the RTL that they still have. Th
 of synthesized netlists are of earlier netlists. The routed rows were measured by ``make
 equiv-routed`` on the layouts of the layout table, one unit at a time
 (``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. The layouts of
-``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_chk`` and ``bt_rrec`` are of the present RTL,
-the others of the netlists before code-block packing. Those marked not clean are the layouts that miss,
+``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and ``bt_rrec`` are of the
+present RTL, the others of the netlists before code-block packing. Those marked not clean are the layouts that miss,
 and ``bt_harq`` and ``bt_rrec`` are proved from reset with an unknown of the RTL as any
 value. The times of the routed rows run from the job file to the verdict.
 
@@ -611,8 +611,8 @@ with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
 never counted as clean.
 
-The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_chk`` and ``bt_rrec`` were laid
-out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
+The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and ``bt_rrec``
+were laid out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
 ``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
 ``bt_jobq`` and ``bt_harq`` were laid out from the netlists of the RTL before code-block
 packing, before the hold margin was added, and were not laid out again. The row of ``bt_core`` is its second layout with the port delays taken from a
@@ -716,8 +716,8 @@ Each row is one ``make pnr-run PNR_UNIT=rrec`` on the netlist of the present RTL
 with the macro placer and without the hold margin, the other two with the margin. The macro
 placer put the 96 macros in rows that span the die, with the buffers and slices mixed and
 many pin edges 4.9 µm from the back of the next macro, and the overflow lay on M6 at those
-pin edges. With six equal channels of 31 µm the tile registers of the soft-bit ingest and the
-placement logic were spread over all channels, and their wiring crossed the columns on M6,
+pin edges. With six equal channels of 31 µm the soft-bit tiles (``u_tile``) and the placement
+logic (``u_place``) were spread over all channels, and their wiring crossed the columns on M6,
 the only horizontal layer over the macros, where it overflowed at the pin edges of slice 5
 and slice 3 (y = 52 to 56 µm). With the middle channel that wiring stays between the columns,
 but the slice channels are 22 µm wide. Three of the four edges left lie in the channel of
