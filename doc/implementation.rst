@@ -580,21 +580,24 @@ stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
 ``make pnr-run PNR_UNIT=<unit>`` lays out one, and ``PNR_UNIT=core`` lays out one
 ``bt_core`` with its macros. Every unit takes ``syn/config.mk`` and ``syn/bt_top.sdc``
 (``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for ``bt_disp``, whose die is sized
-by its 1,303 ports, and 35 % for ``bt_core``). The macros of ``bt_rrec`` are placed by a
-script of its own, and its pins are kept to the ends of its channels (section Floorplans).
+by its 1,303 ports, and 35 % for ``bt_core``). The die is square, but that of ``bt_load``
+is 1.25 times as tall as wide. The macros of ``bt_rrec`` and ``bt_load`` are placed by scripts
+of their own, and their pins are kept to the ends of their channels (section Floorplans).
 The macros of the other units are placed by the flow's macro placer with a halo of 2 µm.
-``bt_ingest``, ``bt_rrec``, ``bt_harq`` and ``bt_core`` keep 4 µm to the left and right of
-each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and
+``bt_ingest``, ``bt_rrec``, ``bt_harq``, ``bt_load`` and ``bt_core`` keep 4 µm to the left
+and right of each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and
 ``bt_core`` also on M8 (``routing_top_<unit>``), because only M6 runs horizontally over the
-macros. Cells are placed at a density of 0.60, and those of ``bt_core`` at 0.45
-(``place_density_<unit>``).
+macros. Cells are placed at a density of 0.60, those of ``bt_chk`` at 0.50 and those of
+``bt_core`` at 0.45 (``place_density_<unit>``). The pins of ``bt_chk`` stand at least four
+tracks apart (``place_pins_args_chk``).
 ``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below, and
 the macros' Liberty models are the platform's (section Macro clock pins). The port delays
 follow the clock tree from clock tree synthesis on (section Constraints). Hold is repaired
 to 20 ps above its check (``HOLD_SLACK_MARGIN``), in the clock tree stage on the placement's
 wires and after global routing on their estimate, because the routed tree and wires take up
 to that much from a path that the repair left at zero (17 ps in the fifth core layout,
-below). ``bt_out`` is repaired to zero, as in its best layout (``hold_margin_out``). Detailed routing
+below). ``bt_load`` keeps 50 ps (``hold_margin_<unit>``, section Floorplans), and ``bt_out``
+is repaired to zero, as in its best layout. Detailed routing
 stops after 20 passes, and a unit that has not converged by then is
 reported with its violations. ``PNR_BUDGET`` (seconds) ends the long steps of a run early,
 and the run then fails.
