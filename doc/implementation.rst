@@ -771,6 +771,36 @@ neighbouring tiles overlapped by 1 nm, which gave 48 spacing violations between 
 on M1 to M4 (16 tracks of overflow on 6 edges, 2 ``Min Step`` violations on M8). Routing up
 to M7 only, which would remove the M8 violations, was not tried.
 
+``bt_core`` had two floorplans of its own on the netlist of the present RTL (711,172 cells and
+323 macros from synthesis), and global routing overflowed far more with either than with the
+macro placer, so the core keeps the macro placer. Both cut the core into the eight lane
+groups of 48 lanes that the loader, the decoder and the check unit share. A group's tile held
+five columns: its 12 loader banks in two columns facing one channel, its app memory and its
+message rows facing a second, and its signs and its share of the pool memory facing a third,
+338 µm tall. The first put four tiles in a row at the bottom of the die and four at the top,
+with a band of 70 µm between the rows for the logic that spans the groups. The second put two
+tiles on each side of each row and kept the middle of the die, 196 µm wide, free of macros
+over its whole height.
+
+============================================= ======================= ==========================
+``bt_core`` layout                            Global routing overflow Where
+============================================= ======================= ==========================
+macro placer                                  17,574 tracks, pass 16  middle of the die
+tiles in two rows of four                     35,019 tracks, pass 30  columns next to the middle
+tiles on both sides of a free middle          141,254 tracks, pass 18 the free middle
+============================================= ======================= ==========================
+
+The figures are those of the congestion passes of global routing in ``make pnr-run
+PNR_UNIT=core``, and each run was stopped there by hand. With the macro placer the overflow
+lay in the middle of the die (x = 250 to 400 µm, y = 300 to 700 µm), where the decoder's lane
+logic stands between the macros. With the tiles it lay on M6 and M8 over the columns nearest
+the middle of the die (x = 300 to 350 µm), across both rows and the band: the cyclic shifts,
+the scheduler and the fill assembly take wiring from every lane group towards the middle, and
+that wiring crosses the columns on M6 and M8 only. With the middle free of macros that logic
+gathered there, and the overflow lay in the middle in both directions (x = 300 to 500 µm, y =
+250 to 400 µm). A core floorplan would have to spread the logic that spans the lane groups
+without walling it off, and none was found in these two attempts.
+
 ``bt_out`` had two floorplans of its own, both worse than the macro placer's, so it keeps
 the macro placer, its halo of 8 µm and no hold margin. With the macro placer, global routing
 ends with one track of overflow on M6 at (11.4, 98.6) µm, at the pin edge of a reorder-buffer
@@ -1042,7 +1072,8 @@ Not run
 - ``bt_out``'s row in the results table and the proof of its synthesized netlist are of
   commit ``dd2c73a``, and it has no gate-level run of the current RTL. Its layout and the
   proof of its routed netlist are of the current RTL (section Layout).
-- The layouts of every unit but ``bt_ingest``, ``bt_out`` and ``bt_rrec``, the gate-level
+- The layouts of every unit but ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk``
+  and ``bt_rrec``, the gate-level
   runs and ``make synth-top`` are of the netlists before code-block packing and were not
   repeated on commit ``42581f9``.
 - ``make synth`` and ``make equiv`` have not run through all their units in one go on
@@ -1062,9 +1093,8 @@ Not run
   netlist of every unit in the layout table, each as ``make equiv-routed
   EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.
 - ``bt_dec`` has not been laid out again since the release.
-- The reorganisation of ``bt_load``'s buffers, a floorplan with channels between its macro
-  columns, a macro placement script for the core and a hierarchical core flow were not
-  tried.
+- A hierarchical core flow was not tried. The layouts of ``bt_csr``, ``bt_jobq`` and
+  ``bt_harq`` in the table above were made before the hold margin of 20 ps was added.
 - The RTL top does not build in the team's Verilator test flow on this branch, because
   ``rtl/bt_top.f`` does not list the macro wrappers (``bt_ram_macro_1rw``,
   ``bt_ram_macro_1r1w``) and the macro models of ``rtl/macros``. The gate-level targets add
