@@ -775,7 +775,7 @@ to M7 only, which would remove the M8 violations, was not tried.
 323 macros from synthesis), and global routing overflowed far more with either than with the
 macro placer, so the core keeps the macro placer. Both cut the core into the eight lane
 groups of 48 lanes that the loader, the decoder and the check unit share. A group's tile held
-five columns: its 12 loader banks in two columns facing one channel, its app memory and its
+five columns: its 12 loader macros in two columns facing one channel, its app memory and its
 message rows facing a second, and its signs and its share of the pool memory facing a third,
 338 µm tall. The first put four tiles in a row at the bottom of the die and four at the top,
 with a band of 70 µm between the rows for the logic that spans the groups. The second put two
