@@ -785,15 +785,16 @@ over its whole height.
 ============================================= ======================= ==========================
 ``bt_core`` layout                            Global routing overflow Where
 ============================================= ======================= ==========================
-macro placer                                  17,574 tracks, pass 16  middle of the die
+macro placer                                  10,603 tracks, pass 30  middle, upper middle
 tiles in two rows of four                     35,019 tracks, pass 30  columns next to the middle
 tiles on both sides of a free middle          141,254 tracks, pass 18 the free middle
 ============================================= ======================= ==========================
 
 The figures are those of the congestion passes of global routing in ``make pnr-run
-PNR_UNIT=core``, and each run was stopped there by hand. With the macro placer the overflow
-lay in the middle of the die (x = 250 to 400 µm, y = 300 to 700 µm), where the decoder's lane
-logic stands between the macros. With the tiles it lay on M6 and M8 over the columns nearest
+PNR_UNIT=core``. The runs with tiles were stopped there by hand, and the run with the macro
+placer is described in section Core. With the macro placer the overflow
+lay in the middle and the upper middle of the die (x = 200 to 350 µm, y = 300 to 750 µm),
+where the decoder's lane logic stands between the macros. With the tiles it lay on M6 and M8 over the columns nearest
 the middle of the die (x = 300 to 350 µm), across both rows and the band: the cyclic shifts,
 the scheduler and the fill assembly take wiring from every lane group towards the middle, and
 that wiring crosses the columns on M6 and M8 only. With the middle free of macros that logic
