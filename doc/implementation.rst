@@ -618,26 +618,26 @@ The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and 
 were laid out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
 ``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
 ``bt_jobq`` and ``bt_harq`` were laid out from the netlists of the RTL before code-block
-packing, before the hold margin was added, and were not laid out again. The row of ``bt_core`` is its second layout with the port delays taken from a
-register, described below, and the row of ``bt_dec`` is that of the release, with its SDC
-and settings.
+packing, before the hold margin was added, and were not laid out again. The row of ``bt_core`` is its layout on the present RTL with the settings of
+``syn/config.mk``, which stopped in detailed routing (section Core), and the row of ``bt_dec``
+is that of the release, with its SDC and settings.
 
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
-Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
+========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
+Unit      Cells   Macros Core area Overflow        Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
                          (µm²)     (edges)
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
-bt_csr    10,103  0      2,560     0 (0)         0          300      364      42      20      finished, clean  3        pnr-run
-bt_disp   8,714   0      8,348     0 (0)         0          28       228      40      18      finished, clean  4        pnr-run
-bt_jobq   31,448  8      12,165    0 (0)         0          50       242      38      16      finished, clean  3        pnr-run
-bt_ingest 23,802  16     15,372    0 (0)         0          642      1,126    23      13      finished, clean  7        pnr-run
-bt_out    72,804  32     37,749    1 (1)         0          106      269      38      12      finished         9        pnr-run
-bt_chk    89,334  0      26,200    0 (0)         0          196      310      32      19      finished, clean  8        pnr-run
-bt_rrec   100,791 96     81,694    4 (4)         0          665      1,092    34      15      finished         9        pnr-run
-bt_harq   79,372  44     44,512    6 (4)         4          98       265      28      7       finished         6        pnr-run
-bt_load   139,580 96     105,404   5 (1)         4          259      346      39      24      finished         10       pnr-run
-bt_core   868,262 242    597,252   329 (243)     2          241      827      9       -17     finished         6        pnr-run  
-bt_dec    737,328 212    281,655   1,003 (802)   0          138      837      22      -5      finished         2        pnr-run
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
+========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
+bt_csr    10,103  0      2,560     0 (0)           0          300      364      42      20      finished, clean  3        pnr-run
+bt_disp   8,714   0      8,348     0 (0)           0          28       228      40      18      finished, clean  4        pnr-run
+bt_jobq   31,448  8      12,165    0 (0)           0          50       242      38      16      finished, clean  3        pnr-run
+bt_ingest 23,802  16     15,372    0 (0)           0          642      1,126    23      13      finished, clean  7        pnr-run
+bt_out    72,804  32     37,749    1 (1)           0          106      269      38      12      finished         9        pnr-run
+bt_chk    89,334  0      26,200    0 (0)           0          196      310      32      19      finished, clean  8        pnr-run
+bt_rrec   100,791 96     81,694    4 (4)           0          665      1,092    34      15      finished         9        pnr-run
+bt_harq   79,372  44     44,512    6 (4)           4          98       265      28      7       finished         6        pnr-run
+bt_load   139,580 96     105,404   5 (1)           4          259      346      39      24      finished         10       pnr-run
+bt_core   981,299 323    555,887   10,603 (8,729)  379        268      773      34      20      global routing   10       pnr-stage
+bt_dec    737,328 212    281,655   1,003 (802)     0          138      837      22      -5      finished         2        pnr-run
+========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
 picoseconds. Overflow is in tracks at the end of global routing, and the edges still over
@@ -1059,6 +1059,20 @@ timing, whose core registers its abort and ROM inputs, and that RTL was not kept
 Whole top). It overflowed by 41 tracks with no DRC violation, so the overflow left moves by
 hundreds of tracks with small changes of the netlist. No core layout is clean, so no core's
 routed netlist has an equivalence proof.
+
+The core was laid out again on the netlist of the present RTL (711,172 cells and 323 macros
+from synthesis, with the loader's 96 ``fakeram7_128x64`` and the check unit's flop banks),
+with the settings of ``syn/config.mk``, the macro placer and the hold margin of 20 ps
+included (``make pnr-run PNR_UNIT=core PNR_BUDGET=5400``). The clock tree's latency was
+572.7 to 625.7 ps at WC, the clock tree stage added 10,384 hold buffers and the repair after
+global routing 9,779. Global routing ended its 30 passes with 10,603 tracks of overflow, and
+10,349 edges were still over capacity after repair by the router's log (8,729 in its
+report), 3,044 of them on M6 and 1,558 on M8, in the middle and the upper middle of the die.
+Detailed routing stopped after its eighth pass with 379 violations, 373 of them ``Min Step``
+on M8, and one net unrouted, because the count no longer fell (``DRT-9984``), and the flow
+stopped there. Timed after global routing (``make pnr-stage PNR_UNIT=core``) it meets setup
+(+268 ps at WC, +773 ps at BC) and hold (+34 ps at WC, +20 ps at BC). Detailed routing
+peaked at 17.6 GB. Two floorplans of its own were worse (section Floorplans).
 
 The top around four cores needs the abstract of a clean core layout (LEF and Liberty), and
 no core layout is clean. The top was therefore not laid out.
