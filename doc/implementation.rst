@@ -1067,10 +1067,10 @@ included (``make pnr-run PNR_UNIT=core PNR_BUDGET=5400``). The clock tree's late
 572.7 to 625.7 ps at WC, the clock tree stage added 10,384 hold buffers and the repair after
 global routing 9,779. Global routing ended its 30 passes with 10,603 tracks of overflow, and
 10,349 edges were still over capacity after repair by the router's log (8,729 in its
-report), 3,044 of them on M6 and 1,558 on M8, in the middle and the upper middle of the die.
-Detailed routing stopped after its eighth pass with 379 violations, 373 of them ``Min Step``
-on M8, and one net unrouted, because the count no longer fell (``DRT-9984``), and the flow
-stopped there. Timed after global routing (``make pnr-stage PNR_UNIT=core``) it meets setup
+report), in the middle and the upper middle of the die. M6 held 3,044 tracks of the overflow
+and M8 1,558. Detailed routing ended with 379 violations, 373 of them ``Min Step`` on M8, and
+one net unrouted, because the count no longer fell (``DRT-9984``), and the flow stopped
+there. Timed after global routing (``make pnr-stage PNR_UNIT=core``) it meets setup
 (+268 ps at WC, +773 ps at BC) and hold (+34 ps at WC, +20 ps at BC). Detailed routing
 peaked at 17.6 GB. Two floorplans of its own were worse (section Floorplans).
 
