@@ -619,8 +619,8 @@ were laid out from the netlists of the present RTL, with the settings that ``syn
 ``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
 ``bt_jobq`` and ``bt_harq`` were laid out from the netlists of the RTL before code-block
 packing, before the hold margin was added, and were not laid out again. The row of ``bt_core`` is its layout on the present RTL with the settings of
-``syn/config.mk``, which stopped in detailed routing (section Core), and the row of ``bt_dec``
-is that of the release, with its SDC and settings.
+``syn/config.mk``, which stopped in detailed routing, and the row of ``bt_dec`` is its layout
+on the present RTL with those settings (section Core).
 
 ========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
 Unit      Cells   Macros Core area Overflow        Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
@@ -636,7 +636,7 @@ bt_rrec   100,791 96     81,694    4 (4)           0          665      1,092    
 bt_harq   79,372  44     44,512    6 (4)           4          98       265      28      7       finished         6        pnr-run
 bt_load   139,580 96     105,404   5 (1)           4          259      346      39      24      finished         10       pnr-run
 bt_core   981,299 323    555,887   10,603 (8,729)  379        268      773      34      20      global routing   10       pnr-stage
-bt_dec    737,328 212    281,655   1,003 (802)     0          138      837      22      -5      finished         2        pnr-run
+bt_dec    703,603 227    296,666   1,869 (1,415)   0          362      927      34      11      finished         4        pnr-run
 ========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
@@ -1074,6 +1074,20 @@ there. Timed after global routing (``make pnr-stage PNR_UNIT=core``) it meets se
 (+268 ps at WC, +773 ps at BC) and hold (+34 ps at WC, +20 ps at BC). Detailed routing
 peaked at 17.6 GB. Two floorplans of its own were worse (section Floorplans).
 
+``bt_dec`` was laid out on the netlist of the present RTL (531,675 cells and 227 macros from
+synthesis) with the settings of ``syn/config.mk`` (``make pnr-run PNR_UNIT=dec``). The macro
+placer put the macros around the die's edges and the lane logic in the middle. Detailed
+routing ends with no violation and timing is met at both corners (+362 and +34 ps at WC,
++927 and +11 ps at BC), so the hold margin cleared the release's miss of 5 ps at BC. Global
+routing ends with 1,869 tracks of overflow (1,415 edges in the router's report), mostly
+horizontal on M4 and M6 among the cyclic shifts of the datapath (``u_read_shift``,
+``u_write_shift``) at x = 200 to 300 µm and y = 50 to 300 µm, with the check node units'
+registers beside them. The clock tree stage added 23,834 hold buffers and the repair after
+global routing 5,177, and the flow took 17 minutes after synthesis with at most 9.6 GB in
+use. With the cells placed at a density of 0.45, as in the core, global routing overflowed
+by 3,012 tracks instead, so the density of 0.60 stays. No floorplan of its own was tried on
+``bt_dec``, whose overflow lies among logic and not beside macros.
+
 The top around four cores needs the abstract of a clean core layout (LEF and Liberty), and
 no core layout is clean. The top was therefore not laid out.
 
@@ -1107,7 +1121,6 @@ Not run
 - ``make equiv-routed`` has not run through all its units in one go. It ran on the routed
   netlist of every unit in the layout table, each as ``make equiv-routed
   EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.
-- ``bt_dec`` has not been laid out again since the release.
 - A hierarchical core flow was not tried. The layouts of ``bt_csr``, ``bt_jobq`` and
   ``bt_harq`` in the table above were made before the hold margin of 20 ps was added.
 - The RTL top does not build in the team's Verilator test flow on this branch, because
