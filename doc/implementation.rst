@@ -1083,8 +1083,7 @@ routing ends with 1,869 tracks of overflow (1,415 edges in the router's report),
 horizontal on M4 and M6 among the cyclic shifts of the datapath (``u_read_shift``,
 ``u_write_shift``) at x = 200 to 300 µm and y = 50 to 300 µm, with the check node units'
 registers beside them. The clock tree stage added 23,834 hold buffers and the repair after
-global routing 5,177, and the flow took 17 minutes after synthesis with at most 9.6 GB in
-use. With the cells placed at a density of 0.45, as in the core, global routing overflowed
+global routing 5,177, and the flow used at most 9.6 GB. With the cells placed at a density of 0.45, as in the core, global routing overflowed
 by 3,012 tracks instead, so the density of 0.60 stays. No floorplan of its own was tried on
 ``bt_dec``, whose overflow lies among logic and not beside macros.
 
