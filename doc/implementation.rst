@@ -585,9 +585,9 @@ is 1.25 times as tall as wide. The macros of ``bt_rrec`` and ``bt_load`` are pla
 of their own, and their pins are kept to the ends of their channels (section Floorplans).
 The macros of the other units are placed by the flow's macro placer with a halo of 2 µm.
 ``bt_ingest``, ``bt_rrec``, ``bt_harq``, ``bt_load`` and ``bt_core`` keep 4 µm to the left
-and right of each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and
-``bt_core`` also on M8 (``routing_top_<unit>``), because only M6 runs horizontally over the
-macros. Cells are placed at a density of 0.60, those of ``bt_chk`` at 0.50 and those of
+and right of each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``).
+Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and ``bt_core`` also on M8
+(``routing_top_<unit>``), because only M6 runs horizontally over the macros. Cells are placed at a density of 0.60, those of ``bt_chk`` at 0.50 and those of
 ``bt_core`` at 0.45 (``place_density_<unit>``). The pins of ``bt_chk`` stand at least four
 tracks apart (``place_pins_args_chk``).
 ``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below, and
@@ -648,16 +648,17 @@ timing after the repair of the last finished stage. Attempts count every layout 
 those from older netlists and those stopped by hand included, and each row gives the attempt
 whose settings ``syn/config.mk`` holds.
 
-Detailed routing converged in 6 or 7 passes in every layout that routes up to M7 (``bt_disp``
-in 3). ``bt_harq`` and ``bt_load``, which route up to M8, ran all 20 passes and kept their
-``Min Step`` violations on M8. After synthesis the flow took from 51 s (``bt_disp``) to
-570 s (``bt_load``) on four cores, on a machine shared with other jobs.
+Detailed routing ended with no violation in every layout that routes up to M7.
+``bt_harq``, ``bt_load`` and ``bt_core``, which route up to M8, kept ``Min Step`` violations
+on M8. After synthesis the flow took from 21 s (``bt_disp``) to 260 s (``bt_load``) on two
+or three cores, on a machine shared with other jobs.
 
-The layouts that miss are those whose macros meet the most wiring. The port delays taken
-from a register removed the padding of the input paths from every unit (section
-Constraints), which cleared the timing misses of ``bt_harq`` and cut the overflow of
-``bt_harq`` from 644 to 6 tracks and of ``bt_load`` from 6,740 to 310. Except in ``bt_chk``,
-the overflow that is left lies over and beside the macros, where M1 to M4 are blocked.
+The port delays taken from a register removed the padding of the input paths from every unit
+(section Constraints), which cleared the timing misses of ``bt_harq`` and cut its overflow
+from 644 to 6 tracks. Every layout now meets timing at both corners. In ``bt_out``,
+``bt_rrec``, ``bt_harq`` and ``bt_load`` the overflow that is left lies over and beside the
+macros, where M1 to M4 are blocked, and in ``bt_dec`` and ``bt_core`` among the decoder's
+lane logic.
 
 ``bt_chk`` was laid out twice more with the port delays taken from a register, from the
 netlists before code-block packing: at 45 % utilization with 3 tracks of overflow and at 40 %
