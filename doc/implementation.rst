@@ -655,7 +655,7 @@ or three cores, on a machine shared with other jobs.
 
 The port delays taken from a register removed the padding of the input paths from every unit
 (section Constraints), which cleared the timing misses of ``bt_harq`` and cut its overflow
-from 644 to 6 tracks. Every layout now meets timing at both corners. In ``bt_out``,
+from 644 to 6 tracks. Every row of the table meets timing at both corners. In ``bt_out``,
 ``bt_rrec``, ``bt_harq`` and ``bt_load`` the overflow that is left lies over and beside the
 macros, where M1 to M4 are blocked, and in ``bt_dec`` and ``bt_core`` among the decoder's
 lane logic.
