@@ -58,6 +58,7 @@ macro_halo_ingest = 4 2
 macro_halo_out = 8 2
 macro_halo_rrec = 4 2
 macro_halo_harq = 4 2
+# the pin edges of bt_load's fakeram7_128x64 columns face their channels (syn/macros_load.tcl)
 macro_halo_load = 4 2
 macro_halo_core = 4 2
 # bt_enc_jobq and bt_enc_ldpc overflowed by one or two M6 tracks at the pin column of a
