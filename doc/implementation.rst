@@ -437,14 +437,14 @@ bt_core   606,767 synthesized              1,450 s  equivalent
 bt_core   711,172 synthesized, from reset  229 s    equivalent
 bt_core   711,172 synthesized              294 s    equivalent
 bt_csr    10,103  routed                   17 s     equivalent
-bt_disp   1,081   routed                   4 s      equivalent
+bt_disp   8,714   routed                   67 s     equivalent
 bt_jobq   31,448  routed                   68 s     equivalent
-bt_ingest 24,090  routed                   30 s     equivalent
-bt_out    68,151  routed                   44 s     equivalent
-bt_chk    22,281  routed, not clean        35 s     equivalent
-bt_rrec   108,681 routed, not clean, reset 63 s     equivalent
+bt_ingest 23,802  routed                   4 s      equivalent
+bt_out    72,804  routed, not clean        20 s     equivalent
+bt_chk    89,334  routed                   29 s     equivalent
+bt_rrec   100,791 routed, not clean, reset 22 s     equivalent
 bt_harq   79,372  routed, not clean, reset 46 s     equivalent
-bt_load   107,852 routed, not clean        63 s     equivalent
+bt_load   139,580 routed, not clean        41 s     equivalent
 ========= ======= ======================== ======== ===============
 
 The rows of the changed units whose cell count is that of the results table were measured
@@ -465,8 +465,9 @@ The rows of ``bt_ingest`` and ``bt_rrec`` whose cell count is that of the result
 of ``make equiv`` before code-block packing, on the RTL that they still have. The other rows
 of synthesized netlists are of earlier netlists. The routed rows were measured by ``make
 equiv-routed`` on the layouts of the layout table, one unit at a time
-(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. These layouts are
-of the netlists before code-block packing. Those marked not clean are the layouts that miss,
+(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. The layouts of
+``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and ``bt_rrec`` are of the
+present RTL, the others of the netlists before code-block packing. Those marked not clean are the layouts that miss,
 and ``bt_harq`` and ``bt_rrec`` are proved from reset with an unknown of the RTL as any
 value. The times of the routed rows run from the job file to the verdict.
 
@@ -579,16 +580,24 @@ stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
 ``make pnr-run PNR_UNIT=<unit>`` lays out one, and ``PNR_UNIT=core`` lays out one
 ``bt_core`` with its macros. Every unit takes ``syn/config.mk`` and ``syn/bt_top.sdc``
 (``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for ``bt_disp``, whose die is sized
-by its 1,303 ports, and 35 % for ``bt_core``). The macros are placed by the flow's macro
-placer with a halo of 2 µm. ``bt_ingest``, ``bt_rrec``, ``bt_harq`` and ``bt_core`` keep
-4 µm to the left and right of each macro, where the pins are, and ``bt_out`` 8 µm
-(``macro_halo_<unit>``). Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and
-``bt_core`` also on M8 (``routing_top_<unit>``), because only M6 runs horizontally over the
-macros. Cells are placed at a density of 0.60, and those of ``bt_core`` at 0.45
-(``place_density_<unit>``).
+by its 1,303 ports, and 35 % for ``bt_core``). The die is square, but that of ``bt_load``
+is 1.25 times as tall as wide. The macros of ``bt_rrec`` and ``bt_load`` are placed by scripts
+of their own, and their pins are kept to the ends of their channels (section Floorplans).
+The macros of the other units are placed by the flow's macro placer with a halo of 2 µm.
+``bt_ingest``, ``bt_rrec``, ``bt_harq``, ``bt_load`` and ``bt_core`` keep 4 µm to the left
+and right of each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``).
+Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and ``bt_core`` also on M8
+(``routing_top_<unit>``), because only M6 runs horizontally over the macros. Cells are placed at a density of 0.60, those of ``bt_chk`` at 0.50 and those of
+``bt_core`` at 0.45 (``place_density_<unit>``). The pins of ``bt_chk`` stand at least four
+tracks apart (``place_pins_args_chk``).
 ``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below, and
 the macros' Liberty models are the platform's (section Macro clock pins). The port delays
-follow the clock tree from clock tree synthesis on (section Constraints). Detailed routing
+follow the clock tree from clock tree synthesis on (section Constraints). Hold is repaired
+to 20 ps above its check (``HOLD_SLACK_MARGIN``), in the clock tree stage on the placement's
+wires and after global routing on their estimate, because the routed tree and wires take up
+to that much from a path that the repair left at zero (17 ps in the fifth core layout,
+below). ``bt_load`` keeps 50 ps (``hold_margin_<unit>``, section Floorplans), and ``bt_out``
+is repaired to zero, as in its best layout. Detailed routing
 stops after 20 passes, and a unit that has not converged by then is
 reported with its violations. ``PNR_BUDGET`` (seconds) ends the long steps of a run early,
 and the run then fails.
@@ -605,29 +614,30 @@ with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
 never counted as clean.
 
-The rows of the nine units were laid out on this branch with the settings that
-``syn/config.mk`` and ``syn/bt_top.sdc`` now hold, from the netlists of ``make synth``, which
-the changed SDC leaves as they were (``bt_chk``, ``bt_rrec`` and ``bt_disp`` gave the cells
-and slacks of the synthesis table again). The row of ``bt_core`` is its second layout with
-these settings, described below, and the row of ``bt_dec`` is that of the release, with its
-SDC and settings.
+The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and ``bt_rrec``
+were laid out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
+``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
+``bt_jobq`` and ``bt_harq`` were laid out from the netlists of the RTL before code-block
+packing, before the hold margin was added, and were not laid out again. The row of ``bt_core`` is its layout on the present RTL with the settings of
+``syn/config.mk``, which stopped in detailed routing, and the row of ``bt_dec`` is its layout
+on the present RTL with those settings (section Core).
 
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
-Unit      Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
+========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
+Unit      Cells   Macros Core area Overflow        Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
                          (µm²)     (edges)
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
-bt_csr    10,103  0      2,560     0 (0)         0          300      364      42      20      finished, clean  3        pnr-run
-bt_disp   1,081   0      1,060     0 (0)         0          32       230      5       2       finished, clean  3        pnr-run
-bt_jobq   31,448  8      12,165    0 (0)         0          50       242      38      16      finished, clean  3        pnr-run
-bt_ingest 24,090  16     15,332    0 (0)         0          873      1,165    12      8       finished, clean  5        pnr-run
-bt_out    68,151  25     32,744    0 (0)         0          156      294      37      9       finished, clean  6        pnr-run
-bt_chk    22,281  6      8,849     3 (2)         0          268      347      17      13      finished         5        pnr-run
-bt_rrec   108,681 96     81,694    18 (13)       0          601      1,087    38      2       finished         6        pnr-run
-bt_harq   79,372  44     44,512    6 (4)         4          98       265      28      7       finished         6        pnr-run
-bt_load   107,852 24     172,800   310 (281)     6          302      363      31      7       finished         6        pnr-run
-bt_core   868,262 242    597,252   329 (243)     2          241      827      9       -17     finished         6        pnr-run  
-bt_dec    737,328 212    281,655   1,003 (802)   0          138      837      22      -5      finished         2        pnr-run
-========= ======= ====== ========= ============= ========== ======== ======== ======= ======= ================ ======== ===========
+========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
+bt_csr    10,103  0      2,560     0 (0)           0          300      364      42      20      finished, clean  3        pnr-run
+bt_disp   8,714   0      8,348     0 (0)           0          28       228      40      18      finished, clean  4        pnr-run
+bt_jobq   31,448  8      12,165    0 (0)           0          50       242      38      16      finished, clean  3        pnr-run
+bt_ingest 23,802  16     15,372    0 (0)           0          642      1,126    23      13      finished, clean  7        pnr-run
+bt_out    72,804  32     37,749    1 (1)           0          106      269      38      12      finished         9        pnr-run
+bt_chk    89,334  0      26,200    0 (0)           0          196      310      32      19      finished, clean  8        pnr-run
+bt_rrec   100,791 96     81,694    4 (4)           0          665      1,092    34      15      finished         9        pnr-run
+bt_harq   79,372  44     44,512    6 (4)           4          98       265      28      7       finished         6        pnr-run
+bt_load   139,580 96     105,404   5 (1)           4          259      346      39      24      finished         10       pnr-run
+bt_core   981,299 323    555,887   10,603 (8,729)  379        268      773      34      20      global routing   10       pnr-stage
+bt_dec    703,603 227    296,666   1,869 (1,415)   0          362      927      34      11      finished         4        pnr-run
+========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
 picoseconds. Overflow is in tracks at the end of global routing, and the edges still over
@@ -638,47 +648,189 @@ timing after the repair of the last finished stage. Attempts count every layout 
 those from older netlists and those stopped by hand included, and each row gives the attempt
 whose settings ``syn/config.mk`` holds.
 
-Detailed routing converged in 6 or 7 passes in every layout that routes up to M7 (``bt_disp``
-in 3). ``bt_harq`` and ``bt_load``, which route up to M8, ran all 20 passes and kept their
-``Min Step`` violations on M8. After synthesis the flow took from 51 s (``bt_disp``) to
-570 s (``bt_load``) on four cores, on a machine shared with other jobs.
+Detailed routing ended with no violation in every layout that routes up to M7.
+``bt_harq``, ``bt_load`` and ``bt_core``, which route up to M8, kept ``Min Step`` violations
+on M8. After synthesis the flow took from 21 s (``bt_disp``) to 260 s (``bt_load``) on two
+or three cores, on a machine shared with other jobs.
 
-The layouts that miss are those whose macros meet the most wiring. The port delays taken
-from a register removed the padding of the input paths from every unit (section
-Constraints), which cleared the timing misses of ``bt_harq`` and cut the overflow of
-``bt_harq`` from 644 to 6 tracks and of ``bt_load`` from 6,740 to 310. Except in ``bt_chk``,
-the overflow that is left lies over and beside the macros, where M1 to M4 are blocked.
+The port delays taken from a register removed the padding of the input paths from every unit
+(section Constraints), which cleared the timing misses of ``bt_harq`` and cut its overflow
+from 644 to 6 tracks. Every row of the table meets timing at both corners. In ``bt_out``,
+``bt_rrec``, ``bt_harq`` and ``bt_load`` the overflow that is left lies over and beside the
+macros, where M1 to M4 are blocked, and in ``bt_dec`` and ``bt_core`` among the decoder's
+lane logic.
 
-``bt_chk`` was laid out twice more, with the port delays taken from a register. At 45 %
-utilization global routing ends with 3 tracks of overflow (2 edges after repair), and at 40 %
-with 5 (5 edges), each with no DRC violation and timing met at both corners. The edges lie
-among the cells near the left edge of the die (x = 12 to 19 µm, y = 42 to 63 µm), on M2 and
-M4, away from the macros, and the cause was not found. Its release layout, with 1 track on 3
-edges, is still its best. The table gives the layout at 45 %, whose settings ``syn/config.mk``
-holds.
+``bt_chk`` was laid out twice more with the port delays taken from a register, from the
+netlists before code-block packing: at 45 % utilization with 3 tracks of overflow and at 40 %
+with 5, among the cells near the left edge of the die. With the RTL of the in-range reads its
+hard-decision banks are flops and it has no macros. Laid out with the settings of the other
+units, it routes with no DRC violation and meets timing, but global routing ends with one
+track of overflow on M2 at (17.7, 121.4) µm. There the placer had packed the XOR gates of the
+unpacker and the CRC (``u_unpack``, ``crc_r``) at the density of 0.60, next to the 256 pins of
+the reorder-buffer words (``o_rob_data``), which ``place_pins`` had put into 28 µm of the left
+edge. With the pins at least four tracks apart (``place_pins_args_chk``) those pins spread
+over 49 µm, but one track of overflow was left on M4 among the same gates (13.1, 127.1 µm).
+With the cells also placed at a density of 0.50 (``place_density_chk``) the layout is clean,
+and the table gives it.
 
-``bt_rrec`` was laid out twice more, with the port delays taken from a register and a halo of
-4 µm. Routed up to M8, global routing ends with no overflow and timing is met at both corners,
-but detailed routing leaves 2 ``Min Step`` violations on M8, on one net. Routed up to M7, as
-``syn/config.mk`` now holds and the table gives, detailed routing ends with no violation and
-timing is met, but global routing overflows by 18 tracks (13 edges after repair), all on M6.
-Its clock tree stage added 1,500 hold buffers. Neither layout is clean. The cause is that of
-``bt_harq``, the horizontal wiring over and beside the ``fakeregfile_128x64`` columns on M6.
+``bt_rrec`` was laid out twice more with the port delays taken from a register and a halo of
+4 µm, before the hold margin and its floorplan script. Routed up to M8, global routing ended
+with no overflow but detailed routing left 2 ``Min Step`` violations on M8. Routed up to M7,
+global routing overflowed by 18 tracks (13 edges after repair), all on M6. Its present
+layout and the floorplans that were tried on it and on ``bt_out`` are described in section
+Floorplans.
 
-``bt_load`` was laid out three times more. Again with the release's settings, global routing
-ended with 5,988 tracks of overflow on 5,897 edges, after 15,919 hold buffers in the clock
-tree stage and 7,938 after global routing, most of them on the input paths. The clock
-tree's latency was 547 to 577 ps at WC. That run was stopped in detailed routing. The run with
-the early-clock macro models was stopped in global routing (section Macro clock pins). With
-the port delays taken from a register, the platform's models and routing up to M8, the clock
-tree stage found no hold violation, timing is met at both corners, and global routing ends
-with 310 tracks of overflow (281 edges), with 6 ``Min Step`` violations on M8 on three nets.
-The 24 ``fakeram7_256x256`` macros stand in an array of three rows that spans the die from
-x = 26 to 418 µm, so every vertical wire between the logic above and below crosses them on M5
-or M7. Of the 296 edges in the congestion report, 256 are vertical edges within 3 µm of a
-macro, and M7 holds 223 of the edges over capacity. The buffers are 26 % full (section
-Memories), and a narrower organisation behind the RAM wrapper or a floorplan with channels
-between the macro columns was not tried.
+``bt_load`` was laid out three times more on the netlists before code-block packing, whose
+read-out buffers were 24 ``fakeram7_256x256`` in three rows across the die, and its best
+overflowed by 310 tracks. With the RTL of the in-range reads each buffer is 48 banks of one
+``fakeram7_128x64``. Its present layout and the floorplans tried on it are described in
+section Floorplans.
+
+Floorplans
+~~~~~~~~~~
+
+A unit with a script ``syn/macros_<unit>.tcl`` has all its macros placed by it, which the flow
+takes as ``MACRO_PLACEMENT_TCL``. The script places every macro with ``place_macro`` in
+columns whose pin edges face channels of logic, using the procedures of
+``syn/floorplan.tcl``. The flow's macro placer then only adds the halos. A unit's
+``syn/pins_<unit>.tcl`` runs before pin placement (``PRE_IO_PLACEMENT_TCL``). It gives the
+ports their edges and closes every stretch of an edge that lies beside a macro and its halo
+(``exclude_io_pin_region``), so that the pins meet the channels. ``bt_rrec`` and
+``bt_load`` have such scripts.
+
+In ``bt_rrec`` each of the 12 columns holds the eight macros of one bank and one 64-bit slice,
+the four rows of buffer 0 below those of buffer 1, spread evenly over the height of the core
+(1.9 µm apart). The columns of bank 0 and bank 1 of a slice face each other across a channel
+of 22 µm, which holds the slice's adders, registered writes and read multiplexers, and the
+columns of neighbouring slices stand back to back. Slices 0 to 2 stand left of the die's
+middle and slices 3 to 5 right of it, with a middle channel of 54 µm between their outer
+columns for the soft-bit tiles and the placement logic. The inputs take the bottom edge and
+the sums the top edge, each only where a channel meets the edge.
+
+========================== ============= ========== ======== ======== ======= ======= =======
+``bt_rrec`` layout         Overflow      Router DRC WC setup BC setup WC hold BC hold Cells
+                           (edges)
+========================== ============= ========== ======== ======== ======= ======= =======
+macro placer, no margin    12 (10)       0          621      1,093    44      4       110,243
+columns, equal channels    6 (3)         0          667      1,110    41      15      101,678
+columns, middle channel    4 (4)         0          665      1,092    34      15      100,791
+========================== ============= ========== ======== ======== ======= ======= =======
+
+Each row is one ``make pnr-run PNR_UNIT=rrec`` on the netlist of the present RTL, the first
+with the macro placer and without the hold margin, the other two with the margin. The macro
+placer put the 96 macros in rows that span the die, with the buffers and slices mixed and
+many pin edges 4.9 µm from the back of the next macro, and the overflow lay on M6 at those
+pin edges. With six equal channels of 31 µm the soft-bit tiles (``u_tile``) and the placement
+logic (``u_place``) were spread over all channels, and their wiring crossed the columns on M6,
+the only horizontal layer over the macros, where it overflowed at the pin edges of slice 5
+and slice 3 (y = 52 to 56 µm). With the middle channel that wiring stays between the columns,
+but the slice channels are 22 µm wide. Three of the four edges left lie in the channel of
+slice 3, vertical on M3 and M5 beside the pin edge of bank 0's column at y = 103 µm, and one
+on M6 at that pin edge (y = 128 µm). The layout is not clean after these two attempts. Slice
+channels of about 26 µm with a narrower middle channel were not tried. In the last layout
+the clock tree stage added 3,983 hold buffers and the repair after global routing 569, where
+the first row's repair after global routing added 2,624.
+
+In ``bt_load`` each of the eight lane groups (six banks of 64 bits, two buffers each) has a
+tile of two columns of six macros that face a channel, where the group's registered writes,
+read multiplexers and decoder read registers sit. Groups 0 to 3 stand in a row at the bottom of
+the die and groups 4 to 7 at the top, neighbouring tiles back to back, and the band between
+the rows holds the fill assembly, the read-out and the lane-group shifts, whose wiring runs
+across all groups. Each group's 384 read bits (``o_rd_data``) leave at its end of the die,
+within the width of its tile, the fill beats come in on the left edge and the read-out beats
+leave on the right edge, both within the band. The die is 1.25 times as tall as wide
+(``aspect_ratio_load``), the halo is 4 µm to the left and right (``macro_halo_load``), and it
+routes up to M8.
+
+========================================= ============= ========== ======= ======= ======= =======
+``bt_load`` layout                        Overflow      Router DRC WC hold BC hold WC      Cells
+                                          (edges)                                  setup
+========================================= ============= ========== ======= ======= ======= =======
+macro placer, hold margin 20 ps           1,543 (1,111) 1          13      16      281     123,643
+tiles, square die, margin 20 ps           101 (78)      0          -15     -7      292     124,535
+tiles, taller die, margin 50 ps           5 (1)         4          39      24      259     139,580
+========================================= ============= ========== ======= ======= ======= =======
+
+Each row is one ``make pnr-run PNR_UNIT=load`` on the netlist of the present RTL. The macro
+placer put the 96 macros over the upper two thirds of the die and the logic below them, and
+the overflow lay on M7 and M5 over the lowest macros (y = 100 to 120 µm), where the wiring
+between the logic and everything above crosses the macros on M5 and M7 only. With the tiles
+on a square die the band was 60 µm tall, the logic of the band (9,100 µm², half its area)
+spilled into the top of a middle channel (65 % full there), and its wiring crossed the
+columns on M6 and M8. On that layout hold was missed on the paths from the macros to the
+decoder read registers (``o_rd_data``): the clock tree reaches the macros some 230 ps before
+those registers (its latency runs from 192 to 456 ps), and the routed tree brought the
+macros' clock 65 ps earlier than the estimate after global routing had it, so that paths
+repaired to 20 ps above their check ended 15 ps below it. The taller die gives the band
+98 µm, and the repair keeps 50 ps (``hold_margin_load``), which added 18,744 hold buffers in
+the clock tree stage and 2,418 after global routing. One edge of overflow is left, on M6 at
+the pin edge of group 1's right column at the top of the lower row (130.0, 112.3 µm), and
+detailed routing leaves 4 ``Min Step`` violations on M8, on two nets. The layout is not
+clean after these two attempts. The last row is its second attempt run again after the
+script was changed to place the tiles on whole sites: in the first run of that attempt
+neighbouring tiles overlapped by 1 nm, which gave 48 spacing violations between the macros
+on M1 to M4 (16 tracks of overflow on 6 edges, 2 ``Min Step`` violations on M8). Routing up
+to M7 only, which would remove the M8 violations, was not tried.
+
+``bt_core`` had two floorplans of its own on the netlist of the present RTL (711,172 cells and
+323 macros from synthesis), and global routing overflowed far more with either than with the
+macro placer, so the core keeps the macro placer. Both cut the core into the eight lane
+groups of 48 lanes that the loader, the decoder and the check unit share. A group's tile held
+five columns: its 12 loader macros in two columns facing one channel, its app memory and its
+message rows facing a second, and its signs and its share of the pool memory facing a third,
+338 µm tall. The first put four tiles in a row at the bottom of the die and four at the top,
+with a band of 70 µm between the rows for the logic that spans the groups. The second put two
+tiles on each side of each row and kept the middle of the die, 196 µm wide, free of macros
+over its whole height.
+
+============================================= ======================= ==========================
+``bt_core`` layout                            Global routing overflow Where
+============================================= ======================= ==========================
+macro placer                                  10,603 tracks, pass 30  middle, upper middle
+tiles in two rows of four                     35,019 tracks, pass 30  columns next to the middle
+tiles on both sides of a free middle          141,254 tracks, pass 18 the free middle
+============================================= ======================= ==========================
+
+The figures are those of the congestion passes of global routing in ``make pnr-run
+PNR_UNIT=core``. The runs with tiles were stopped there by hand, and the run with the macro
+placer is described in section Core. With the macro placer the overflow
+lay in the middle and the upper middle of the die (x = 200 to 350 µm, y = 300 to 750 µm),
+where the decoder's lane logic stands between the macros. With the tiles it lay on M6 and M8 over the columns nearest
+the middle of the die (x = 300 to 350 µm), across both rows and the band: the cyclic shifts,
+the scheduler and the fill assembly take wiring from every lane group towards the middle, and
+that wiring crosses the columns on M6 and M8 only. With the middle free of macros that logic
+gathered there, and the overflow lay in the middle in both directions (x = 300 to 500 µm, y =
+250 to 400 µm). A core floorplan would have to spread the logic that spans the lane groups
+without walling it off, and none was found in these two attempts.
+
+``bt_out`` had two floorplans of its own, both worse than the macro placer's, so it keeps
+the macro placer, its halo of 8 µm and no hold margin. With the macro placer, global routing
+ends with one track of overflow on M6 at (11.4, 98.6) µm, at the pin edge of a reorder-buffer
+macro that stands at the left edge, where the pins of the 1,024 bits of the cores' words
+(``i_rob_data``) are, and those wires cross it on M6.
+
+=============================================== ============= ========== ======= =======
+``bt_out`` layout                               Overflow      Router DRC WC hold BC hold
+                                                (edges)
+=============================================== ============= ========== ======= =======
+macro placer                                    1 (1)         0          38      12
+reorder buffer in columns, queues right         214 (175)     0          37      8
+reorder buffer in columns, queues facing logic  31 (26)       0          33      4
+=============================================== ============= ========== ======= =======
+
+Both floorplans put the four reorder-buffer columns of five macros in two pairs that face
+their channels, with a channel of 18 µm at the left edge for the cores' words, and the ports
+on the left (cores), top (system bus) and bottom (the rest). The first put the 12 queue
+macros in two columns facing a channel at the right edge. The queue column beside the
+read-out channel then stood 190 µm tall with 0.5 µm between its macros, 1,550 nets crossed it
+on M6, and the overflow lay over it (x = 150 to 160 µm). The second turned both queue
+columns to face the read-out channel, one of them back to back with slice 3. The overflow
+then lay on M6 over the back-to-back columns of slices 1 and 2, which 950 nets crossed, and
+over slice 3 and the block queue (740 nets). Each column blocks M2 and M4 over its whole
+height, and in ``bt_out`` more wiring has to cross the columns than M6 carries, where the
+macro placer's scattered macros leave passages on every layer. Both met setup (+146 and
++140 ps at WC) with a hold margin of 20 ps. The scripts of these two floorplans were not
+kept.
 
 Macros with pins beside their supply rails
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -909,6 +1061,33 @@ Whole top). It overflowed by 41 tracks with no DRC violation, so the overflow le
 hundreds of tracks with small changes of the netlist. No core layout is clean, so no core's
 routed netlist has an equivalence proof.
 
+The core was laid out again on the netlist of the present RTL (711,172 cells and 323 macros
+from synthesis, with the loader's 96 ``fakeram7_128x64`` and the check unit's flop banks),
+with the settings of ``syn/config.mk``, the macro placer and the hold margin of 20 ps
+included (``make pnr-run PNR_UNIT=core PNR_BUDGET=5400``). The clock tree's latency was
+572.7 to 625.7 ps at WC, the clock tree stage added 10,384 hold buffers and the repair after
+global routing 9,779. Global routing ended its 30 passes with 10,603 tracks of overflow, and
+10,349 edges were still over capacity after repair by the router's log (8,729 in its
+report), in the middle and the upper middle of the die. M6 held 3,044 tracks of the overflow
+and M8 1,558. Detailed routing ended with 379 violations, 373 of them ``Min Step`` on M8, and
+one net unrouted, because the count no longer fell (``DRT-9984``), and the flow stopped
+there. Timed after global routing (``make pnr-stage PNR_UNIT=core``) it meets setup
+(+268 ps at WC, +773 ps at BC) and hold (+34 ps at WC, +20 ps at BC). Detailed routing
+peaked at 17.6 GB. Two floorplans of its own were worse (section Floorplans).
+
+``bt_dec`` was laid out on the netlist of the present RTL (531,675 cells and 227 macros from
+synthesis) with the settings of ``syn/config.mk`` (``make pnr-run PNR_UNIT=dec``). The macro
+placer put the macros around the die's edges and the lane logic in the middle. Detailed
+routing ends with no violation and timing is met at both corners (+362 and +34 ps at WC,
++927 and +11 ps at BC), so the hold margin cleared the release's miss of 5 ps at BC. Global
+routing ends with 1,869 tracks of overflow (1,415 edges in the router's report), mostly
+horizontal on M4 and M6 among the cyclic shifts of the datapath (``u_read_shift``,
+``u_write_shift``) at x = 200 to 300 µm and y = 50 to 300 µm, with the check node units'
+registers beside them. The clock tree stage added 23,834 hold buffers and the repair after
+global routing 5,177, and the flow used at most 9.6 GB. With the cells placed at a density of 0.45, as in the core, global routing overflowed
+by 3,012 tracks instead, so the density of 0.60 stays. No floorplan of its own was tried on
+``bt_dec``, whose overflow lies among logic and not beside macros.
+
 The top around four cores needs the abstract of a clean core layout (LEF and Liberty), and
 no core layout is clean. The top was therefore not laid out.
 
@@ -919,10 +1098,13 @@ Not run
   built the buffer trees and before ``bt_out`` registered its write response. They have not
   been repeated.
 - The whole top was not laid out, because no core layout finished.
-- ``bt_out`` has no netlist of the current RTL, so it has no timing, equivalence proof,
-  layout or gate-level run of it (section Results).
-- The layouts, the gate-level runs and ``make synth-top`` are of the netlists before
-  code-block packing and were not repeated on commit ``42581f9``.
+- ``bt_out``'s row in the results table and the proof of its synthesized netlist are of
+  commit ``dd2c73a``, and it has no gate-level run of the current RTL. Its layout and the
+  proof of its routed netlist are of the current RTL (section Layout).
+- The layouts of every unit but ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk``
+  and ``bt_rrec``, the gate-level
+  runs and ``make synth-top`` are of the netlists before code-block packing and were not
+  repeated on commit ``42581f9``.
 - ``make synth`` and ``make equiv`` have not run through all their units in one go on
   commit ``42581f9`` or ``8f0cc14``. Each changed unit ran alone, by ``make synth-<unit>``
   and ``make equiv EQUIV_UNITS=<unit>`` or ``make equiv-run``, and the encoder's units were
@@ -939,10 +1121,8 @@ Not run
 - ``make equiv-routed`` has not run through all its units in one go. It ran on the routed
   netlist of every unit in the layout table, each as ``make equiv-routed
   EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.
-- ``bt_dec`` has not been laid out again since the release.
-- The reorganisation of ``bt_load``'s buffers, a floorplan with channels between its macro
-  columns, a macro placement script for the core and a hierarchical core flow were not
-  tried.
+- A hierarchical core flow was not tried. The layouts of ``bt_csr``, ``bt_jobq`` and
+  ``bt_harq`` in the table above were made before the hold margin of 20 ps was added.
 - The RTL top does not build in the team's Verilator test flow on this branch, because
   ``rtl/bt_top.f`` does not list the macro wrappers (``bt_ram_macro_1rw``,
   ``bt_ram_macro_1r1w``) and the macro models of ``rtl/macros``. The gate-level targets add
