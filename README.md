@@ -130,11 +130,14 @@ simulator and equivalence are named only in `tools/`, whose README gives their v
 which step each runs.
 
 The block is laid out unit by unit, from one config and one SDC, whose port budgets follow
-the clock tree from clock tree synthesis on. The layouts and the whole top's synthesis below
-are of the RTL before code-block packing, and none has been run again since. Five of the
-nine units laid out whole are clean, and the other four meet timing at both corners but miss by overflow in global routing
-or by a few DRC violations. One core routes every net with 2 DRC violations, 329 tracks of
-overflow and a hold miss of 17 ps at BC. The whole top
+the clock tree from clock tree synthesis on. The units with many macros are placed by
+floorplan scripts (`syn/floorplan.tcl`, `syn/macros_<unit>.tcl`, `syn/pins_<unit>.tcl`),
+and hold is repaired with a margin for the skew that routing adds. On the RTL with code-block
+packing and its review fixes, `bt_ingest`, `bt_chk` and `bt_disp` are laid out clean,
+`bt_rrec`, `bt_out` and `bt_load` meet timing at both corners and miss by 4, 1 and 5 tracks
+of overflow (`bt_load` also by 4 DRC violations), `bt_dec` overflows by 1,869 tracks and one
+core stops in detailed routing. `bt_harq`, `bt_jobq` and `bt_csr` were not laid out from the
+compressed-storage RTL, and the whole top's synthesis is of the RTL before packing. The whole top
 (about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out. The
 encoder's six units are laid out clean from the same config and SDC, and the whole encoder
 (about 210,000 cells and 30 macros after placement) routes with one track of overflow.
@@ -184,7 +187,8 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run; missed after two attempts (known issues) | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core routes every net, overflows by 329 tracks (243 edges), has 2 `Min Step` violations on M8 and misses hold by 17 ps at BC, setup and WC hold met (known issues); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners), RTL with packing and its review fixes | every unit | clean: bt_ingest (23,802 cells), bt_chk (89,334) and bt_disp (8,714), WC and BC setup and hold met; bt_rrec 4 tracks of overflow, bt_out 1, bt_load 5 and 4 `Min Step` violations on M8, each meeting timing at both corners; bt_dec 1,869 tracks, timing met; bt_core stopped in detailed routing after 10,603 tracks of overflow in global routing (379 violations, one net unrouted); bt_harq, bt_jobq and bt_csr not laid out from the compressed-storage RTL; routed netlists of the six routed units other than bt_dec proved equal (`make equiv-routed`); the encoder's units other than `bt_enc_out` clean again with the hold margin | `make pnr-run PNR_UNIT=<unit>`, `make pnr-stage` |
+| Unit layouts, RTL before packing | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core routes every net, overflows by 329 tracks (243 edges), has 2 `Min Step` violations on M8 and misses hold by 17 ps at BC, setup and WC hold met (known issues); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` passed with its own checks on the shipped `bt_core` netlist in core 0 (1,354 s, 9.2 GiB, commit `08341b4`); also replayed on an earlier core netlist with no output bit different from the RTL run (`test_smoke`, `test_bg1_smallest_lifting`, `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-smoke GATE_UNIT=core`, `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
@@ -385,8 +389,22 @@ Code-block packing:
   met neither figure reliably, added a cycle to the cores' aborts and to the HARQ read
   ports, and would have made the unit layouts and their proofs stale, so it was not kept.
   Meeting the target needs more margin than the spread between runs on many paths.
-- Layout (`make pnr`) is clean for `bt_csr`, `bt_disp`, `bt_jobq`, `bt_ingest` and `bt_out`.
-  The other four units had two attempts each after the causes were found, and each meets
+- Layout on the RTL with packing and its review fixes, two floorplan attempts per unit after
+  the cause (one for `bt_dec`), best figures in the table above and in the implementation
+  chapter (section Floorplans): `bt_rrec` overflows by 4 tracks on M6 in a 22 um channel
+  beside a pin edge of its buffer columns; `bt_out` by one M6 edge at a reorder-buffer
+  macro between the 1,024 reorder-data pins and their logic; `bt_load` by 5 tracks with 4
+  `Min Step` violations on M8; `bt_dec` by 1,869 tracks of logic congestion in its cyclic
+  shifters (a lower density made it worse); `bt_core` by 10,603 tracks in global routing,
+  because the logic that spans every lane group must reach the middle of the die, and both
+  tile floorplans tried were worse (35,019 and 141,254 tracks). No smaller macro shape fits
+  the arrays that fill their macros poorly (66, 68 and 38 words). `bt_enc_out` no longer
+  passes the layout flow's synthesis, whose memory limit of 4,096 bits its header record
+  queue (5,824 bits of flops) exceeds; the other encoder units are clean again with the
+  hold margin. `bt_harq`, `bt_jobq` and `bt_csr` wait for a layout from the
+  compressed-storage RTL. The layout folders of `bt_dec` and `bt_core` take about 26 GB.
+- Before the floorplans, layout (`make pnr`) was clean for `bt_csr`, `bt_disp`, `bt_jobq`,
+  `bt_ingest` and `bt_out` on the RTL before packing. The other four units had two attempts each after the causes were found, and each meets
   timing at both corners. The port delays used to count from the ideal clock edge after the
   clock tree too, so hold repair padded every input path by the tree's latency (315 to 577
   ps at WC). They now count from the clock at a register of the unit (`syn/cts_ports.tcl`),
