@@ -262,6 +262,14 @@ Each line names the issue and its reason or best figure.
 
 Compressed soft-buffer storage:
 
+- `.ci/run` was not run whole on the merged state with compressed storage. Its parts ran
+  separately on the merged RTL or the state just before its last one-line change: `make
+  lint`, `make test` (573 passed), `make coverage` (lines 99.5 %, branches 99.2 %, every
+  cover point hit), `make formal` (every task, the two longest hazard proofs in about 9
+  minutes each of their 15-minute limit on a loaded machine), `make test-sim2-checkers` and
+  `make mutants`. The two-core time was not measured; the new tests add about 5 CPU-minutes
+  to `make test` and the new mutant rows about 7 to `make mutants`, on top of the 156
+  CPU-minutes of the packing run.
 - Synthesis misses the 125 ps of slack that the units changed for compressed storage must
   keep, after two attempts each. `bt_jobq` has +17 ps on the estimate and +94 ps with wire
   loads by fan-out, on the abort answer's lowest-identifier search, its port paths from
