@@ -3,8 +3,7 @@ package bt_jobq_pkg;
 
   import bt_pkg::*;
 
-  // descriptor reads in flight, each two beats
-  localparam int unsigned DESC_READS = 4;
+  // descriptor read slots, each two beats
   localparam int unsigned READ_W = $clog2(DESC_READS);
 
   // job waits are measured modulo 2^32 cycles

@@ -6,9 +6,11 @@ package bt_pkg;
   localparam int unsigned NUM_RINGS = 4;
   localparam int unsigned LANES = 384;
   localparam int unsigned HARQ_SLOTS = 256;
+  localparam int unsigned SLOT_CLEARS = 4;
   localparam int unsigned ROB_SLOTS = 16;
   localparam int unsigned JOB_SLOTS = 64;
   localparam int unsigned ENC_JOB_SLOTS = 16;
+  localparam int unsigned DESC_READS = 4;
   localparam int unsigned MAX_CB = 152;
   localparam int unsigned ADDR_W = 40;
 
