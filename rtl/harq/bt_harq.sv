@@ -74,6 +74,7 @@ module bt_harq
     output harq_scale_t             o_slot_rec_scale,
     input  logic                    i_slot_clear,
     input  slot_t                   i_slot_clear_slot,
+    output logic                    o_slot_clear_done,
 
     output logic  o_harq_wr_err_valid,
     output slot_t o_harq_wr_err_slot,
@@ -115,7 +116,8 @@ module bt_harq
   localparam int unsigned ROOM_W = $clog2(HAZ_ENTRIES + 1);
   localparam int unsigned BLOCK_IDS = ROB_SLOTS * PACK_SLOTS;
   localparam int unsigned JOBEND_DEPTH = 4;
-  localparam int unsigned CLEAR_DEPTH = 4;
+  // a clear reaches the software view this many cycles after the slot table takes it
+  localparam int unsigned CLEAR_SHOW = 5;
   // bits of a range's start that take the beat count, the rest take only its carry
   localparam int unsigned LOW_W = HBEAT_W + 1;
 
@@ -250,6 +252,7 @@ module bt_harq
   beats_t stage_keep;
   beats_t read_keep;
   logic clear_room;
+  logic [CLEAR_SHOW-1:0] clear_shown_r;
   logic jobend_room;
   logic land_valid;
   logic land_take;
@@ -648,7 +651,7 @@ module bt_harq
   // slot operations: clear, retire, invalidate, job end, then the read stage
   bt_fifo #(
       .WIDTH(SLOT_W),
-      .DEPTH(CLEAR_DEPTH)
+      .DEPTH(SLOT_CLEARS)
   ) clear_fifo (
       .i_clk,
       .i_rst_n,
@@ -754,6 +757,14 @@ module bt_harq
       view_r <= view;
     end
   end
+
+  // each clear is answered once the view holds it, which frees its entry in the registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) clear_shown_r <= '0;
+    else clear_shown_r <= {clear_shown_r[CLEAR_SHOW-2:0], clear_take};
+  end
+
+  assign o_slot_clear_done = clear_shown_r[CLEAR_SHOW-1];
 
   assign o_slot_state = view_r.state;
   assign o_slot_gen = view_r.gen;
