@@ -33,6 +33,9 @@ module bt_csr
     input  logic                              i_desc_rd_err_valid,
     input  ring_t                             i_desc_rd_err_ring,
     input  logic                              i_idle,
+    input  logic  [NUM_RINGS-1:0]             i_read_start,
+    input  logic  [NUM_RINGS-1:0]             i_read_job,
+    input  logic  [NUM_RINGS-1:0]             i_read_drop,
 
     // abort
     output logic               o_abort_req_valid,
@@ -52,13 +55,14 @@ module bt_csr
     input  harq_scale_t             i_slot_rec_scale,
     output logic                    o_slot_clear_valid,
     output slot_t                   o_slot_clear_slot,
+    input  logic                    i_slot_clear_done,
     input  logic                    i_harq_err_valid,
     input  slot_t                   i_harq_err_slot,
 
     // completions and head writes through the output unit
     input  logic             i_job_done_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // completions of a ring arrive in ring order, so only the ring is needed
+    // completions of a ring arrive in ring order, so the ring counts them by ring alone
     input  job_done_t        i_job_done,
     // verilator lint_on UNUSEDSIGNAL
     input  logic             i_wr_err_valid,
@@ -84,8 +88,10 @@ module bt_csr
 );
 
   localparam int unsigned GLOBAL_REGS = 1 << (RING_STRIDE_W - 2);
+  localparam int unsigned CLEARS_W = $clog2(SLOT_CLEARS + 1);
 
   logic global_write;
+  logic global_hit;
   logic [11:0] offset_r;
   logic setup_read;
   // the harq registers take only the low bits of a write, the counters only a word offset
@@ -114,6 +120,9 @@ module bt_csr
   slot_t harq_err_slot_r;
   slot_t slot_sel_r;
   logic slot_clear_r;
+  logic [CLEARS_W-1:0] clears_r;
+  logic pwrite_r;
+  logic slot_hold;
   logic harq_err_clear;
   logic pack_enable_r;
   pack_log_t pack_max_log_r;
@@ -143,7 +152,9 @@ module bt_csr
       .o_apb_pready,
       .o_apb_prdata,
       .o_apb_pslverr,
+      .i_hold(slot_hold),
       .o_global_write(global_write),
+      .o_global_hit(global_hit),
       .o_offset(offset_r),
       .o_read_offset(offset),
       .o_setup_read(setup_read),
@@ -194,18 +205,38 @@ module bt_csr
   assign o_pack_enable  = pack_enable_r;
   assign o_pack_max_log = pack_max_log_r;
 
+  // A clear waits in the HARQ unit until its slot table is free, for 256 cycles after reset
+  // and behind the table's other operations. SLOT_CMD waits while every entry of its queue
+  // is taken, and a read of the slot view waits until no clear is left, so that no clear is
+  // lost and a read after a clear shows it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clears_r <= '0;
+      pwrite_r <= 1'b0;
+    end else begin
+      clears_r <= clears_r + CLEARS_W'(slot_clear_r) - CLEARS_W'(i_slot_clear_done);
+      pwrite_r <= i_apb_pwrite;
+    end
+  end
+
+  assign slot_hold = global_hit && (pwrite_r ? offset_r == REG_SLOT_CMD
+      && clears_r == CLEARS_W'(SLOT_CLEARS) : (offset_r == REG_SLOT_INFO
+      || offset_r == REG_SLOT_RECORD) && clears_r != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       info_read_r   <= 1'b0;
       record_read_r <= 1'b0;
     end else begin
-      info_read_r   <= setup_read && i_apb_paddr == APB_ADDR_W'(REG_SLOT_INFO);
-      record_read_r <= setup_read && i_apb_paddr == APB_ADDR_W'(REG_SLOT_RECORD);
+      info_read_r   <= setup_read && i_apb_paddr == APB_ADDR_W'(REG_SLOT_INFO)
+          || info_read_r && slot_hold;
+      record_read_r <= setup_read && i_apb_paddr == APB_ADDR_W'(REG_SLOT_RECORD)
+          || record_read_r && slot_hold;
     end
   end
 
-  // The slot view is read in the access phase, as a read right after a SLOT_SEL write would
-  // otherwise see the old slot.
+  // The slot view is read in the last cycle of the access phase, as a read right after a
+  // SLOT_SEL write would otherwise see the old slot.
   always_comb begin
     slot_rdata = '0;
     if (info_read_r) begin
@@ -307,6 +338,9 @@ module bt_csr
         .o_tail(o_ring_tail[ring]),
         .o_halted(o_ring_halted[ring]),
         .i_desc_rd_err(ring_desc_err[ring]),
+        .i_read_start(i_read_start[ring]),
+        .i_read_job(i_read_job[ring]),
+        .i_read_drop(i_read_drop[ring]),
         .i_done(ring_done[ring]),
         .i_wr_err(ring_wr_err[ring]),
         .o_wb_req(wb_req[ring]),
@@ -341,6 +375,9 @@ module bt_csr
   a_slot_clear_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_slot_clear_valid |=> !o_slot_clear_valid);
+  a_clear_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(clears_r) <= SLOT_CLEARS && !(i_slot_clear_done && clears_r == '0 && !slot_clear_r));
   a_one_ring_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ring_write));
 `endif

@@ -26,9 +26,12 @@ module bt_csr_regs
     output logic                  o_apb_pready,
     output logic [          31:0] o_apb_prdata,
     output logic                  o_apb_pslverr,
+    // wait states asked for by the enclosing unit in an access phase
+    input  logic                  i_hold,
 
     // decode for the registers of the enclosing unit
     output logic                              o_global_write,
+    output logic                              o_global_hit,
     output logic      [           11:0]       o_offset,
     output logic      [           11:0]       o_read_offset,
     output logic                              o_setup_read,
@@ -68,6 +71,7 @@ module bt_csr_regs
 
   logic ready_r;
   logic access;
+  logic waiting;
   logic write;
   logic setup;
   logic [11:0] offset;
@@ -134,7 +138,8 @@ module bt_csr_regs
   end
 
   assign mapped_r = offset_r[1:0] == '0 && (global_hit_r || count_hit_r || ring_hit_r);
-  assign access = i_apb_psel && i_apb_penable && ready_r;
+  assign access = i_apb_psel && i_apb_penable && ready_r && !i_hold;
+  assign waiting = i_apb_psel && i_apb_penable && ready_r && i_hold;
   assign write = access && i_apb_pwrite && mapped_r;
   assign setup = i_apb_psel && !i_apb_penable;
 
@@ -172,7 +177,7 @@ module bt_csr_regs
     end
   end
 
-  assign o_apb_pready = ready_r;
+  assign o_apb_pready = ready_r && !i_hold;
   assign o_apb_prdata = rdata_r | i_late_rdata;
   assign o_apb_pslverr = slverr_r;
 
@@ -255,6 +260,7 @@ module bt_csr_regs
   end
 
   assign o_global_write = write && global_hit_r;
+  assign o_global_hit = global_hit_r;
   assign o_offset = offset_r;
   assign o_read_offset = offset;
   assign o_setup_read = setup && !i_apb_pwrite;
@@ -273,7 +279,9 @@ module bt_csr_regs
   a_address_from_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(i_apb_paddr));
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup || waiting));
+  a_hold_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting |=> i_apb_psel && i_apb_penable);
   a_error_without_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pslverr |-> !write);
 `endif
