@@ -2,7 +2,9 @@
 module bt_csr_ring
   import bt_pkg::*;
   import bt_csr_pkg::*;
-(
+#(
+    parameter int unsigned JOBS = JOB_SLOTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -22,6 +24,11 @@ module bt_csr_ring
     output logic  [RIDX_W-1:0] o_tail,
     output logic               o_halted,
     input  logic               i_desc_rd_err,
+
+    // descriptor reads of the ring: started, turned into a job, or dropped
+    input logic i_read_start,
+    input logic i_read_job,
+    input logic i_read_drop,
 
     // completions and write errors
     input logic i_done,
@@ -54,6 +61,21 @@ module bt_csr_ring
   logic [7:0] irq_count_r;
   logic [31:0] irq_timer_r;
   logic restart_r;
+
+  localparam int unsigned READS_W = $clog2(DESC_READS + 1);
+  localparam int unsigned JOBS_W = $clog2(JOBS + 1);
+
+  // reads and jobs in flight, and those of them fetched before the last enable
+  logic [READS_W-1:0] reads_r;
+  logic [JOBS_W-1:0] jobs_r;
+  logic [READS_W-1:0] old_reads_r;
+  logic [JOBS_W-1:0] old_jobs_r;
+  logic [READS_W-1:0] reads_nxt;
+  logic [JOBS_W-1:0] jobs_nxt;
+  logic read_end;
+  logic old_read_end;
+  logic old_done;
+  logic done;
 
   logic [PENDING_W-1:0] unwritten_r;
   logic [PENDING_W-1:0] covered_r;
@@ -104,6 +126,36 @@ module bt_csr_ring
   assign enable_rise = i_write && i_reg == RING_CTRL && merged[0] && !enable_r;
   assign wr_err = i_wr_err || (i_wb_done && i_wb_err);
 
+  // Jobs of one ring complete in ring order, and its reads leave the job queue in the order
+  // they started, so the jobs and reads in flight when the ring is enabled again are the
+  // first ones to end after it. Their completions are left out of the new head and of the
+  // interrupt count.
+  assign read_end = i_read_job || i_read_drop;
+  assign old_read_end = read_end && old_reads_r != '0;
+  assign old_done = i_done && (enable_rise || old_jobs_r != '0);
+  assign done = i_done && !old_done;
+  assign reads_nxt = reads_r + READS_W'(i_read_start) - READS_W'(read_end);
+  assign jobs_nxt = jobs_r + JOBS_W'(i_read_job) - JOBS_W'(i_done);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_r <= '0;
+      jobs_r <= '0;
+      old_reads_r <= '0;
+      old_jobs_r <= '0;
+    end else begin
+      reads_r <= reads_nxt;
+      jobs_r  <= jobs_nxt;
+      if (enable_rise) begin
+        old_reads_r <= reads_nxt;
+        old_jobs_r  <= jobs_nxt;
+      end else begin
+        old_reads_r <= old_reads_r - READS_W'(old_read_end);
+        old_jobs_r  <= old_jobs_r + JOBS_W'(old_read_end && i_read_job) - JOBS_W'(old_done);
+      end
+    end
+  end
+
   // configuration
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,7 +202,7 @@ module bt_csr_ring
         head_r <= '0;
       end else begin
         if (write_tail && !tail_bad) tail_r <= merged[RIDX_W-1:0];
-        if (i_done) head_r <= (head_r + 1'b1 == size_r) ? '0 : head_r + 1'b1;
+        if (done) head_r <= (head_r + 1'b1 == size_r) ? '0 : head_r + 1'b1;
       end
 
       if (i_write && i_reg == RING_STATUS) begin
@@ -175,8 +227,8 @@ module bt_csr_ring
       in_flight_r <= 1'b0;
     end else begin
       if (enable_rise || !wb_en_r) unwritten_r <= '0;
-      else if (i_wb_take) unwritten_r <= PENDING_W'(i_done);
-      else if (i_done && unwritten_r != '1) unwritten_r <= unwritten_r + 1'b1;
+      else if (i_wb_take) unwritten_r <= PENDING_W'(done);
+      else if (done && unwritten_r != '1) unwritten_r <= unwritten_r + 1'b1;
 
       if (i_wb_take) begin
         covered_r   <= unwritten_r;
@@ -196,7 +248,7 @@ module bt_csr_ring
   always_comb begin
     counted = '0;
     if (i_wb_done) counted = covered_r;
-    if (!wb_en_r) counted = counted + unwritten_r + PENDING_W'(i_done);
+    if (!wb_en_r) counted = counted + unwritten_r + PENDING_W'(done);
   end
 
   // The count is registered, so the coalescing below runs a cycle late and takes the enable
@@ -254,6 +306,19 @@ module bt_csr_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> o_wb_req);
   a_done_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_done |-> in_flight_r);
+  a_reads_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(reads_r) <= DESC_READS && !(read_end && reads_r == '0 && !i_read_start));
+  a_jobs_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(jobs_r) <= JOBS && !(i_done && jobs_r == '0));
+  a_old_within_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      old_reads_r <= reads_r && old_jobs_r <= jobs_r);
+  // no job of the new period can end while reads of an earlier one are still ahead of it
+  a_done_after_old_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done && old_reads_r != '0 |-> old_jobs_r != '0);
   a_timer_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r == '0 |-> timer_r == '0);
 `endif
