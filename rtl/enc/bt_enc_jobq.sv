@@ -19,6 +19,9 @@ module bt_enc_jobq
     output logic                              o_desc_rd_err_valid,
     output ring_t                             o_desc_rd_err_ring,
     output logic                              o_idle,
+    output logic  [NUM_RINGS-1:0]             o_read_start,
+    output logic  [NUM_RINGS-1:0]             o_read_job,
+    output logic  [NUM_RINGS-1:0]             o_read_drop,
 
     // descriptor reads through bt_ingest
     output logic                   o_desc_req_valid,
@@ -115,6 +118,16 @@ module bt_enc_jobq
       .i_fetched_ready    (fetched_ready),
       .o_fetched          (fetched)
   );
+
+  // descriptor reads by ring, which the ring registers count to tell one period from the next
+  always_comb begin
+    o_read_start = '0;
+    o_read_job   = '0;
+    o_read_drop  = '0;
+    if (id_take) o_read_start[take_ring] = 1'b1;
+    if (fetched_valid && fetched_ready) o_read_job[fetched.ring] = 1'b1;
+    if (drop_valid) o_read_drop[fetched.ring] = 1'b1;
+  end
 
   // the header issue completes the job and returns its identifier in the same cycle
   bt_jobq_ids #(

@@ -22,6 +22,9 @@ module bt_jobq
     output logic    [   RIDX_W-1:0]             o_fetch_index,
     output job_id_t                             o_fetch_job,
     output logic                                o_idle,
+    output logic    [NUM_RINGS-1:0]             o_read_start,
+    output logic    [NUM_RINGS-1:0]             o_read_job,
+    output logic    [NUM_RINGS-1:0]             o_read_drop,
 
     // descriptor reads through bt_ingest
     output logic                   o_desc_req_valid,
@@ -137,6 +140,16 @@ module bt_jobq
       .o_live           (live),
       .o_idle           (o_idle)
   );
+
+  // descriptor reads by ring, which the ring registers count to tell one period from the next
+  always_comb begin
+    o_read_start = '0;
+    o_read_job   = '0;
+    o_read_drop  = '0;
+    if (id_take) o_read_start[take_ring] = 1'b1;
+    if (fetched_valid && fetched_ready) o_read_job[fetched.ring] = 1'b1;
+    if (drop_valid) o_read_drop[fetched.ring] = 1'b1;
+  end
 
   assign o_fetch_valid = fetched_valid && fetched_ready;
   assign o_fetch_ring  = fetched.ring;
