@@ -34,6 +34,9 @@ module bt_enc_csr
     input  logic                              i_desc_rd_err_valid,
     input  ring_t                             i_desc_rd_err_ring,
     input  logic                              i_idle,
+    input  logic  [NUM_RINGS-1:0]             i_read_start,
+    input  logic  [NUM_RINGS-1:0]             i_read_job,
+    input  logic  [NUM_RINGS-1:0]             i_read_drop,
 
     // abort
     output logic               o_abort_req_valid,
@@ -45,7 +48,7 @@ module bt_enc_csr
     // completions and head writes through the output unit
     input  logic             i_job_done_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // completions of a ring arrive in ring order, so only the ring is needed
+    // completions of a ring arrive in ring order, so the ring counts them by ring alone
     input  job_done_t        i_job_done,
     // verilator lint_on UNUSEDSIGNAL
     input  logic             i_wr_err_valid,
@@ -67,6 +70,9 @@ module bt_enc_csr
 
   localparam int unsigned GLOBAL_REGS = 1 << (RING_STRIDE_W - 2);
   localparam int unsigned ENC_IRQ_W = 2 * NUM_RINGS;
+  // a job identifier returns at the header issue, so a ring also counts the jobs whose header
+  // write the output unit still holds
+  localparam int unsigned RING_JOBS = ENC_JOB_SLOTS + JOB_SLOTS;
 
   // ID to IRQ_ENABLE, ABORT, ABORT_STATUS and CNT_CTRL
   localparam logic [15:0] ENC_GLOBAL_MAP = 16'h437F;
@@ -124,7 +130,12 @@ module bt_enc_csr
       .o_apb_pready     (o_apb_pready),
       .o_apb_prdata     (o_apb_prdata),
       .o_apb_pslverr    (o_apb_pslverr),
+      .i_hold           (1'b0),
       .o_global_write   (global_write),
+      // no global register of the encoder's own
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_global_hit     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_offset         (offset_r),
       .o_read_offset    (offset),
       .o_setup_read     (setup_read),
@@ -183,7 +194,9 @@ module bt_enc_csr
   end
 
   for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_ring
-    bt_csr_ring ring_regs (
+    bt_csr_ring #(
+        .JOBS(RING_JOBS)
+    ) ring_regs (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_write      (ring_write[ring]),
@@ -199,6 +212,9 @@ module bt_enc_csr
         .o_tail       (o_ring_tail[ring]),
         .o_halted     (o_ring_halted[ring]),
         .i_desc_rd_err(ring_desc_err[ring]),
+        .i_read_start (i_read_start[ring]),
+        .i_read_job   (i_read_job[ring]),
+        .i_read_drop  (i_read_drop[ring]),
         .i_done       (ring_done[ring]),
         .i_wr_err     (ring_wr_err[ring]),
         .o_wb_req     (wb_req[ring]),

@@ -318,6 +318,13 @@ module bt_top
   logic                                                      abort_rsp_found_r;
   logic        [             JOB_SLOTS-1:0]                  abort_mask;
   logic                                                      jobq_idle_r;
+  logic        [             NUM_RINGS-1:0]                  read_start;
+  logic        [             NUM_RINGS-1:0]                  read_job;
+  logic        [             NUM_RINGS-1:0]                  read_drop;
+  logic        [             NUM_RINGS-1:0]                  read_start_r;
+  logic        [             NUM_RINGS-1:0]                  read_job_r;
+  logic        [             NUM_RINGS-1:0]                  read_drop_r;
+  logic                                                      slot_clear_done;
   logic                                                      job_free_valid_r;
   job_id_t                                                   job_free_id_r;
   logic                                                      hdr_issue_valid_r;
@@ -395,6 +402,9 @@ module bt_top
       .i_desc_rd_err_valid(desc_rd_err_valid),
       .i_desc_rd_err_ring (desc_rd_err_ring),
       .i_idle             (jobq_idle_r),
+      .i_read_start       (read_start_r),
+      .i_read_job         (read_job_r),
+      .i_read_drop        (read_drop_r),
       .o_abort_req_valid  (abort_req_valid),
       .o_abort_req_ring   (abort_req_ring),
       .o_abort_req_index  (abort_req_index),
@@ -410,6 +420,7 @@ module bt_top
       .i_slot_rec_scale   (slot_rec_scale),
       .o_slot_clear_valid (slot_clear_valid),
       .o_slot_clear_slot  (slot_clear_slot),
+      .i_slot_clear_done  (slot_clear_done),
       .i_harq_err_valid   (harq_err_valid),
       .i_harq_err_slot    (harq_err_slot),
       .i_job_done_valid   (job_done_valid_r),
@@ -449,6 +460,9 @@ module bt_top
       .o_fetch_index      (),
       .o_fetch_job        (),
       .o_idle             (jobq_idle),
+      .o_read_start       (read_start),
+      .o_read_job         (read_job),
+      .o_read_drop        (read_drop),
       .o_desc_req_valid   (desc_req_valid),
       .i_desc_req_ready   (desc_req_ready),
       .o_desc_req_addr    (desc_req_addr),
@@ -638,6 +652,7 @@ module bt_top
       .o_slot_rec_scale   (slot_rec_scale),
       .i_slot_clear       (slot_clear_valid),
       .i_slot_clear_slot  (slot_clear_slot),
+      .o_slot_clear_done  (slot_clear_done),
       .o_harq_wr_err_valid(harq_err_valid),
       .o_harq_wr_err_slot (harq_err_slot),
       .o_harq_arid        (o_harq_arid),
@@ -1112,6 +1127,9 @@ module bt_top
       abort_rsp_valid_r  <= 1'b0;
       abort_rsp_found_r  <= 1'b0;
       jobq_idle_r        <= 1'b1;
+      read_start_r       <= '0;
+      read_job_r         <= '0;
+      read_drop_r        <= '0;
       job_free_valid_r   <= 1'b0;
       hdr_issue_valid_r  <= 1'b0;
       jobend_valid_r     <= 1'b0;
@@ -1131,6 +1149,9 @@ module bt_top
       abort_rsp_valid_r  <= abort_rsp_valid;
       abort_rsp_found_r  <= abort_rsp_found;
       jobq_idle_r        <= jobq_idle;
+      read_start_r       <= read_start;
+      read_job_r         <= read_job;
+      read_drop_r        <= read_drop;
       job_free_valid_r   <= job_free_valid;
       hdr_issue_valid_r  <= hdr_issue_valid;
       jobend_valid_r     <= jobend_valid;
