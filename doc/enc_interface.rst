@@ -205,7 +205,10 @@ APB access to an unmapped address            PSLVERR, no effect
 ============================================ ================================================
 
 A halted ring fetches no further descriptors. Jobs already fetched complete normally.
-Disabling and re-enabling the ring clears the halt.
+Disabling and re-enabling the ring clears the halt. A job fetched before the ring was last
+enabled writes its output and header but moves neither ``RING_HEAD`` nor the head
+write-back and is not counted towards the ring's interrupt. An error response on one of its
+writes still sets ``wr_err``, halts the ring and sets its error bit of ``IRQ_STATUS``.
 
 Registers
 ---------
@@ -240,7 +243,7 @@ Offset Name         Access Fields
 ``o_irq`` is driven from a register. It is high in the cycle after any bit of
 ``IRQ_STATUS & IRQ_ENABLE`` is set, and low in the cycle after the last such bit is
 cleared. The counters wrap and are cleared by ``CNT_CTRL``. A job counts in ``JOBS`` when
-``RING_HEAD`` moves past it. A dropped block does not count in ``BLOCKS``.
+the write response of its header arrives. A dropped block does not count in ``BLOCKS``.
 
 Per-ring registers at ``0x100 + 0x40 * ring`` are those of the decoder, with the same
 offsets, fields and rules (Interface chapter, section Registers): ``RING_BASE_LO``,

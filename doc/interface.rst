@@ -66,7 +66,9 @@ abandons every outstanding transaction on both AXI ports, so the memory subordin
 be reset with the block. It returns every register to its reset value, empties every
 queue, sets every ring's pointers to 0 and every HARQ slot to INVALID at generation 0.
 Soft-buffer memory keeps its contents but is no longer trusted. The first APB access in
-the cycle after reset is released completes normally.
+the cycle after reset is released completes normally. The HARQ unit sets its slot table in
+the 256 cycles after reset is released, and a slot clear written in that time waits for it
+(section Registers).
 
 Rings and jobs
 --------------
@@ -278,7 +280,7 @@ one region are issued in dispatch order. Regions of different slots may overlap 
 software's choice of addresses, and the address compare keeps them ordered all the same.
 
 A slot clear from software sets the state to EMPTY, increments the generation, and clears
-the record and bitmap at once. Updates of jobs already past the read stage on that slot are
+the record and bitmap in one step, when it is applied (section Registers). Updates of jobs already past the read stage on that slot are
 then dropped. A job that reaches the read stage after the clear finds no valid record, so it
 takes a new generation, and a combining job restarts.
 Software must not clear a slot more than 64 times (``JOB_SLOTS``, the number of jobs in
@@ -330,11 +332,20 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned offsets. Reads of write-only fields return 0.
-Partial writes use PSTRB. Every access completes with PREADY in its access phase (no wait
-states). A read returns the register as it stands in the access's setup phase, except
-``SLOT_INFO`` and ``SLOT_RECORD``, which show the selected slot as the HARQ unit reports it
-in the access phase. A write takes effect at the end of its access phase, so a read of a
-read-write register in the next transfer sees the written value.
+Partial writes use PSTRB. Every access completes with PREADY in the first cycle of its
+access phase (no wait states), except a write to ``SLOT_CMD`` and a read of ``SLOT_INFO`` or
+``SLOT_RECORD``, which can take wait states. A read returns the register as it stands in the
+access's setup phase, except ``SLOT_INFO`` and ``SLOT_RECORD``, which show the selected slot
+as the HARQ unit reports it in the last cycle of the access phase. A write takes effect at
+the end of its access phase, so a read of a read-write register in the next transfer sees
+the written value.
+
+A slot clear is applied in a cycle in which the HARQ unit's slot table has no other
+operation to take, and none is taken in the 256 cycles after reset. At most four clears wait
+to be applied. A write to ``SLOT_CMD`` waits while four do, and a read of ``SLOT_INFO`` or
+``SLOT_RECORD`` waits until every clear written before it has been applied, so no clear is
+lost and a read that follows a clear shows it. With no job in flight and the slot table set,
+a read right after a ``SLOT_CMD`` write waits 6 cycles.
 
 Global registers:
 
@@ -386,7 +397,8 @@ Offset Name         Access Fields
 +0x04  RING_BASE_HI RW     [7:0] base address bits 39:32
 +0x08  RING_SIZE    RW     [15:0] descriptors in the ring, 1 to 65535
 +0x0C  RING_TAIL    RW     [15:0] tail index, the doorbell
-+0x10  RING_HEAD    RO     [15:0] index of the oldest job not yet complete
++0x10  RING_HEAD    RO     [15:0] index of the oldest job fetched since the ring was
+                           enabled that is not yet complete
 +0x14  RING_WB_LO   RW     [31:2] head write-back address bits 31:2
 +0x18  RING_WB_HI   RW     [7:0] head write-back address bits 39:32
 +0x1C  RING_CTRL    RW     [0] enable, [1] head write-back enable
@@ -399,7 +411,11 @@ Offset Name         Access Fields
 Setting ``RING_CTRL.enable`` from 0 to 1 sets the ring's tail, head and fetch pointer to
 0 and clears the halt. ``RING_BASE``, ``RING_SIZE`` and ``RING_WB`` must only be changed
 while the ring is disabled. Clearing ``enable`` stops fetching. Jobs already fetched
-complete normally. A ring completion bit of ``IRQ_STATUS`` is set when the count of
+complete normally, and they still do after the ring is enabled again. Such a job writes its
+output, block status and header, but moves neither ``RING_HEAD`` nor the head write-back and
+is not counted towards the ring's interrupt, which follow only the jobs fetched since the
+last enable. An error response on one of its writes still sets ``wr_err``, halts the ring
+and sets its error bit of ``IRQ_STATUS``. A ring completion bit of ``IRQ_STATUS`` is set when the count of
 completions not yet signalled reaches ``IRQ_COUNT``, or when ``IRQ_TIMER`` cycles have
 passed since the first of them. Setting the bit resets that count and the timer.
 
