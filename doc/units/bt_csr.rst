@@ -24,13 +24,15 @@ Module            Function
 APB access
 ----------
 
-Every access completes in its access phase. PADDR is decoded in every cycle and the decode
-is registered, so a write uses the decode of its setup phase, and PADDR must not change
-between the two phases. Read data and PSLVERR are registered in the setup phase (PSEL
-high, PENABLE low), so a read returns the register values of that cycle. The exception is
-``SLOT_INFO`` and ``SLOT_RECORD``, whose fields are taken from ``i_slot_*`` in the access
-phase. PREADY is a register that is low in reset and in the first cycle after reset is
-released, which is the earliest setup phase. An access is mapped when PADDR is word
+Every access completes in the first cycle of its access phase, except the slot accesses
+below. PADDR is decoded in every cycle and the decode is registered, so a write uses the
+decode of its setup phase, and PADDR must not change until the transfer ends. Read data and
+PSLVERR are registered in the setup phase (PSEL high, PENABLE low), so a read returns the
+register values of that cycle. The exception is ``SLOT_INFO`` and ``SLOT_RECORD``, whose
+fields are taken from ``i_slot_*`` in the last cycle of the access phase. PREADY is low in
+reset and in the first cycle after reset is released, which is the earliest setup phase,
+and in a cycle in which the enclosing unit holds the access (``i_hold`` of
+``bt_csr_regs``). A held access has no effect until the cycle PREADY is high. An access is mapped when PADDR is word
 aligned and names a register of the map, and every other access completes with PSLVERR,
 reads 0 and has no effect. Writes merge PWDATA into the register by PSTRB, and a write to
 a read-only register has no effect. Unlisted bits read 0.
@@ -47,7 +49,8 @@ A doorbell write to ``RING_TAIL`` is taken when the merged value is below ``RING
 Otherwise the tail is kept, ``RING_STATUS.tail_err`` is set and the ring's error bit of
 ``IRQ_STATUS`` is raised. Setting ``RING_CTRL.enable`` from 0 to 1 sets the tail and head
 to 0, clears the halt, clears the pending completions of the ring, and pulses
-``o_ring_restart`` in the next cycle so that ``bt_jobq`` resets its fetch pointer. A
+``o_ring_restart`` in the next cycle so that ``bt_jobq`` resets its fetch pointer and drops
+the ring's reads still in flight. A
 descriptor read error, an error response on one of the ring's output writes, and an error
 response on its head write each set their ``RING_STATUS`` bit, halt the ring and raise the
 ring's error bit. The halt stays until the next enable.
@@ -59,7 +62,20 @@ that PWDATA and PSTRB hold from the setup phase to the end of the transfer, and 
 and size changing only in the access phase of a write.
 
 Each completion (``i_job_done_valid``, in ring order) advances ``RING_HEAD`` by one, to 0
-after ``RING_SIZE - 1``.
+after ``RING_SIZE - 1``, unless the job was fetched before the ring's last enable.
+
+To tell those jobs apart, each ring counts its descriptor reads in flight, from their start
+(``i_read_start``) until they become a job (``i_read_job``) or are dropped
+(``i_read_drop``), and its jobs in flight, from ``i_read_job`` until their completion. At an
+enable these counts, with the events of that cycle, are kept as the earlier period's. Reads
+leave ``bt_jobq`` in the order they started and a ring's jobs complete in ring order, so
+the next read ends and the next completions after the enable are the earlier period's,
+until its counts reach 0. A completion of the earlier period, and one in the cycle of the
+enable, moves neither the head nor the head write state and is not counted towards the
+interrupt. Its write errors set ``wr_err`` and halt the ring as any other. The read events
+come from ``bt_jobq`` through a register, so none of a new period arrives before the third
+cycle after the enable, and none of the old period after the enable itself, because a
+disable and the next enable are two cycles apart at least.
 
 Head write-back and interrupts
 ------------------------------
@@ -94,7 +110,12 @@ loads found.
 ``bt_harq`` must present the selected slot's state on ``i_slot_*`` within two cycles of a
 change, the shortest time to the access phase of the next read. A write
 of 1 to ``SLOT_CMD`` bit 0 pulses ``o_slot_clear_valid`` for the selected slot in the
-next cycle. ``HARQ_ERR`` keeps the slot of the first HARQ write error until bit 0 is
+next cycle. ``bt_harq`` answers each clear with ``i_slot_clear_done`` once its slot view
+holds it, and the unit counts the clears not yet answered. A ``SLOT_CMD`` write is held
+while that count is ``SLOT_CLEARS`` (4), the depth of the clear queue of ``bt_harq``, and
+a read of ``SLOT_INFO`` or ``SLOT_RECORD`` is held while it is not 0. The hold is formed
+from registers alone (the registered decode, a registered PWRITE and the count), so PREADY
+leaves no combinational path from the APB inputs. ``HARQ_ERR`` keeps the slot of the first HARQ write error until bit 0 is
 cleared, and every HARQ write error sets ``IRQ_STATUS`` bit 8.
 
 ``PACK_CTRL`` drives ``o_pack_enable`` from bit 0 and ``o_pack_max_log`` from bits 5:4, both
@@ -139,6 +160,9 @@ o_ring_halted          out    4
 i_desc_rd_err_valid    in     1             descriptor read error
 i_desc_rd_err_ring     in     2
 i_idle                 in     1             no job in flight
+i_read_start           in     4             a descriptor read of the ring started
+i_read_job             in     4             a read of the ring became a job
+i_read_drop            in     4             a read of the ring was dropped
 o_abort_req_valid      out    1             one-cycle pulse
 o_abort_req_ring       out    2
 o_abort_req_index      out    16
@@ -154,6 +178,7 @@ i_slot_rec_fmt         in     harq_fmt_e    record format, 2 bits
 i_slot_rec_scale       in     3             record scale
 o_slot_clear_valid     out    1             one-cycle pulse
 o_slot_clear_slot      out    8
+i_slot_clear_done      in     1             a clear is shown by ``i_slot_*``
 i_harq_err_valid       in     1             HARQ write error
 i_harq_err_slot        in     8
 i_job_done_valid       in     1             job completion, only the ring is used
@@ -185,8 +210,10 @@ mapped global words (``GLOBAL_MAP``, one bit per word of 0x000 to 0x03C), the wi
 the words of each group (``CNT_WORDS``, 4 for the decoder and 3 for the encoder) as
 parameters. It decodes the ring and counter blocks and gives the enclosing unit the
 registered decode of each write, the merged write data and the setup-phase offset. The
-unit supplies the global words it owns on ``i_global_image`` and the access-phase read data
-on ``i_late_rdata``. ``bt_csr_count`` takes the number of counter groups as ``CORES`` and keeps the pack counter
+unit supplies the global words it owns on ``i_global_image``, the access-phase read data
+on ``i_late_rdata`` and its wait states on ``i_hold``, which the encoder ties to 0.
+``bt_csr_ring`` takes the most jobs a ring can have in flight as ``JOBS``, which sizes its
+counts of the earlier period. ``bt_csr_count`` takes the number of counter groups as ``CORES`` and keeps the pack counter
 only when ``PACKS`` is set, which the encoder clears.
 
 Timing

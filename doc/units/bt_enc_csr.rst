@@ -56,7 +56,13 @@ error response on its head write each set their ``RING_STATUS`` bit, halt the ri
 raise its error bit. The halt stays until the next enable.
 
 Each completion (``i_job_done_valid``, in ring order) advances ``RING_HEAD`` by one, to 0
-after ``RING_SIZE - 1``. Only the ring of ``i_job_done`` is used.
+after ``RING_SIZE - 1``. Only the ring of ``i_job_done`` is used. A completion of a job
+fetched before the ring's last enable moves neither the head nor its write-back and is not
+counted towards the interrupt. The rings tell those jobs apart by counting the descriptor
+reads and jobs of the job queue (``i_read_*``), as the decoder's register unit does
+(``bt_csr`` chapter, section Rings). A job identifier of the encoder returns when the
+header is issued, before the completion, so a ring can have up to ``ENC_JOB_SLOTS +
+JOB_SLOTS`` (80) jobs counted, which sizes its counts.
 
 Head write-back and interrupts
 ------------------------------
@@ -120,6 +126,9 @@ o_ring_halted          out    4
 i_desc_rd_err_valid    in     1             descriptor read error
 i_desc_rd_err_ring     in     2
 i_idle                 in     1             no job in flight
+i_read_start           in     4             a descriptor read of the ring started
+i_read_job             in     4             a read of the ring became a job
+i_read_drop            in     4             a read of the ring was dropped
 o_abort_req_valid      out    1             one-cycle pulse
 o_abort_req_ring       out    2
 o_abort_req_index      out    16

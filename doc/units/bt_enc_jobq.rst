@@ -24,7 +24,8 @@ Module                 Function
 ====================== =====================================================================
 
 The first five are the decoder's modules and behave as the ``bt_jobq`` chapter describes.
-Only the differences are given here.
+Only the differences are given here. ``o_read_start``, ``o_read_job`` and ``o_read_drop``
+report each ring's descriptor reads as the decoder's unit does.
 
 Parse and range rules
 ---------------------
@@ -90,6 +91,9 @@ i_age_limit               in     32           ``AGE_LIMIT``
 o_desc_rd_err_valid       out    1            error response on a descriptor read
 o_desc_rd_err_ring        out    2            its ring
 o_idle                    out    1            no job in flight
+o_read_start              out    4            a descriptor read of the ring started
+o_read_job                out    4            a read of the ring became a job
+o_read_drop               out    4            a read of the ring was dropped
 o_desc_req_valid          out    1            descriptor read request, 64 bytes
 i_desc_req_ready          in     1
 o_desc_req_addr           out    40

@@ -249,7 +249,8 @@ Port group                        Dir    Content
 ``i_abort_*``                     in     abort broadcast and the dispatch abort mask
 ``i_slot_sel``, ``o_slot_*``      both   software view of one slot (state, generation,
                                          record valid, ``C``, ``Ncb``, format and scale),
-                                         ``i_slot_clear_*``
+                                         ``i_slot_clear_*``, and ``o_slot_clear_done``
+                                         for each clear the view holds
 ``o_harq_wr_err_*``               out    HARQ write error, to ``HARQ_ERR``
 ``o_harq_*``, ``i_harq_*``        both   512-bit AXI4 port, ID 0
 ================================= ====== =====================================================
@@ -265,6 +266,10 @@ retire, so a decision blocked by it always sees the retire's update.
 
 After reset the slot table is swept for 256 cycles, one slot per cycle. Blocks are refused
 meanwhile, and the software view shows every slot not yet swept as INVALID at generation 0.
+Software clears wait in a queue of ``SLOT_CLEARS`` (4) entries, which ``bt_csr`` never
+overfills, because it holds a ``SLOT_CMD`` write while four clears are unanswered. Each
+clear is answered by ``o_slot_clear_done`` five cycles after the slot table takes it, the
+first cycle in which ``o_slot_*`` shows the cleared slot when it is selected.
 The view is registered before ``o_slot_*``, so it shows the slot selected two cycles
 earlier. A job's first block takes the job's abort from the dispatch abort mask
 (``i_abort_mask``) or from a broadcast in the cycle it is accepted, because the abort can

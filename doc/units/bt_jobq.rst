@@ -54,6 +54,13 @@ fan-out of the word select.
 A rising ring enable reaches the unit as ``i_ring_restart``, which sets the fetch pointer
 to 0, clears the local halt and drops every read of that ring still in flight.
 
+``o_read_start``, ``o_read_job`` and ``o_read_drop`` carry one bit per ring. A bit of
+``o_read_start`` is set in the cycle a read of that ring takes its identifier, a bit of
+``o_read_job`` in the cycle the parser takes one of its descriptors (with ``o_fetch_valid``),
+and a bit of ``o_read_drop`` in the cycle its oldest slot is dropped, for a read error or a
+restart. The register unit counts them to tell the jobs fetched before a ring's last enable
+from those after it.
+
 Descriptor read errors
 ----------------------
 
@@ -210,6 +217,9 @@ o_fetch_ring              out    2            its ring
 o_fetch_index             out    16           its index
 o_fetch_job               out    6            its job identifier
 o_idle                    out    1            every job identifier is free
+o_read_start              out    4            a descriptor read of the ring started
+o_read_job                out    4            a read of the ring became a job
+o_read_drop               out    4            a read of the ring was dropped
 o_desc_req_valid          out    1            descriptor read request, 64 bytes
 i_desc_req_ready          in     1
 o_desc_req_addr           out    40
