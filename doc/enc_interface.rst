@@ -109,8 +109,8 @@ Offset Bits   Field             Meaning
 ====== ====== ================= ===========================================================
 
 Address bits 63:40 are ignored. A descriptor is rejected with ``desc_err`` under the rules
-of the Decoder arithmetic chapter (section Job parameters), except the rule on the
-iteration limit, which the encoder does not have. ``G`` at or above 2^26 and an
+of the Decoder arithmetic chapter (section Job parameters), except the rules on the
+iteration limit and the soft-buffer format, which the encoder does not have. ``G`` at or above 2^26 and an
 ``out_addr`` or ``status_addr`` that is not 32-byte aligned are rejected as well. A
 rejected job reads nothing and writes only its header, at ``status_addr`` with its low five
 bits taken as 0.

@@ -177,7 +177,8 @@ Status record
 The status record at ``status_addr`` holds a 32-byte job header at offset 0 and one 32-bit
 word per code block at offset ``32 + 4r``. The block words are written as blocks complete
 and the header is written last, only after the write responses for every output and block
-word of the job have arrived. A descriptor-error job writes the header only.
+word of the job have arrived. A descriptor-error job writes the header only, at
+``status_addr`` with its low five bits taken as 0.
 
 Block status word:
 
@@ -188,9 +189,10 @@ Bits    Field         Meaning
 8       pass          the block passed (decoder arithmetic chapter)
 9       crc_ok        the CRC of the final hard decisions matched
 10      syndrome_ok   every check satisfied in the final hard decisions
-11      check_pass    the pass was decided by the check pass after the limit
+11      check_pass    the check pass after the limit ran and decided ``pass``
 12      combined      stored soft bits were combined
 13      restarted     a combining job found no matching soft buffer and started anew
+                      (every block of the job)
 14      aborted       the block was aborted
 15      bus_err       an error response on a soft-bit read of this block
 16      harq_rd_err   an error response on a HARQ read of this block
@@ -246,7 +248,8 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   storage beats. Younger blocks wait behind it, so reads are issued in dispatch order.
 * When a block finishes decoding, its write-back starts when no older read or write of an
   overlapping range is active. A job with ``C = 1`` whose block passed cancels its
-  write-back instead. Every block of a job with ``C > 1`` is written back.
+  write-back instead. Every block of a job with ``C > 1`` is written back unless the job is
+  aborted.
 * A write-back applies its result when its last write response arrives, and only if its
   generation is still the slot's. When every response is OKAY it sets the block's bitmap
   bit, and any error response makes the slot INVALID. A cancel clears the bit under the
@@ -266,8 +269,8 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   rule. A dispatched first block still takes its generation at the read stage first. A
   job aborted before any of its blocks was dispatched leaves the slot untouched. Because a
   job's identifier is reused once its header is written, an abort still waiting for write
-  bursts at that point takes effect at the job end, which gives the same final state. No
-  write-back is issued for an aborted block.
+  bursts at that point takes effect at the job end, which gives the same final state.
+  Section Abort gives the write-backs that an abort stops.
 
 Because a new generation is taken at the read stage, in dispatch order, an older
 combining block always decides before a younger job can clear the bitmap, and an older
@@ -298,8 +301,9 @@ nothing changes.
 Otherwise ``found`` reads 1 and every block of the job whose result the output unit has not
 yet accepted is reported as aborted. This includes a decoded block that waits at its core
 to hand over its result. A core decoding one of these blocks stops at the next layer
-boundary, no write-back is issued for any of them, and the slot becomes INVALID under the
-rules above. The job still completes in order with ``aborted`` set in its header. Output
+boundary, and the slot becomes INVALID under the rules above. No write-back of the job starts once ``ABORT_STATUS.done`` reads 1, whether
+or not its block is reported aborted, and one already under way completes. The job still
+completes in order with ``aborted`` set in its header. Output
 bytes after the byte that holds the first bit of the first aborted block are not written,
 and that byte itself is unspecified.
 
@@ -383,7 +387,7 @@ Per-core counters at ``0x080 + 0x10 * core``, wrapping, cleared by ``CNT_CTRL``:
 Offset Name         Access Fields
 ====== ============ ====== ============================================================
 +0x0   BUSY_CYCLES  RO     cycles in which the core was decoding a pack
-+0x4   ITERATIONS   RO     update iterations of packs finished
++0x4   ITERATIONS   RO     update iterations of the core's packs, each counted as it ends
 +0x8   BLOCKS       RO     blocks finished
 +0xC   PACKS        RO     packs started
 ====== ============ ====== ============================================================
@@ -417,7 +421,9 @@ is not counted towards the ring's interrupt, which follow only the jobs fetched 
 last enable. An error response on one of its writes still sets ``wr_err``, halts the ring
 and sets its error bit of ``IRQ_STATUS``. A ring completion bit of ``IRQ_STATUS`` is set when the count of
 completions not yet signalled reaches ``IRQ_COUNT``, or when ``IRQ_TIMER`` cycles have
-passed since the first of them. Setting the bit resets that count and the timer.
+passed since the first of them. Setting the bit resets that count and the timer. The count
+is compared as completions are added, so a lower ``IRQ_COUNT`` takes effect at the next
+completion.
 
 Code-block packing
 ------------------
@@ -465,4 +471,6 @@ APB write to a counter's CNT_CTRL and a count    the clear wins
 in one cycle
 completion and IRQ_STATUS write of 1 to the same the new completion is counted after the
 bit in one cycle                                 clear
+HARQ write error and a HARQ_ERR write of 1 to    the new error is kept, with its slot
+bit 0 in one cycle
 ================================================ ==========================================
