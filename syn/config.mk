@@ -57,7 +57,8 @@ export PLACE_DENSITY = $(or $(place_density_$(BT_UNIT)),0.60)
 macro_halo_ingest = 4 2
 macro_halo_out = 8 2
 macro_halo_rrec = 4 2
-macro_halo_harq = 4 2
+# bt_harq overflowed by three M8 tracks over the pin edge of one land_ram macro with 4 um
+macro_halo_harq = 6 2
 # the pin edges of bt_load's fakeram7_128x64 columns face their channels (syn/macros_load.tcl)
 macro_halo_load = 4 2
 macro_halo_core = 4 2
