@@ -256,7 +256,10 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   same rule.
 * At job end, when the job header is written, a job whose generation is still the slot's
   and whose slot is not INVALID sets the state to DONE if the transport block passed and
-  HELD otherwise.
+  HELD otherwise. The state shows in ``SLOT_INFO`` 7 cycles after the header's write
+  response when the HARQ unit has no other slot operation waiting, and one cycle later for
+  each write-back result, invalidation or earlier job end that the unit applies first, so
+  it can follow ``RING_HEAD`` by a few cycles.
 * INVALID clears the record valid bit and the bitmap. It holds until the next generation.
 * An error response on a HARQ read gives 0 for the stored value of every position with any
   bit in that beat (64 positions in format 0, 128 in format 2, and in format 1 the 86
