@@ -124,6 +124,12 @@ Test                                Content
 ``test_write_errors``               error responses on an output, a header and a head write:
                                     ``bus_err`` where the header is still to come, halt,
                                     ``wr_err``, interrupt, no fetch while halted, a clean job after
+``test_reenable_in_flight``         the ring disabled and enabled while four six-block jobs run,
+                                    then two small jobs: ``RING_HEAD`` read in every transfer, head
+                                    write-back and an ``IRQ_COUNT`` of 2 follow the new jobs only,
+                                    ``JOBS`` counts all six
+``test_reenable_after_halt``        the same after a descriptor read error halts the ring behind
+                                    three six-block jobs, with ``RING_STATUS`` cleared by 0xE
 ``test_doorbell_and_apb_errors``    a tail equal to ``RING_SIZE``, PSLVERR at 16 unmapped offsets
                                     including the decoder's HARQ registers
 ``test_abort_stages``               aborts that find nothing, an abort of a queued job whose read
@@ -233,7 +239,10 @@ build. ``test_random_jobs`` also ran at seeds 1 to 8 and ``test_random_aborts`` 
 to 5, and every seed passed. ``make test-sim2-enc`` runs every top-level test of
 ``dv/enc`` on the second simulator, and CI runs them all there with the hand-over checkers
 bound in (``make -C formal sim-second-enc``). ``make coverage`` measures the encoder from the
-runs of ``make test`` (Coverage chapter).
+runs of ``make test`` (Coverage chapter). ``test_reenable_in_flight`` and
+``test_reenable_after_halt`` were added later and passed on their own on both simulators. On
+the design before jobs of an earlier ring period were left out of the head, both fail, because
+``RING_HEAD`` read 1 as soon as the first of the older jobs completed.
 
 Known issues
 ------------
@@ -242,6 +251,11 @@ Known issues
   response to its ``IRQ_STATUS`` bit. ``test_irq_and_counters`` allows 200 cycles and saw 4.
 * ``BUSY_CYCLES`` is only checked to count while jobs run and to stop while idle, because
   the cycles in which a stage holds a block cannot be seen at the ports.
+* The Encoder interface chapter does not give the time from a header's write response to
+  ``RING_HEAD``. The re-enable tests allow a read to lag by 200 cycles and saw 2.
+* No test answers a write of a job fetched before the ring's last enable with an error, so
+  the rule that such an error still sets ``wr_err``, halts the ring and sets its error bit is
+  not checked.
 * The rows of the Encoder interface chapter's table of requests that meet are not driven by
   a test of their own, apart from the overlap of the abort and the end of a block, which the
   abort tests accept either way.

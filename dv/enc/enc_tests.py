@@ -7,11 +7,12 @@ from cocotb.triggers import ClockCycles, RisingEdge
 import btmodel
 from btmodel import encoder
 from btmodel.tables import LIFTING_SIZES
-from enc_env import (BLOCKS, BUSY_CYCLES, ENC_ID_VALUE, JOBS, LOG, RING_STATUS_DESC_RD_ERR,
+from enc_env import (BLOCKS, BUSY_CYCLES, DESC_ARID, ENC_ID_VALUE, JOBS, LOG, RING_STATUS_DESC_RD_ERR,
                      RING_STATUS_HALTED, RING_STATUS_TAIL_ERR, RING_STATUS_WR_ERR, bring_up, run_seed, valid_job)
 from env import regs
 from env.apb_pins import apb_access_after_reset
 from env.axi_mem import high
+from env.ring_bench import POISON
 
 QM_VALUES = (1, 2, 4, 6, 8)
 LARGE_A = 50520
@@ -577,6 +578,179 @@ async def wait_for(bench, probe, limit=200_000):
         assert bench.cycles - start < limit, "event never seen"
         await ClockCycles(bench.dut.clk, 1)
     return probe()
+
+
+# jobs fetched before the ring's last enable
+
+# The interface gives no time from a header's write response to RING_HEAD, so a read may lag
+# the completion by this many cycles, as the interrupt does in test_irq_and_counters.
+HEAD_SLACK = 200
+
+# cycles from the last descriptor beat to the disable, for the descriptor to become a job
+FETCH_MARGIN = 100
+
+
+async def count_descriptor_reads(bench, seen):
+    """Appends the memory's cycle of the last beat of every descriptor read to seen."""
+    dut = bench.dut
+    while True:
+        await RisingEdge(dut.clk)
+        if high(dut.sys_rvalid) and high(dut.sys_rready) and high(dut.sys_rlast) \
+                and int(dut.sys_rid.value) == DESC_ARID:
+            seen.append(bench.sys.cycle)
+
+
+def header_response(bench, job):
+    status = job.desc.status_addr & ~31
+    for cycle, ident, address, error, index in bench.sys.b_log:
+        if status <= address < status + 32:
+            return cycle
+    return None
+
+
+def head_writes(bench, ring):
+    """(AW cycle, response cycle, value) of every head write-back of the ring, in issue order."""
+    address = bench.ring_wb_address(ring)
+    responses = {index: cycle for cycle, ident, start, error, index in bench.sys.b_log}
+    writes = []
+    for index, cycle, start, data in bench.sys.write_log:
+        if start == address:
+            writes.append((bench.sys.aw_log[index][0], responses.get(index), int.from_bytes(data, "little")))
+    return writes
+
+
+async def reenable_in_flight(dut, seed, ring, halt):
+    bench = await bring_up(dut, seed=seed, watchdog=2_000_000)
+    out_of_reset = bench.cycles
+    await bench.write(regs.CTRL, 1)
+    await bench.start_ring(ring, size=8, irq_count=2, enable=False)
+    await bench.write(regs.IRQ_ENABLE, 1 << ring)
+    wb_address = bench.ring_wb_address(ring)
+    bench.sys.watch.append((wb_address, wb_address + 4))
+    fetched = []
+    cocotb.start_soon(count_descriptor_reads(bench, fetched))
+
+    # four six-block jobs under one doorbell, the last lost to a descriptor read error when halting
+    old = []
+    for _ in range(4):
+        desc, data = bench.prepare(LARGE_A, 0, LARGE_C * 3000, qm=2)
+        old.append(await bench.submit(ring, desc, data, doorbell=False))
+    lost = None
+    if halt:
+        lost = old.pop()
+        bench.jobs.remove(lost)
+        address = bench.ring_base(ring) + 64 * lost.index
+        bench.sys.read_errors.append((address, address + 64))
+    await bench.doorbell(ring)
+    await wait_for(bench, lambda: fetched[3] if len(fetched) >= 4 else None, limit=20_000)
+    await ClockCycles(dut.clk, FETCH_MARGIN)
+
+    if halt:
+        status = await bench.read(regs.ring(ring, regs.RING_STATUS))
+        assert status & RING_STATUS_DESC_RD_ERR and status & RING_STATUS_HALTED, f"ring not halted: {status:#x}"
+        assert await bench.read(regs.IRQ_STATUS) & 0x10 << ring, "no ring error bit after the descriptor read error"
+        assert await bench.read(regs.ring(ring, regs.RING_HEAD)) == 0
+
+    # new period
+    await bench.write(regs.ring(ring, regs.RING_CTRL), 0)
+    await bench.write(regs.ring(ring, regs.RING_CTRL), 3)
+    bench.ring_tail[ring] = 0
+    if halt:
+        await bench.write(regs.ring(ring, regs.RING_STATUS), 0xE)
+        await bench.write(regs.IRQ_STATUS, 0x10 << ring)
+        bench.sys.read_errors.clear()
+    enabled = bench.sys.cycle
+    finished = [job.index for job in old if header_response(bench, job) is not None]
+    assert not finished, f"jobs {finished} of the first period completed before the enable"
+
+    new = []
+    for _ in range(2):
+        desc, data = bench.prepare(1000, 1, 3000, qm=2)
+        new.append(await bench.submit(ring, desc, data, doorbell=False))
+    await bench.doorbell(ring)
+    assert [job.index for job in new] == [0, 1]
+
+    # RING_HEAD in every transfer until every job is complete
+    reads = []
+    start = bench.cycles
+    while any(header_response(bench, job) is None for job in old + new):
+        before = bench.sys.cycle
+        value = await bench.read(regs.ring(ring, regs.RING_HEAD))
+        reads.append((before, bench.sys.cycle, value))
+        assert bench.cycles - start < 300_000, "jobs did not complete"
+    await bench.quiesce()
+
+    old_done = [header_response(bench, job) for job in old]
+    done = [header_response(bench, job) for job in new]
+    LOG.info("enable in cycle %d, first-period headers answered in cycles %s, new ones in %s, %d head reads",
+             enabled, old_done, done, len(reads))
+    assert any(min(old_done) < before and after < done[0] for before, after, _ in reads), \
+        "no head read between a first-period completion and the first new one"
+
+    # RING_HEAD follows only the new jobs
+    for before, after, value in reads:
+        most = sum(cycle <= after for cycle in done)
+        least = sum(cycle + HEAD_SLACK < before for cycle in done)
+        if not least <= value <= most:
+            bench.fail(f"ring {ring}: RING_HEAD read {value} in cycles {before} to {after}, expected {least} to {most} "
+                       f"with the new jobs' headers answered in cycles {done}")
+            break
+    values = [value for _, _, value in reads]
+    if values != sorted(values):
+        bench.fail(f"ring {ring}: RING_HEAD went back, reads {sorted(set(values))}")
+    first_one = next((after for _, after, value in reads if value >= 1), None)
+    LOG.info("first RING_HEAD read above 0 in cycle %s", first_one)
+
+    # head write-back of the new jobs only
+    writes = head_writes(bench, ring)
+    written = [value for _, _, value in writes]
+    LOG.info("head write-back values %s", written)
+    if not written or written[-1] != 2 or written != sorted(set(written)) or not set(written) <= {1, 2}:
+        bench.fail(f"ring {ring}: head write-back values {written}, expected a rising run of 1 and 2 ending at 2")
+    for issued, _, value in writes:
+        if value in (1, 2) and issued < done[value - 1]:
+            bench.fail(f"ring {ring}: head {value} written in cycle {issued}, before the header response of "
+                       f"new job {value - 1} in cycle {done[value - 1]}")
+
+    # the interrupt counts the two new completions
+    covering = next((response for _, response, value in writes if value == 2), None)
+    offset = bench.cycles - bench.sys.cycle
+    rises = [cycle - offset for cycle, level in bench.irq_log if level and cycle > out_of_reset]
+    if not rises or rises[0] < done[1] or covering is None or not covering <= rises[0] <= covering + HEAD_SLACK:
+        bench.fail(f"ring {ring}: interrupt rises in cycles {rises}, expected the first after the second new "
+                   f"header's response in cycle {done[1]} and its head write's response in cycle {covering}")
+    irq_status = await bench.read(regs.IRQ_STATUS)
+    if irq_status != 1 << ring:
+        bench.fail(f"IRQ_STATUS {irq_status:#x}, expected {1 << ring:#x}")
+    await bench.write(regs.IRQ_STATUS, 1 << ring)
+
+    # JOBS counts the jobs of both periods
+    jobs_count = await bench.read(JOBS)
+    blocks = await bench.read(BLOCKS)
+    if jobs_count != len(old) + len(new) or blocks != LARGE_C * len(old) + len(new):
+        bench.fail(f"JOBS {jobs_count} and BLOCKS {blocks}, expected {len(old) + len(new)} and "
+                   f"{LARGE_C * len(old) + len(new)}")
+    ring_status = await bench.read(regs.ring(ring, regs.RING_STATUS))
+    halted = await bench.read(regs.STATUS) >> 4 & 0xF
+    if ring_status & 0xF or halted:
+        bench.fail(f"RING_STATUS {ring_status:#x} and STATUS halted {halted:#x} after the enable")
+    if lost is not None:
+        if bench.sys.read(lost.desc.status_addr, 32) != bytes([POISON]) * 32:
+            bench.fail("header written for the descriptor whose read failed")
+        bench.check_no_read(lost)
+    await bench.check(old + new, quiesce=False)
+
+
+@cocotb.test()
+async def test_reenable_in_flight(dut):
+    """Ring disabled and enabled while four large jobs run: head, write-back and interrupt follow the new jobs."""
+    await reenable_in_flight(dut, 231, 2, halt=False)
+
+
+@cocotb.test()
+async def test_reenable_after_halt(dut):
+    """The same after a descriptor read error halts the ring behind three large jobs."""
+    await reenable_in_flight(dut, 241, 1, halt=True)
 
 
 @cocotb.test()

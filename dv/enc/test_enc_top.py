@@ -37,6 +37,8 @@ TESTS = [
     "test_descriptor_read_error",
     "test_input_read_error",
     "test_write_errors",
+    "test_reenable_in_flight",
+    "test_reenable_after_halt",
     "test_doorbell_and_apb_errors",
     "test_abort_stages",
     "test_random_aborts",
