@@ -239,10 +239,7 @@ build. ``test_random_jobs`` also ran at seeds 1 to 8 and ``test_random_aborts`` 
 to 5, and every seed passed. ``make test-sim2-enc`` runs every top-level test of
 ``dv/enc`` on the second simulator, and CI runs them all there with the hand-over checkers
 bound in (``make -C formal sim-second-enc``). ``make coverage`` measures the encoder from the
-runs of ``make test`` (Coverage chapter). ``test_reenable_in_flight`` and
-``test_reenable_after_halt`` were added later and passed on their own on both simulators. On
-the design before jobs of an earlier ring period were left out of the head, both fail, because
-``RING_HEAD`` read 1 as soon as the first of the older jobs completed.
+runs of ``make test`` (Coverage chapter).
 
 Known issues
 ------------
