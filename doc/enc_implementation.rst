@@ -15,7 +15,8 @@ which gives its count width. The whole encoder is synthesized once more as one f
 which is the only run that times the paths between units.
 
 Every figure below comes from the make target named with it, run on the RTL of commit
-``5b1bd80``. The targets write their reports under ``build/``. Slacks are in picoseconds and
+``5b1bd80``, except those of ``bt_enc_csr`` and ``bt_enc_jobq``, which are of the later
+commits given with them. The targets write their reports under ``build/``. Slacks are in picoseconds and
 areas in square micrometres. The figures (estimate, unrepaired, WC and BC setup, hold) have
 the meaning given in Implementation, section Timing figures. A unit meets its synthesis
 target when both the estimate and the WC setup slack are zero or more.
@@ -25,15 +26,19 @@ Units
 
 Measured by ``make synth-units`` with ``SYNTH_UNITS`` set to the six encoder units (each unit
 also by ``make synth-<unit>``, such as ``make synth-enc_csr``). The row of ``bt_enc_ldpc`` was
-measured again by ``make synth-enc_ldpc`` after its step list was padded. ``make synth``
-builds the same units after those of the decoder. Cells and area include the macros.
+measured again by ``make synth-enc_ldpc`` after its step list was padded. The rows of
+``bt_enc_jobq`` and ``bt_enc_csr`` were measured again by ``make synth-enc_jobq`` on commit
+``f03f8e1`` and ``make synth-enc_csr`` on commit ``b36eaf6``, with the ring read outputs of
+the job queue and the read counts, clear counter and wait-state input of the shared ring
+and register modules. ``make synth`` builds the same units after those of the decoder.
+Cells and area include the macros.
 
 =========== ====== ========= ===== ====== ===== ======== ========== ======== ======== ======= ======= ======
 Unit        Cells  Registers Area  Macros Macro Estimate Unrepaired WC setup BC setup WC hold BC hold Target
                                           area
 =========== ====== ========= ===== ====== ===== ======== ========== ======== ======== ======= ======= ======
-bt_enc_csr  6,887  1,349     928   0      0     155      67         321      895      34      16      met
-bt_enc_jobq 22,999 5,767     5,180 8      1,835 8        69         123      281      6       -4      met
+bt_enc_csr  7,304  1,433     988   0      0     17       -85        95       778      32      16      met
+bt_enc_jobq 24,152 5,880     5,281 8      1,835 31       114        145      288      6       -4      met
 bt_enc_seg  29,291 3,887     3,884 0      0     133      234        600      1,014    31      16      met
 bt_enc_ldpc 48,740 8,662     8,152 6      1,376 80       397        634      1,026    7       -4      met
 bt_enc_rm   26,177 6,606     6,030 8      2,202 0        59         100      270      7       9       met
@@ -47,7 +52,15 @@ their own, and the path is gone.
 
 The estimates of ``bt_enc_rm`` (0.4 ps) and ``bt_enc_out`` (1 ps) are set by paths from an
 input straight to an output, which have 20 % of the period in the unit constraints. Any logic
-added on them will miss. The WC netlist meets them by 100 ps and 132 ps.
+added on them will miss. The WC netlist meets them by 100 ps and 132 ps. The estimate of
+``bt_enc_jobq`` is now set in the same way, by its ring read outputs, which are formed in the
+cycle from the ring tails (31 ps).
+
+In ``bt_enc_csr`` the estimate fell from 155 to 17 ps and the unrepaired figure from 67 to
+-85 ps. Both are set by the decode of an APB write that reaches the registered completion
+count of a ring (``counted_r``), whose sum of the covered, unwritten and new completions is a
+ripple chain of full adders, as in the decoder's ``bt_csr``. The unit target does not include
+the unrepaired figure (Implementation, section Timing figures), so the unit meets it.
 
 Worst paths
 -----------
@@ -55,18 +68,21 @@ Worst paths
 The table gives each unit's worst path by the estimate (``build/syn/<unit>/estimate.rpt``) and,
 where it differs, its worst register path by the unrepaired figure
 (``build/syn/<unit>/paths.rpt``), from ``make synth-<unit>``. Depth counts the cells after the
-launching register or port.
+launching register or port. For ``bt_enc_jobq`` the worst path by the unrepaired figure ends
+at an output, and the table gives it. The rows of ``bt_enc_csr`` and ``bt_enc_jobq`` are of
+the commits of their synthesis rows.
 
 =========== ================================ ===================================== ===== ===== ==========
 Unit        Start                            End                                   Depth Slack Figure
 =========== ================================ ===================================== ===== ===== ==========
 bt_enc_rm   ``i_cb_rec``                     ``o_cb_pop``                          6     0     estimate
 bt_enc_out  ``i_bits_count``                 ``o_bits_ready``                      6     1     estimate
-bt_enc_jobq ``i_hdr_issue_job``              ``o_abort_rsp_found``                 8     8     estimate
+bt_enc_csr  ``i_apb_psel``                   ``g_ring[2].ring_regs.counted_r``     29    17    estimate
+bt_enc_jobq ``i_ring_tail``                  ``o_read_start``                      7     31    estimate
 bt_enc_ldpc ``core_col_r``                   ``o_info_pop``                        10    80    estimate
 bt_enc_seg  ``u_pack.write_ptr_r``           ``u_pack.gear_r``                     17    133   estimate
-bt_enc_csr  ``i_apb_pstrb``                  ``g_ring[0].ring_regs.tail_err_r``    19    155   estimate
-bt_enc_jobq ``i_ring_tail``                  ``u_fetch.fetch_ptr_r``               14    239   unrepaired
+bt_enc_csr  ``i_apb_penable``                ``g_ring[2].ring_regs.counted_r``     29    -85   unrepaired
+bt_enc_jobq ``i_desc_rsp_valid``             ``o_read_start``                      8     114   unrepaired
 bt_enc_rm   ``u_fetch.read_valid_r``         ``u_fetch.gen_word_r``                30    366   unrepaired
 =========== ================================ ===================================== ===== ===== ==========
 
@@ -76,12 +92,12 @@ Memories
 Every RAM of the encoder above 4,096 bits is a 1R1W wrapper and is built from
 ``fakeregfile`` macros of the shape that needs the fewest (RAM wrappers, section Tiling). Fill
 is the share of the macro bits that the array uses. ``make synth-<unit>`` lists each instance
-in ``build/syn/<unit>/rams.txt``.
+in ``build/syn/<unit>/rams.txt``. The row of ``bt_enc_jobq`` is of commit ``f03f8e1``.
 
 =========== ============================ ===== ===== ===== ====== ============================ ====
 Unit        Instance                     Ports Depth Width Bits   Macros                       Fill
 =========== ============================ ===== ===== ===== ====== ============================ ====
-bt_enc_jobq ``u_sched.u_jobs``           1R1W  16    464   7,424  8 x ``fakeregfile_64x64``    23 %
+bt_enc_jobq ``u_sched.u_jobs``           1R1W  16    480   7,680  8 x ``fakeregfile_64x64``    23 %
 bt_enc_ldpc ``u_info_ram``               1R1W  64    384   24,576 6 x ``fakeregfile_64x64``    100 %
 bt_enc_rm   ``u_ram``                    1R1W  256   256   65,536 8 x ``fakeregfile_128x64``   100 %
 bt_enc_out  ``u_burst.wdata_fifo.u_ram`` 1R1W  64    289   18,496 5 x ``fakeregfile_64x64``    90 %
@@ -160,15 +176,15 @@ the synthesis of the guide (20 to 60 s a unit).
 =========== ====== ======================== ====== ===============
 Unit        Cells  Netlist                  Time   Result
 =========== ====== ======================== ====== ===============
-bt_enc_csr  6,887  synthesized              12 s   equivalent
-bt_enc_jobq 22,999 synthesized              31 s   equivalent
+bt_enc_csr  7,304  synthesized              2 s    equivalent
+bt_enc_jobq 24,152 synthesized              4 s    equivalent
 bt_enc_seg  29,291 synthesized              51 s   equivalent
 bt_enc_rm   26,177 synthesized              103 s  equivalent
 bt_enc_out  29,739 synthesized              60 s   equivalent
 bt_enc_ldpc 48,740 synthesized              260 s  equivalent
-bt_enc_csr  8,196  routed                   19 s   equivalent
+bt_enc_csr  8,439  routed, current flow     2 s    equivalent
 bt_enc_seg  37,967 routed                   132 s  equivalent
-bt_enc_jobq 31,474 routed                   50 s   equivalent
+bt_enc_jobq 30,306 routed, current flow     5 s    equivalent
 bt_enc_rm   42,383 routed                   81 s   equivalent
 bt_enc_out  35,880 routed                   60 s   equivalent
 bt_enc_ldpc 56,879 routed, current flow     119 s  equivalent
@@ -177,8 +193,13 @@ bt_enc_ldpc 56,879 routed, current flow     119 s  equivalent
 Every synthesized unit netlist of the encoder is proved under the normal rule, from power-up
 and without a reset. The routed rows were measured by
 ``make equiv-run EQUIV_NETLIST=routed EQUIV_UNIT=<unit>`` with ``EQUIV_WALL=600``, on the
-layouts made before the change of the port constraints (see Layout), and the last row on
-the layout of ``bt_enc_ldpc`` made after it.
+layouts made before the change of the port constraints (see Layout), and the rows marked
+current flow on layouts made after it.
+
+The rows of ``bt_enc_csr`` and ``bt_enc_jobq`` were measured again on the commits of their
+synthesis rows, by ``make equiv-run EQUIV_UNIT=<unit>`` and ``make equiv-routed
+EQUIV_ROUTED_UNITS=<unit>`` with the defaults of four threads and 3,600 s, on the netlist of
+``make synth-<unit>`` and on the layout of the second layout table. Each peaked below 0.9 GB.
 
 Before its step list was padded to a power of two, ``bt_enc_ldpc`` read past the end of the
 list, and its check ended with no answer after 869 s under the normal rule. The same netlist
@@ -198,7 +219,7 @@ every register and macro word unknown and is held in reset for 16 cycles with ev
 Netlist     Outputs Control Unknown control Unknown data outputs
 =========== ======= ======= =============== ==================================================
 bt_enc_csr  18      4       none            none
-bt_enc_jobq 13      5       none            ``o_desc_req_addr``, ``o_job``, ``o_tb_req_addr``,
+bt_enc_jobq 16      5       none            ``o_desc_req_addr``, ``o_job``, ``o_tb_req_addr``,
                                             ``o_tb_req_bytes``
 bt_enc_seg  8       4       none            ``o_info_col``, ``o_info_rec``, ``o_info_wdata``
 bt_enc_ldpc 7       2       none            ``o_cb_rec``, ``o_cb_wdata``
@@ -215,6 +236,11 @@ Every control output is known after reset, and each unknown data output is the p
 valid that is low. The name rule counts the pops, pushes and pulses (``o_cb_pop``,
 ``o_info_pop``, ``o_cb_push``, ``o_info_push``, ``o_block_pulse``, ``o_job_pulse``) as data,
 and each of them was known after reset.
+
+The rows of ``bt_enc_csr`` and ``bt_enc_jobq`` were measured again by ``make gate-reset-run
+GATE_UNIT=<unit>`` on the netlists of their synthesis rows. The ring read outputs of
+``bt_enc_jobq`` (``o_read_start``, ``o_read_job`` and ``o_read_drop``) are four bits wide, so
+the name rule counts them as data, and they were known after reset.
 
 Layout
 ------
@@ -271,15 +297,19 @@ with 2 tracks of overflow on two M6 edges above one ``fakeregfile_128x64``. The 
 M6. Its second layout keeps 4 µm at the pins (``macro_halo_enc_rm``) and is clean.
 
 After commit ``34be4a1`` the units were laid out again, one at a time, on their current
-netlists and with the halos of ``syn/config.mk``. Every unit of the encoder has a clean layout
-in this flow.
+netlists and with the halos of ``syn/config.mk``. The rows of ``bt_enc_csr`` and
+``bt_enc_jobq`` were laid out once more on the netlists of their synthesis rows (commits
+``b36eaf6`` and ``f03f8e1``), by ``make pnr-run PNR_UNIT=<unit>``, which synthesized the
+unit again with the same netlist, on four cores, in 29 s and 48 s with synthesis and the
+timing of the routed design. Each was clean at its first attempt. Every unit of the encoder
+has a clean layout in this flow.
 
 =========== ====== ====== ========= ======== ========== ======== ======== ======= ======= ==========
 Unit        Cells  Macros Core area Overflow Router DRC WC setup BC setup WC hold BC hold Result
                           (µm²)     (edges)
 =========== ====== ====== ========= ======== ========== ======== ======== ======= ======= ==========
-bt_enc_csr  7,977  0      2,043     0 (0)    0          375      906      44      18      clean
-bt_enc_jobq 28,793 8      11,565    0 (0)    0          71       253      17      16      clean
+bt_enc_csr  8,439  0      2,172     0 (0)    0          208      823      46      18      clean
+bt_enc_jobq 30,306 8      11,793    0 (0)    0          65       245      33      17      clean
 bt_enc_seg  33,543 0      8,592     0 (0)    0          194      310      35      19      clean
 bt_enc_ldpc 56,879 6      18,116    0 (0)    0          821      1,132    34      11      clean
 bt_enc_rm   32,167 8      13,448    2 (2)    0          55       245      30      20      not clean
@@ -330,6 +360,8 @@ Not run
 - ``make gate-smoke`` and ``make gate-replay`` have not run on any encoder netlist. Both are
   built around the decoder's top and its testbench, and the encoder's testbench has not been
   wired into them.
-- The whole encoder has no equivalence run, and of the layouts of the current flow only that
-  of ``bt_enc_ldpc`` has a routed equivalence run.
+- The whole encoder has no equivalence run, and of the layouts of the current flow only those
+  of ``bt_enc_csr``, ``bt_enc_jobq`` and ``bt_enc_ldpc`` have a routed equivalence run.
+- ``make synth-enc_top`` and the layout of the whole encoder were not run again on the RTL of
+  the ring read outputs and the read counts, so their figures are of the earlier RTL.
 - The whole encoder has no clean layout (Layout of the whole encoder).

@@ -112,29 +112,34 @@ hold       the netlist at each corner with ideal clocks and pin loads only
 ========== ===================================================================================
 
 A unit meets its synthesis target when both the estimate and the WC setup slack are zero or
-more. Hold is repaired and judged after clock tree synthesis, so the hold figures of the
-netlist are listed only.
+more. The units that were changed for compressed storage (``bt_csr``, ``bt_jobq`` and
+``bt_harq``) must also keep 125 ps on the estimate and on the unrepaired figure. Hold is
+repaired and judged after clock tree synthesis, so the hold figures of the netlist are listed
+only.
 
 Results
 -------
 
 The rows of every unit but ``bt_ingest`` and ``bt_rrec`` were measured by
-``make synth-<unit>``, one unit at a time, those of ``bt_load``, ``bt_chk``, ``bt_dec`` and
-``bt_core`` on commit ``8f0cc14``, where every read of these units stays inside its array,
-and the others on commit ``42581f9``. The RTL of ``bt_ingest`` and ``bt_rrec`` did not
-change with code-block packing, and their rows are those of ``make synth`` before it. Cells and area include the macros. Slacks are in picoseconds and
-areas in square micrometres.
+``make synth-<unit>``, one unit at a time. Those of ``bt_load``, ``bt_chk``, ``bt_dec`` and
+``bt_core`` are of commit ``8f0cc14``, where every read of these units stays inside its
+array. Those of ``bt_jobq``, ``bt_harq`` and ``bt_csr`` are of commits ``5cc3fbb``,
+``f03f8e1`` and ``b36eaf6``, which hold the same RTL of these units, with compressed storage,
+the ring read counts, the slot clear answer and the wait states of the slot registers. The
+others are of commit ``42581f9``. The RTL of ``bt_ingest`` and ``bt_rrec`` did not change
+with code-block packing, and their rows are those of ``make synth`` before it. Cells and area
+include the macros. Slacks are in picoseconds and areas in square micrometres.
 
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
 Unit      Cells   Registers Area    Macros Macro    Estimate Unrepaired WC setup BC setup WC hold BC hold Target
                                            area
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
-bt_csr    9,310   1,790     1,253   0      0        144      32         282      394      32      16      met
-bt_jobq   42,942  10,233    8,006   8      1,835    -35      4          54       243      6       -5      missed
+bt_csr    9,691   1,878     1,316   0      0        55       -59        123      394      27      16      met
+bt_jobq   44,604  10,443    8,177   8      1,835    26       82         136      283      6       -4      met
 bt_disp   5,731   932       726     0      0        -39      -136       19       228      32      17      missed
 bt_ingest 15,828  4,340     6,836   16     4,403    220      105        444      1,082    6       12      met
 bt_rrec   66,784  16,814    36,273  96     26,418   140      -14        524      1,110    36      19      met
-bt_harq   115,807 28,590    29,224  44     12,108   9        -114       169      328      -6      -15     met
+bt_harq   155,812 36,285    34,548  44     12,108   15       -166       258      343      -6      -15     met
 bt_out    55,906  14,454    16,854  32     8,439    3        97         178      302      28      -5      met
 bt_load   87,803  18,488    45,840  96     33,023   93       348        355      392      9       14      met
 bt_chk    79,887  21,304    11,824  0      0        37       -191       133      350      34      15      met
@@ -149,26 +154,44 @@ the forwarding word of each ``bt_ram_1r1w``. The growth of ``bt_jobq``, ``bt_har
 unit's hard-decision banks, which are now eight arrays of 2,112 bits each and so are built
 of flops (section Memories).
 
-Two units miss their target. The RTL was not changed for these figures beyond the bounded
+One unit misses its target. The RTL was not changed for these figures beyond the bounded
 reads of ``bt_chk``, ``bt_load`` and ``bt_dec`` (section Equivalence), except that the
 ``bt_out`` row was measured on commit ``dd2c73a``, whose header unit keeps its job records
 in a RAM-backed queue. With 64 job slots the records hold 8,256 bits, and synthesis refuses
 a flop array above 4,096 bits, so the flop queue of the commit above did not synthesize.
 
-- ``bt_jobq`` misses its estimate by 35 ps on the path from ``i_job_free_id`` to
-  ``o_abort_job``, through 11 cells. The returned identifier masks the 64 live jobs before
-  the abort lookup encodes its match, where there were 16 jobs before.
-- ``bt_disp`` misses its estimate by 39 ps on two paths from the head task to outputs. From
-  the job identifier (``i_task.job.job``) the path selects the job's abort bit among 64 and
-  reaches ``o_task_ready`` through 9 cells. From the HARQ address the path compares the
-  head's region with the write regions of the open pack and reaches
-  ``o_core_blk_valid`` through 11 cells.
+``bt_disp`` misses its estimate by 39 ps on two paths from the head task to outputs. From
+the job identifier (``i_task.job.job``) the path selects the job's abort bit among 64 and
+reaches ``o_task_ready`` through 9 cells. From the HARQ address the path compares the head's
+region with the write regions of the open pack and reaches ``o_core_blk_valid`` through 11
+cells. Both paths run from a port straight to an output, which has 20 % of the period
+(section Constraints). By wire loads by fan-out (the unrepaired figure), ``bt_csr``,
+``bt_disp``, ``bt_harq`` and ``bt_chk`` fall below zero, and ``bt_rrec`` did before. The unit
+target does not include that figure (section Timing figures), so ``bt_csr``, ``bt_harq`` and
+``bt_chk`` are counted as met.
 
-Both misses lie on paths from a port straight to an output, which have 20 % of the period
-(section Constraints). By wire loads by fan-out (the unrepaired figure), ``bt_disp``,
-``bt_harq`` and ``bt_chk`` fall below zero, and ``bt_rrec`` did before. The unit target does
-not include that figure (section Timing figures), so ``bt_harq`` and ``bt_chk`` are counted
-as met.
+None of the three units changed for compressed storage keeps the 125 ps that it must
+(section Timing figures). No RTL was changed to reach it, and the misses are listed here.
+
+========= ======== ========== =============== =================
+Unit      Estimate Unrepaired Estimate before Unrepaired before
+========= ======== ========== =============== =================
+bt_jobq   26       82         17              94
+bt_harq   15       -166       2               -115
+bt_csr    55       -59        277             357
+========= ======== ========== =============== =================
+
+The columns marked before give ``make synth-<unit>`` on the RTL with compressed storage,
+before the ring read counts, the slot clear answer and the wait states. In ``bt_jobq`` the estimate is now set by the ring read outputs,
+which are formed in the cycle from the ring tails (``i_ring_tail`` to ``o_read_start``), a
+path from a port straight to an output, and then by the abort answer (``u_ids.match_r`` to
+``o_abort_job``, 30 ps). Its unrepaired figure is set by the subtraction of the head wait in
+the scheduler, from a queue's read pointer through the head stamp to ``u_sched.wait_high_r``. In
+``bt_harq`` both figures are set by the search for the two lowest free hazard entries, which
+the allocation of the entries just found feeds back into (section Worst paths). In
+``bt_csr`` the decode of an APB write reaches the registered completion count of a ring
+(``counted_r``), whose sum of the covered, unwritten and new completions is a ripple chain of
+full adders, 27 cells from ``i_apb_pwrite``.
 
 ``bt_core`` meets its estimate by 0.04 ps, on a path of the decoder from the packing
 control's pack register to the contexts of a check node unit, which the bounded reads do
@@ -180,20 +203,21 @@ Worst paths
 The first table gives the worst endpoint of the leading blocks by the unrepaired figure, as
 listed in ``build/syn/<unit>/paths.rpt`` by ``make synth-<unit>``. Depth counts the cells
 after the launching register or port. The row of ``bt_rrec`` is that of the run before
-code-block packing.
+code-block packing, and those of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` are of the commits
+of the results table.
 
 ========= ======================================================== ================================================ ===== =====
 Unit      Start                                                    End                                              Depth Slack
 ========= ======================================================== ================================================ ===== =====
 bt_chk    ``i_crc_req_valid``                                      ``u_unpack.gap_r``                               27    -191
+bt_harq   ``first_entry_r``                                        ``first_entry_r``                                38    -166
 bt_disp   ``i_task`` (HARQ address)                                ``regions.end_r``                                33    -136
-bt_harq   ``hazards.read_active_r``                                ``hazards.wait_r``                               40    -114
-bt_harq   ``i_blk``                                                ``alloc_end_r``                                  30    -73
+bt_csr    ``i_apb_pwrite``                                         ``g_ring[2].ring_regs.counted_r``                27    -59
 bt_disp   ``i_task`` (HARQ address)                                ``o_out_blk_valid``                              11    -16
 bt_rrec   ``u_place.active_r``                                     ``u_place.cursor_r``                             26    -14
-bt_jobq   ``i_job_free_id``                                        ``o_abort_valid``                                10    4
-bt_jobq   ``u_sched.now_r``                                        ``u_sched.wait_r``                               34    10
-bt_csr    ``i_apb_pstrb``                                          ``g_ring[0].ring_regs.tail_r``                   19    32
+bt_harq   ``invalid_pending_r``                                    ``slots.slot_ram.g_macros.hit_r``                31    77
+bt_jobq   ``u_sched.g_queue[0].u_queue.read_ptr_r``                ``u_sched.wait_high_r``                          40    82
+bt_jobq   ``i_ring_tail``                                          ``o_read_start``                                 9     97
 bt_dec    ``u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``         ``u_dsched.u_ctrl.remaining_max_r``              43    126
 bt_core   ``u_dec.u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``   ``u_dec.u_dsched.u_ctrl.remaining_max_r``        43    131
 bt_load   ``i_done_ready``                                         ``o_blk_ready``                                  1     348
@@ -207,18 +231,18 @@ Unit      Start                          End                    Cells Slack
 ========= ============================== ====================== ===== =====
 bt_disp   ``i_task`` (job identifier)    ``o_task_ready``       9     -39
 bt_disp   ``i_task`` (HARQ address)      ``o_core_blk_valid``   11    -39
-bt_jobq   ``i_job_free_id``              ``o_abort_job``        11    -35
 ========= ============================== ====================== ===== =====
 
-The estimates of ``bt_chk`` and ``bt_harq`` (37 ps and 9 ps) meet every path of the first
-table, and that of ``bt_disp`` gives ``regions.end_r`` 29 ps. In ``bt_chk`` the crc request selects its lane slot's code record, and the
-column unpacker subtracts the lifting size from the slot's length before ``gap_r``. In
-``bt_harq`` the two lowest free entries of the 64 hazard entries are found by borrow
-chains, encoded, decoded again and used to load the rows of the wait matrix. The second
-path of ``bt_harq`` is the sum of the hazard range's end before ``alloc_end_r``, which
-missed by 15 ps before. In ``bt_disp`` the end of the head's HARQ region is summed over 35
-bits from the port before ``regions.end_r`` and ``regions.head_end_r``. In the decoder the
-worst path is now the packing control's maximum of the slots' remaining iterations. The
+The estimates of ``bt_chk``, ``bt_csr`` and ``bt_harq`` (37, 55 and 15 ps) meet every path
+of the first table, and that of ``bt_disp`` gives ``regions.end_r`` 29 ps. In ``bt_chk`` the
+crc request selects its lane slot's code record, and the column unpacker subtracts the
+lifting size from the slot's length before ``gap_r``. In ``bt_harq`` the entries that an
+allocation takes (``first_entry_r`` and ``second_entry_r``) are decoded, cleared from the 64
+free bits, and the next two lowest free entries are found by borrow chains and encoded back
+into the same registers. The estimate gives this search 15 ps, from ``alloc_valid_r`` to
+``second_entry_r``, 43 cells deep. In ``bt_disp`` the end of the head's HARQ region is summed
+over 35 bits from the port before ``regions.end_r`` and ``regions.head_end_r``. In the decoder
+the worst path is now the packing control's maximum of the slots' remaining iterations. The
 estimate of ``bt_load`` is set by the shift of a column's lane groups to the slot's first
 group before the macros' write data, 93 ps, where the rotation before the bounded reads
 left 34 ps.
@@ -231,7 +255,8 @@ Every RAM instance above 4,096 bits is built from macros. A one-port wrapper tak
 fewest macros (RAM wrappers chapter, section Tiling). Fill is the share of the macro bits
 that the array uses. ``make synth`` lists each instance in ``build/syn/<unit>/rams.txt`` and
 fails if the macros in the netlist differ from this rule. The rows of ``bt_out`` are those
-of commit ``dd2c73a`` (section Results).
+of commit ``dd2c73a``, and those of ``bt_harq`` and ``bt_jobq`` of the commits of the
+results table (section Results).
 
 ========= ================================================= ===== ===== ===== ======= ================================ ====
 Unit      Instance                                          Ports Depth Width Bits    Macros                           Fill
@@ -245,8 +270,8 @@ bt_load   ``g_buffer[0..1].g_bank[0..47].u_ram``            1RW   66    64    4,
 bt_chk    ``u_banks.g_group[0..7].u_ram``                   1R1W  44    48    2,112   flops                            -
 bt_rrec   ``g_bank[0..1].u_bank.g_buffer[0..1].u_ram``      1R1W  396   384   152,064 24 x ``fakeregfile_128x64`` each 77 %
 bt_ingest ``u_stream.u_buffer``                             1R1W  512   256   131,072 16 x ``fakeregfile_128x64``      100 %
-bt_harq   ``slots.slot_ram``                                1R1W  256   185   47,360  6 x ``fakeregfile_128x64``       96 %
-bt_harq   ``slots.view_ram``                                1R1W  256   33    8,448   2 x ``fakeregfile_128x64``       52 %
+bt_harq   ``slots.slot_ram``                                1R1W  256   190   48,640  6 x ``fakeregfile_128x64``       99 %
+bt_harq   ``slots.view_ram``                                1R1W  256   38    9,728   2 x ``fakeregfile_128x64``       59 %
 bt_harq   ``reads.land_ram``                                1R1W  512   513   262,656 36 x ``fakeregfile_128x64``      89 %
 bt_out    ``rob.ram``                                       1R1W  640   256   163,840 20 x ``fakeregfile_128x64``      100 %
 bt_out    ``g_ram_queue.blk_fifo.u_ram``                    1R1W  128   196   25,088  4 x ``fakeregfile_128x64``       77 %
@@ -413,15 +438,15 @@ for ``bt_harq`` either.
 Unit      Cells   Netlist                  Time     Result
 ========= ======= ======================== ======== ===============
 bt_disp   5,731   synthesized              4 s      equivalent
-bt_csr    9,310   synthesized              6 s      equivalent
+bt_csr    9,691   synthesized              2 s      equivalent
 bt_chk    79,794  synthesized              1,010 s  no answer
 bt_chk    79,887  synthesized              24 s     equivalent
-bt_jobq   42,942  synthesized              25 s     equivalent
+bt_jobq   44,604  synthesized              11 s     equivalent
 bt_ingest 15,828  synthesized              30 s     equivalent
 bt_harq   55,446  synthesized, no reset    1,813 s  no answer
 bt_harq   55,446  synthesized, from reset  2,400 s  no answer
 bt_harq   53,577  from reset, unset free   2,700 s  no answer
-bt_harq   115,807 from reset, x as any     56 s     equivalent
+bt_harq   155,812 from reset, x as any     36 s     equivalent
 bt_out    55,906  synthesized              -        equivalent
 bt_load   89,980  synthesized              1,139 s  no answer
 bt_load   87,803  synthesized              30 s     equivalent
@@ -436,14 +461,14 @@ bt_dec    531,675 synthesized              230 s    equivalent
 bt_core   606,767 synthesized              1,450 s  equivalent
 bt_core   711,172 synthesized, from reset  229 s    equivalent
 bt_core   711,172 synthesized              294 s    equivalent
-bt_csr    10,103  routed                   17 s     equivalent
+bt_csr    11,104  routed                   2 s      equivalent
 bt_disp   8,714   routed                   67 s     equivalent
-bt_jobq   31,448  routed                   68 s     equivalent
+bt_jobq   52,085  routed                   7 s      equivalent
 bt_ingest 23,802  routed                   4 s      equivalent
 bt_out    72,804  routed, not clean        20 s     equivalent
 bt_chk    89,334  routed                   29 s     equivalent
 bt_rrec   100,791 routed, not clean, reset 22 s     equivalent
-bt_harq   79,372  routed, not clean, reset 46 s     equivalent
+bt_harq   193,084 routed, reset            33 s     equivalent
 bt_load   139,580 routed, not clean        41 s     equivalent
 ========= ======= ======================== ======== ===============
 
@@ -455,7 +480,9 @@ synth-<unit>`` and then ``make equiv-run EQUIV_UNIT=<unit>``, from reset for ``b
 ``bt_core``, on four threads, with peaks of 1.7, 1.9, 8.5 and 10.9 GB. Their rows from
 power-up were measured by ``make equiv-run EQUIV_UNIT=<unit> EQUIV_SYNTH=0`` on the guide of
 the run from reset, which is how ``make equiv`` now runs them, with peaks of 8.6 and 10.8
-GB. The other rows marked ``synthesized`` were measured by ``make equiv
+GB. The rows of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` were measured by ``make equiv-run
+EQUIV_UNIT=<unit>`` on the commits of the results table, on four threads, with peaks of 0.5,
+1.3 and 4.8 GB. The other rows marked ``synthesized`` were measured by ``make equiv
 EQUIV_UNITS=<unit>`` on commit ``42581f9``.
 The row of ``bt_out`` was measured by ``make equiv EQUIV_UNITS=out`` on commit ``dd2c73a``,
 on a netlist that the target synthesized from the same RTL with the same cell count as the
@@ -465,11 +492,12 @@ The rows of ``bt_ingest`` and ``bt_rrec`` whose cell count is that of the result
 of ``make equiv`` before code-block packing, on the RTL that they still have. The other rows
 of synthesized netlists are of earlier netlists. The routed rows were measured by ``make
 equiv-routed`` on the layouts of the layout table, one unit at a time
-(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. The layouts of
-``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and ``bt_rrec`` are of the
-present RTL, the others of the netlists before code-block packing. Those marked not clean are the layouts that miss,
-and ``bt_harq`` and ``bt_rrec`` are proved from reset with an unknown of the RTL as any
-value. The times of the routed rows run from the job file to the verdict.
+(``EQUIV_ROUTED_UNITS``), and their cell counts are those of the layout. Every one of these
+layouts is of the present RTL, those of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` of the
+commits of the results table. Those marked not clean are the layouts that miss, and
+``bt_harq`` and ``bt_rrec`` are proved from reset with an unknown of the RTL as any value.
+The times of the routed rows of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` are the checker's own
+wall time, and those of the other routed rows run from the job file to the verdict.
 
 The rows of ``bt_dec`` and ``bt_core`` with 511,815 and 606,767 cells are those of the
 netlists before code-block packing, proved from power-up under the normal rule by ``make
@@ -550,15 +578,20 @@ reset cycle and in each of the 8. A control output is one whose name holds ``val
 Payloads that a valid qualifies may stay unknown, and are listed.
 
 Measured by ``make gate-reset`` (each unit also by ``make gate-reset-run GATE_UNIT=<unit>``).
+The rows of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` were measured again by ``make
+gate-reset-run GATE_UNIT=<unit>`` on the netlists of the results table. The ring read
+outputs of ``bt_jobq`` (``o_read_start``, ``o_read_job`` and ``o_read_drop``) are four bits
+wide and count as data by the name rule, and they were known in every cycle read.
+``o_slot_clear_done`` of ``bt_harq`` counts as a control output.
 
 ========= ======= ======= ================ =============
 Unit      Outputs Control Unknown control  Unknown other
 ========= ======= ======= ================ =============
-bt_csr    21      5       0                2
-bt_jobq   15      6       0                6
+bt_csr    23      5       0                0
+bt_jobq   18      6       0                2
 bt_disp   18      9       0                0
 bt_ingest 18      6       0                7
-bt_harq   45      16      0                17
+bt_harq   50      17      0                20
 bt_out    27      13      0                7
 bt_load   7       4       0                3
 bt_chk    10      5       0                5
@@ -584,8 +617,8 @@ by its 1,303 ports, and 35 % for ``bt_core``). The die is square, but that of ``
 is 1.25 times as tall as wide. The macros of ``bt_rrec`` and ``bt_load`` are placed by scripts
 of their own, and their pins are kept to the ends of their channels (section Floorplans).
 The macros of the other units are placed by the flow's macro placer with a halo of 2 µm.
-``bt_ingest``, ``bt_rrec``, ``bt_harq``, ``bt_load`` and ``bt_core`` keep 4 µm to the left
-and right of each macro, where the pins are, and ``bt_out`` 8 µm (``macro_halo_<unit>``).
+``bt_ingest``, ``bt_rrec``, ``bt_load`` and ``bt_core`` keep 4 µm to the left and right of
+each macro, where the pins are, ``bt_harq`` 6 µm and ``bt_out`` 8 µm (``macro_halo_<unit>``).
 Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and ``bt_core`` also on M8
 (``routing_top_<unit>``), because only M6 runs horizontally over the macros. Cells are placed at a density of 0.60, those of ``bt_chk`` at 0.50 and those of
 ``bt_core`` at 0.45 (``place_density_<unit>``). The pins of ``bt_chk`` stand at least four
@@ -617,8 +650,10 @@ never counted as clean.
 The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and ``bt_rrec``
 were laid out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
 ``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
-``bt_jobq`` and ``bt_harq`` were laid out from the netlists of the RTL before code-block
-packing, before the hold margin was added, and were not laid out again. The row of ``bt_core`` is its layout on the present RTL with the settings of
+``bt_jobq`` and ``bt_harq`` were laid out in the same way from the netlists of the results
+table (commits ``b36eaf6``, ``5cc3fbb`` and ``f03f8e1``), with compressed storage, the ring
+read counts, the slot clear answer and the wait states of the slot registers, on four cores.
+The row of ``bt_core`` is its layout on the present RTL with the settings of
 ``syn/config.mk``, which stopped in detailed routing, and the row of ``bt_dec`` is its layout
 on the present RTL with those settings (section Core).
 
@@ -626,14 +661,14 @@ on the present RTL with those settings (section Core).
 Unit      Cells   Macros Core area Overflow        Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
                          (µm²)     (edges)
 ========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
-bt_csr    10,103  0      2,560     0 (0)           0          300      364      42      20      finished, clean  3        pnr-run
+bt_csr    11,104  0      2,901     0 (0)           0          219      359      31      20      finished, clean  4        pnr-run
 bt_disp   8,714   0      8,348     0 (0)           0          28       228      40      18      finished, clean  4        pnr-run
-bt_jobq   31,448  8      12,165    0 (0)           0          50       242      38      16      finished, clean  3        pnr-run
+bt_jobq   52,085  8      18,196    0 (0)           0          50       242      23      18      finished, clean  4        pnr-run
 bt_ingest 23,802  16     15,372    0 (0)           0          642      1,126    23      13      finished, clean  7        pnr-run
 bt_out    72,804  32     37,749    1 (1)           0          106      269      38      12      finished         9        pnr-run
 bt_chk    89,334  0      26,200    0 (0)           0          196      310      32      19      finished, clean  8        pnr-run
 bt_rrec   100,791 96     81,694    4 (4)           0          665      1,092    34      15      finished         9        pnr-run
-bt_harq   79,372  44     44,512    6 (4)           4          98       265      28      7       finished         6        pnr-run
+bt_harq   193,084 44     77,234    0 (0)           0          121      284      20      8       finished, clean  8        pnr-run
 bt_load   139,580 96     105,404   5 (1)           4          259      346      39      24      finished         10       pnr-run
 bt_core   981,299 323    555,887   10,603 (8,729)  379        268      773      34      20      global routing   10       pnr-stage
 bt_dec    703,603 227    296,666   1,869 (1,415)   0          362      927      34      11      finished         4        pnr-run
@@ -648,16 +683,18 @@ timing after the repair of the last finished stage. Attempts count every layout 
 those from older netlists and those stopped by hand included, and each row gives the attempt
 whose settings ``syn/config.mk`` holds.
 
-Detailed routing ended with no violation in every layout that routes up to M7.
-``bt_harq``, ``bt_load`` and ``bt_core``, which route up to M8, kept ``Min Step`` violations
-on M8. After synthesis the flow took from 21 s (``bt_disp``) to 260 s (``bt_load``) on two
-or three cores, on a machine shared with other jobs.
+Detailed routing ended with no violation in every layout that routes up to M7 and in that
+of ``bt_harq``, which routes up to M8. ``bt_load`` and ``bt_core``, which also route up to M8,
+kept ``Min Step`` violations on M8. After synthesis the flow took from 21 s (``bt_disp``) to
+260 s (``bt_load``) on two or three cores, on a machine shared with other jobs. On four cores
+``make pnr-run`` took 31 s for ``bt_csr``, 63 s for ``bt_jobq`` and 177 s for ``bt_harq``,
+with synthesis and the timing of the routed design, and the flow of ``bt_harq`` used at most
+3.1 GB.
 
 The port delays taken from a register removed the padding of the input paths from every unit
 (section Constraints), which cleared the timing misses of ``bt_harq`` and cut its overflow
 from 644 to 6 tracks. Every row of the table meets timing at both corners. In ``bt_out``,
-``bt_rrec``, ``bt_harq`` and ``bt_load`` the overflow that is left lies over and beside the
-macros, where M1 to M4 are blocked, and in ``bt_dec`` and ``bt_core`` among the decoder's
+``bt_rrec`` and ``bt_load`` the overflow that is left lies over and beside the macros, where M1 to M4 are blocked, and in ``bt_dec`` and ``bt_core`` among the decoder's
 lane logic.
 
 ``bt_chk`` was laid out twice more with the port delays taken from a register, from the
@@ -672,6 +709,15 @@ edge. With the pins at least four tracks apart (``place_pins_args_chk``) those p
 over 49 µm, but one track of overflow was left on M4 among the same gates (13.1, 127.1 µm).
 With the cells also placed at a density of 0.50 (``place_density_chk``) the layout is clean,
 and the table gives it.
+
+``bt_harq`` was laid out twice on the netlist of the results table. With 4 µm beside the
+macros' pins, global routing ended with 3 tracks of overflow on three horizontal M8 edges,
+still over capacity after repair, at x = 91.8 to 92.9 µm and y = 131.7 to 135.7 µm. That is
+the pin edge of one ``reads.land_ram`` macro (row 3, column 4), which faced the back of its
+neighbour 5.1 µm away, and the nets there were logic nets that cross the macro on M8. The
+layout otherwise routed without a DRC violation and met timing (193,209 cells, setup and
+hold +152 and +27 ps at WC, +285 and +14 ps at BC). With 6 µm (``macro_halo_harq``) it is
+clean, and the table gives it. Both runs were ``make pnr-run PNR_UNIT=harq``.
 
 ``bt_rrec`` was laid out twice more with the port delays taken from a register and a halo of
 4 µm, before the hold margin and its floorplan script. Routed up to M8, global routing ended
@@ -889,7 +935,8 @@ all from ``make pnr-run``. The runs with halos other than 2 µm were made with
 figures. Every one of them routed without a DRC violation and met setup at both
 corners. ``bt_rrec`` at 6 µm missed hold at BC by 3 ps, and ``bt_harq`` at 4 µm missed hold
 at both corners, by up to 221 ps. These runs had the release's SDC, with the port delays
-counted from the ideal edge. ``syn/config.mk`` holds the halo of the best run of each unit.
+counted from the ideal edge. ``syn/config.mk`` holds the halo of the best run of each unit,
+and for ``bt_harq`` that of its layout on the RTL with compressed storage (section Layout).
 
 Macro clock pins
 ~~~~~~~~~~~~~~~~
@@ -1095,20 +1142,26 @@ Not run
 -------
 
 - The gate-level runs above were made from the netlists of ``make synth`` before synthesis
-  built the buffer trees and before ``bt_out`` registered its write response. They have not
-  been repeated.
+  built the buffer trees and before ``bt_out`` registered its write response. Only the reset
+  runs of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` have been repeated, on the netlists of the
+  results table.
+- ``bt_csr``, ``bt_jobq`` and ``bt_harq`` miss the 125 ps of synthesis slack that they must
+  keep (section Results). The synthesis target of each is met, their layouts are clean and
+  their netlists are proved.
+- The ring read outputs of ``bt_jobq`` are formed in the cycle from ``i_ring_tail``, a path
+  from a port straight to an output, which the estimate leaves 26 ps. Logic added on it will
+  miss.
 - The whole top was not laid out, because no core layout finished.
 - ``bt_out``'s row in the results table and the proof of its synthesized netlist are of
   commit ``dd2c73a``, and it has no gate-level run of the current RTL. Its layout and the
   proof of its routed netlist are of the current RTL (section Layout).
-- The layouts of every unit but ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk``
-  and ``bt_rrec``, the gate-level
-  runs and ``make synth-top`` are of the netlists before code-block packing and were not
-  repeated on commit ``42581f9``.
+- The gate-level runs other than those three reset runs, and ``make synth-top``, are of the
+  netlists before code-block packing and were not repeated on commit ``42581f9`` or later.
 - ``make synth`` and ``make equiv`` have not run through all their units in one go on
-  commit ``42581f9`` or ``8f0cc14``. Each changed unit ran alone, by ``make synth-<unit>``
-  and ``make equiv EQUIV_UNITS=<unit>`` or ``make equiv-run``, and the encoder's units were
-  not run again.
+  commit ``42581f9``, ``8f0cc14`` or the later commits of ``bt_csr``, ``bt_jobq`` and
+  ``bt_harq``. Each changed unit ran alone, by ``make synth-<unit>`` and ``make equiv
+  EQUIV_UNITS=<unit>`` or ``make equiv-run``. Of the encoder's units only ``bt_enc_csr`` and
+  ``bt_enc_jobq`` were run again (Encoder implementation).
 - ``test_smoke`` has not run with its own checks on the netlist of the whole top or of a
   core. Only ``bt_chk`` ran as gates inside the RTL top, and the core's netlist was replayed
   (section Gate-level runs). A Verilator build of the top with the core's netlist (606,767
@@ -1121,8 +1174,7 @@ Not run
 - ``make equiv-routed`` has not run through all its units in one go. It ran on the routed
   netlist of every unit in the layout table, each as ``make equiv-routed
   EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.
-- A hierarchical core flow was not tried. The layouts of ``bt_csr``, ``bt_jobq`` and
-  ``bt_harq`` in the table above were made before the hold margin of 20 ps was added.
+- A hierarchical core flow was not tried.
 - The RTL top does not build in the team's Verilator test flow on this branch, because
   ``rtl/bt_top.f`` does not list the macro wrappers (``bt_ram_macro_1rw``,
   ``bt_ram_macro_1r1w``) and the macro models of ``rtl/macros``. The gate-level targets add

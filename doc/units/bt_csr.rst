@@ -219,9 +219,19 @@ only when ``PACKS`` is set, which the encoder clears.
 Timing
 ------
 
-``make synth-csr`` builds the unit in 9,278 cells, 1,794 of them registers. At the slow
-corner the estimate of synthesis leaves 277 ps and the netlist's timing with fan-out wire
-loads 357 ps. ``make equiv-run EQUIV_UNIT=csr`` proves the netlist equal to the RTL.
+``make synth-csr`` builds the unit in 9,691 cells, 1,878 of them registers. At the slow
+corner the estimate of synthesis leaves 55 ps and the netlist's timing with fan-out wire
+loads -59 ps, short of the 125 ps margin asked of the unit, and the netlist meets setup at
+WC by 123 ps. Both figures are set by the decode of an APB write (``i_apb_pwrite``) that
+reaches the registered completion count of ring 2 (``counted_r``) through 27 cells, most of
+them the ripple chain that sums the covered, unwritten and new completions.
+
+``make equiv-run EQUIV_UNIT=csr`` proves the netlist equal to the RTL. ``make pnr-run
+PNR_UNIT=csr`` lays the unit out clean in 11,104 cells on a core of 2,901 µm², with setup
+slack of 219 ps at WC and 359 ps at BC and hold slack of 31 ps and 20 ps, and ``make
+equiv-routed EQUIV_ROUTED_UNITS=csr`` proves the routed netlist equal to the RTL. After
+reset from unknown state every output of the netlist is known (``make gate-reset-run
+GATE_UNIT=csr``).
 
 Verification
 ------------

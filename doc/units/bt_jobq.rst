@@ -246,16 +246,25 @@ o_abort_job               out    6            the job found, valid with ``o_abor
 Timing
 ------
 
-``make synth-jobq`` builds the unit in 44,548 cells, 10,443 of them registers, and the job
+``make synth-jobq`` builds the unit in 44,604 cells, 10,443 of them registers, and the job
 store (64 words of 480 bits) in 8 ``fakeregfile_64x64`` macros, 94 % filled. At the slow
-corner the estimate of synthesis leaves 17 ps and the netlist's timing with fan-out wire
-loads 94 ps, short of the 125 ps margin asked of the unit. The worst paths are those of the
-abort answer, from the registered matches through the search for the lowest identifiers to
-``o_abort_job``, and from ``i_job_free_id`` and ``i_hdr_issue_job`` to ``o_abort_valid``,
-then the subtraction of the head wait. Each holds counts or sums, which synthesis builds as
-small as the time left allows, so their slack stays small. The port paths of the answer
-cycle cannot leave the cycle, because a return or header issue in the answer cycle decides
-the answer. ``make equiv-run EQUIV_UNIT=jobq`` proves the netlist equal to the RTL.
+corner the estimate of synthesis leaves 26 ps and the netlist's timing with fan-out wire
+loads 82 ps, short of the 125 ps margin asked of the unit. The estimate is set by the ring
+read outputs, which are decoded in the cycle from the ring tails (``i_ring_tail`` to
+``o_read_start``), a path from a port straight to an output with 20 % of the period, and
+then by the abort answer, from the registered matches through the search for the lowest
+identifiers to ``o_abort_job`` (30 ps). With wire loads the subtraction of the head wait in
+the scheduler is the worst path. The abort answer and the head wait hold counts or sums,
+which synthesis builds as small as the time left allows, so their slack stays small. The port paths of the answer cycle
+cannot leave the cycle, because a return or header issue in the answer cycle decides the
+answer.
+
+``make equiv-run EQUIV_UNIT=jobq`` proves the netlist equal to the RTL. ``make pnr-run
+PNR_UNIT=jobq`` lays the unit out clean in 52,085 cells on a core of 18,196 µm², with setup
+slack of 50 ps at WC and 242 ps at BC and hold slack of 23 ps and 18 ps, and ``make
+equiv-routed EQUIV_ROUTED_UNITS=jobq`` proves the routed netlist equal to the RTL. After
+reset from unknown state every control output of the netlist is known (``make
+gate-reset-run GATE_UNIT=jobq``).
 
 Verification
 ------------
