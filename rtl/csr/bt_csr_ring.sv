@@ -129,10 +129,11 @@ module bt_csr_ring
   // Jobs of one ring complete in ring order, and its reads leave the job queue in the order
   // they started, so the jobs and reads in flight when the ring is enabled again are the
   // first ones to end after it. Their completions are left out of the new head and of the
-  // interrupt count.
+  // interrupt count. One in the cycle of the enable itself needs no test, because the
+  // enable clears the head, the head write state and the count in that cycle.
   assign read_end = i_read_job || i_read_drop;
   assign old_read_end = read_end && old_reads_r != '0;
-  assign old_done = i_done && (enable_rise || old_jobs_r != '0);
+  assign old_done = i_done && old_jobs_r != '0;
   assign done = i_done && !old_done;
   assign reads_nxt = reads_r + READS_W'(i_read_start) - READS_W'(read_end);
   assign jobs_nxt = jobs_r + JOBS_W'(i_read_job) - JOBS_W'(i_done);
@@ -236,7 +237,9 @@ module bt_csr_ring
       end else if (i_wb_done) begin
         in_flight_r <= 1'b0;
       end
-      if (enable_rise && !i_wb_take) covered_r <= '0;
+      // a head write taken as the ring is enabled again carries the earlier period's head,
+      // so its response counts nothing
+      if (enable_rise) covered_r <= '0;
     end
   end
 

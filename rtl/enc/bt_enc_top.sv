@@ -177,9 +177,6 @@ module bt_enc_top
   logic    [NUM_RINGS-1:0]                     read_start;
   logic    [NUM_RINGS-1:0]                     read_job;
   logic    [NUM_RINGS-1:0]                     read_drop;
-  logic    [NUM_RINGS-1:0]                     read_start_r;
-  logic    [NUM_RINGS-1:0]                     read_job_r;
-  logic    [NUM_RINGS-1:0]                     read_drop_r;
 
   bt_enc_csr u_csr (
       .i_clk              (i_clk),
@@ -205,9 +202,9 @@ module bt_enc_top
       .i_desc_rd_err_valid(desc_rd_err_valid),
       .i_desc_rd_err_ring (desc_rd_err_ring),
       .i_idle             (jobq_idle),
-      .i_read_start       (read_start_r),
-      .i_read_job         (read_job_r),
-      .i_read_drop        (read_drop_r),
+      .i_read_start       (read_start),
+      .i_read_job         (read_job),
+      .i_read_drop        (read_drop),
       .o_abort_req_valid  (abort_req_valid),
       .o_abort_req_ring   (abort_req_ring),
       .o_abort_req_index  (abort_req_index),
@@ -463,19 +460,6 @@ module bt_enc_top
   );
 
   assign busy = seg_busy || ldpc_busy || rm_busy || out_busy;
-
-  // the read counts of the ring registers leave the job queue's arbiter through a register
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_start_r <= '0;
-      read_job_r   <= '0;
-      read_drop_r  <= '0;
-    end else begin
-      read_start_r <= read_start;
-      read_job_r   <= read_job;
-      read_drop_r  <= read_drop;
-    end
-  end
 
   assign o_apb_pready  = apb_pready_unit && i_rst_n;
   assign o_sys_arvalid = sys_arvalid_unit && i_rst_n;

@@ -141,14 +141,18 @@ module bt_jobq
       .o_idle           (o_idle)
   );
 
-  // descriptor reads by ring, which the ring registers count to tell one period from the next
-  always_comb begin
-    o_read_start = '0;
-    o_read_job   = '0;
-    o_read_drop  = '0;
-    if (id_take) o_read_start[take_ring] = 1'b1;
-    if (fetched_valid && fetched_ready) o_read_job[fetched.ring] = 1'b1;
-    if (drop_valid) o_read_drop[fetched.ring] = 1'b1;
+  // Descriptor reads by ring, which the ring registers count to tell one period from the
+  // next. They leave from registers, because the take is decided late in the cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_read_start <= '0;
+      o_read_job   <= '0;
+      o_read_drop  <= '0;
+    end else begin
+      o_read_start <= id_take ? NUM_RINGS'(1) << take_ring : '0;
+      o_read_job   <= (fetched_valid && fetched_ready) ? NUM_RINGS'(1) << fetched.ring : '0;
+      o_read_drop  <= drop_valid ? NUM_RINGS'(1) << fetched.ring : '0;
+    end
   end
 
   assign o_fetch_valid = fetched_valid && fetched_ready;

@@ -321,9 +321,6 @@ module bt_top
   logic        [             NUM_RINGS-1:0]                  read_start;
   logic        [             NUM_RINGS-1:0]                  read_job;
   logic        [             NUM_RINGS-1:0]                  read_drop;
-  logic        [             NUM_RINGS-1:0]                  read_start_r;
-  logic        [             NUM_RINGS-1:0]                  read_job_r;
-  logic        [             NUM_RINGS-1:0]                  read_drop_r;
   logic                                                      slot_clear_done;
   logic                                                      job_free_valid_r;
   job_id_t                                                   job_free_id_r;
@@ -402,9 +399,9 @@ module bt_top
       .i_desc_rd_err_valid(desc_rd_err_valid),
       .i_desc_rd_err_ring (desc_rd_err_ring),
       .i_idle             (jobq_idle_r),
-      .i_read_start       (read_start_r),
-      .i_read_job         (read_job_r),
-      .i_read_drop        (read_drop_r),
+      .i_read_start       (read_start),
+      .i_read_job         (read_job),
+      .i_read_drop        (read_drop),
       .o_abort_req_valid  (abort_req_valid),
       .o_abort_req_ring   (abort_req_ring),
       .o_abort_req_index  (abort_req_index),
@@ -1127,9 +1124,6 @@ module bt_top
       abort_rsp_valid_r  <= 1'b0;
       abort_rsp_found_r  <= 1'b0;
       jobq_idle_r        <= 1'b1;
-      read_start_r       <= '0;
-      read_job_r         <= '0;
-      read_drop_r        <= '0;
       job_free_valid_r   <= 1'b0;
       hdr_issue_valid_r  <= 1'b0;
       jobend_valid_r     <= 1'b0;
@@ -1149,9 +1143,6 @@ module bt_top
       abort_rsp_valid_r  <= abort_rsp_valid;
       abort_rsp_found_r  <= abort_rsp_found;
       jobq_idle_r        <= jobq_idle;
-      read_start_r       <= read_start;
-      read_job_r         <= read_job;
-      read_drop_r        <= read_drop;
       job_free_valid_r   <= job_free_valid;
       hdr_issue_valid_r  <= hdr_issue_valid;
       jobend_valid_r     <= jobend_valid;
