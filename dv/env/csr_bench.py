@@ -1,4 +1,5 @@
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -35,11 +36,106 @@ def ring_addr(ring, name):
     return 0x100 + 0x40 * ring + RING[name][0]
 
 
+def merge(old, data, strb):
+    """A register written with byte strobes."""
+    mask = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+    return (old & ~mask) | (data & mask)
+
+
+class RingModel:
+    """One ring's head, head write-back and periods, by the rules of the interface chapter.
+
+    Each enable from 0 to 1 starts a period. A read, and the job it becomes, belongs to the
+    period it started in. Reads end in the order they started and jobs complete in ring
+    order, so the oldest read or job is the one that ends. A completion of a job of an
+    earlier period moves neither the head nor the head write-back and is not counted towards
+    the interrupt. Events in the cycle of the enable's write belong to the period before it,
+    as the write takes effect at the end of its access phase.
+
+    A head write carries a head that the period passed through since the last head write and
+    covers the completions up to it, which count towards the interrupt when its response
+    arrives. Without write-back a completion counts at once.
+    """
+
+    def __init__(self, number):
+        self.number = number
+        self.reset()
+
+    def reset(self):
+        self.enable = False
+        self.wb = False
+        self.size = 0
+        self.wb_addr = 0
+        self.period = 0
+        self.reads = deque()
+        self.jobs = deque()
+        self.head = 0
+        # heads after each completion of the period that no head write covers yet
+        self.unwritten = []
+        # the same, of the period before the last enable, for a write loaded before it
+        self.stale = []
+        # completions of the period, those counted towards the interrupt, and completions of
+        # jobs of earlier periods
+        self.done = 0
+        self.counted = 0
+        self.old_done = 0
+
+    def start(self):
+        self.reads.append(self.period)
+
+    def end(self, job, errors, now):
+        if not self.reads:
+            errors.append(f"cycle {now}: bench fault, ring {self.number} read ended with none in flight")
+            return
+        period = self.reads.popleft()
+        if job:
+            self.jobs.append(period)
+
+    def complete(self, errors, now):
+        if not self.jobs:
+            errors.append(f"cycle {now}: bench fault, ring {self.number} completion with no job in flight")
+            return
+        if self.jobs.popleft() != self.period:
+            self.old_done += 1
+            return
+        self.head = 0 if self.head + 1 == self.size else (self.head + 1) & 0xFFFF
+        self.done += 1
+        if self.wb:
+            self.unwritten.append(self.head)
+        else:
+            self.counted += 1
+
+    def take(self, head):
+        """A head write of this ring on the bus: the completions it covers, or None if it may not be."""
+        for heads in (self.unwritten, self.stale):
+            if head in heads:
+                index = len(heads) - 1 - heads[::-1].index(head)
+                del heads[:index + 1]
+                return index + 1 if heads is self.unwritten else 0
+        return None
+
+    def write_ctrl(self, value):
+        enable = bool(value & 1)
+        if enable and not self.enable:
+            self.period += 1
+            self.head = 0
+            self.stale = self.unwritten
+            self.unwritten = []
+        self.enable = enable
+        self.wb = bool(value & 2)
+        if not self.wb:
+            self.counted += len(self.unwritten)
+            self.unwritten = []
+
+
 class Peer:
     """Drives the register block's non-APB inputs, plays the head-write path and records the block's requests.
 
-    A bench subclasses it for the inputs its block alone has: the counter pulses, and the
-    decoder's slot view.
+    It plays the job queue's descriptor reads as well (read_start, read_job, read_drop) and
+    keeps a RingModel of every ring from the reads, completions and register writes it sees,
+    against which it checks each head write. It checks every access phase for the wait
+    states that expect_wait gives. A bench subclasses it for the inputs its block alone has:
+    the counter pulses, and the decoder's slot view and slot clear answers.
     """
 
     PULSES = ("job_done_valid", "wr_err_valid", "desc_rd_err_valid", "abort_rsp_valid", "hwb_done_valid")
@@ -64,6 +160,20 @@ class Peer:
         self.restarts = []
         self.violations = []
         self.counts = self.zero_counts()
+        self.ring_offsets = {name: offset for name, (offset, *_rest) in RING.items()}
+        self.models = [RingModel(ring) for ring in range(NUM_RINGS)]
+        # descriptor reads of the job queue: (cycle, "start" | "job" | "drop", ring)
+        self.read_plan = []
+        # a completion due on a ring with no job in flight is first given a read that
+        # becomes a job, unless the test drives the reads itself
+        self.auto_jobs = True
+        self.read_log = []
+        # head writes on the bus, as (cycle, ring, head, completions covered, period)
+        self.hwb_heads = []
+        self.hwb_awaiting = deque()
+        self.hwb_ready_fn = None
+        self.transfers = []
+        self._transfer = None
 
     def zero_counts(self):
         return []
@@ -88,17 +198,39 @@ class Peer:
         self.done_queue.clear()
         self.pulses.clear()
         self.hwb_pending.clear()
+        self.read_plan.clear()
+
+    def expect_wait(self, write, addr):
+        """Whether an access phase to this register must take a wait state in this cycle."""
+        return False
+
+    def access_done(self, write, addr, data, strb):
+        """An access completed in this cycle."""
 
     def drive(self):
         dut = self.dut
         now = self.cycle
         for name in self.PULSES:
             getattr(dut, name).value = 0
+        reads = {"start": 0, "job": 0, "drop": 0}
+        for entry in [entry for entry in self.read_plan if entry[0] <= now]:
+            self.read_plan.remove(entry)
+            _, kind, ring = entry
+            reads[kind] |= 1 << ring
         if self.done_queue and self.done_queue[0][0] <= now:
-            _, ring = self.done_queue.pop(0)
-            dut.job_done_valid.value = 1
-            dut.job_done_ring.value = ring
-            dut.job_done_ring_index.value = self.done_index()
+            ring = self.done_queue[0][1]
+            if self.models[ring].jobs or not self.auto_jobs:
+                self.done_queue.pop(0)
+                dut.job_done_valid.value = 1
+                dut.job_done_ring.value = ring
+                dut.job_done_ring_index.value = self.done_index()
+            elif not (reads["start"] | reads["job"] | reads["drop"]) >> ring & 1:
+                # a read that becomes a job at once, for the completion in the next cycle
+                reads["start"] |= 1 << ring
+                reads["job"] |= 1 << ring
+        dut.read_start.value = reads["start"]
+        dut.read_job.value = reads["job"]
+        dut.read_drop.value = reads["drop"]
         for entry in list(self.pulses):
             at, name, values = entry
             if at <= now:
@@ -106,7 +238,10 @@ class Peer:
                 getattr(dut, name).value = 1
                 for key, value in values.items():
                     getattr(dut, key).value = value
-        dut.hwb_ready.value = int(now >= self.hwb_wait and self.rng.random() < self.hwb_ready_rate)
+        if self.hwb_ready_fn is not None:
+            dut.hwb_ready.value = int(self.hwb_ready_fn(now))
+        else:
+            dut.hwb_ready.value = int(now >= self.hwb_wait and self.rng.random() < self.hwb_ready_rate)
         if self.hwb_pending and self.hwb_pending[0][0] <= now:
             _, err = self.hwb_pending.pop(0)
             dut.hwb_done_valid.value = 1
@@ -117,16 +252,24 @@ class Peer:
         dut = self.dut
         now = self.cycle
         if not int(dut.rst_n.value):
+            for model in self.models:
+                model.reset()
+            self.hwb_awaiting.clear()
+            self._transfer = None
+            self.reset_unit()
             return
         self.sample_unit()
         if int(dut.hwb_valid.value) and int(dut.hwb_ready.value):
             index = len(self.hwb_requests)
-            self.hwb_requests.append((now, int(dut.hwb_addr.value), int(dut.hwb_data.value)))
+            addr, head = int(dut.hwb_addr.value), int(dut.hwb_data.value)
+            self.hwb_requests.append((now, addr, head))
+            self._check_head_write(now, addr, head)
             at = max([now + self.hwb_latency] + [t + 1 for t, _ in self.hwb_pending])
             self.hwb_pending.append((at, int(index in self.hwb_error)))
             self.hwb_wait = now + 1 + self.hwb_ready_delay
         if int(dut.hwb_done_valid.value):
             self.hwb_responses.append(now)
+            self._count_responses()
         if int(dut.irq.value):
             self.irq_cycles.append(now)
         if int(dut.abort_req_valid.value):
@@ -134,15 +277,98 @@ class Peer:
         restart = int(dut.ring_restart.value)
         if restart:
             self.restarts.append((now, restart))
+        self._sample_rings(now)
+
         access = int(dut.apb_psel.value) and int(dut.apb_penable.value)
-        if access and not int(dut.apb_pready.value):
-            self.violations.append(f"cycle {now}: wait state")
+        write = int(dut.apb_pwrite.value)
+        addr = int(dut.apb_paddr.value)
+        ready = int(dut.apb_pready.value)
+        if access:
+            if self._transfer is None:
+                self._transfer = now
+            if self.expect_wait(write, addr):
+                if ready:
+                    self.violations.append(f"cycle {now}: no wait state on {'write' if write else 'read'} "
+                                           f"of {addr:#x}")
+            elif not ready:
+                self.violations.append(f"cycle {now}: wait state on {'write' if write else 'read'} of {addr:#x}")
         self.count()
 
         # a clear in the cycle of a count wins
-        if access and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) == self.cnt_ctrl \
+        if access and write and addr == self.cnt_ctrl \
                 and int(dut.apb_pwdata.value) & 1 and int(dut.apb_pstrb.value) & 1:
             self.counts = self.zero_counts()
+
+        if access and ready:
+            data = int(dut.apb_pwdata.value) if write else int(dut.apb_prdata.value)
+            strb = int(dut.apb_pstrb.value)
+            self.transfers.append((self._transfer, now, write, addr, data))
+            self._transfer = None
+            self.access_done(write, addr, data, strb)
+            if write and 0x100 <= addr < 0x200:
+                self._write_ring(addr, data, strb)
+
+    def reset_unit(self):
+        pass
+
+    def _check_head_write(self, now, addr, head):
+        """A head write carries a head of the period, after the last one written."""
+        rings = [model for model in self.models if model.wb_addr == addr]
+        if len(rings) > 1:
+            rings = [model for model in rings if head in model.unwritten + model.stale] or rings
+        if len(rings) != 1:
+            self.violations.append(f"cycle {now}: head write to {addr:#x}, which {len(rings)} rings name")
+            self.hwb_heads.append((now, None, head, 0, 0))
+            self.hwb_awaiting.append((None, 0, 0))
+            return
+        model = rings[0]
+        covered = model.take(head)
+        if covered is None:
+            self.violations.append(f"cycle {now}: ring {model.number} head write of {head}, which no "
+                                   f"completion of the period left unwritten (head {model.head})")
+            covered = 0
+        self.hwb_heads.append((now, model.number, head, covered, model.period))
+        self.hwb_awaiting.append((model.number, covered, model.period))
+
+    def _count_responses(self):
+        """A head write's response counts the completions it covers, unless the ring was enabled since."""
+        if self.hwb_awaiting:
+            ring, covered, period = self.hwb_awaiting.popleft()
+            if ring is not None and self.models[ring].period == period:
+                self.models[ring].counted += covered
+
+    def _sample_rings(self, now):
+        dut = self.dut
+        start, job, drop = int(dut.read_start.value), int(dut.read_job.value), int(dut.read_drop.value)
+        done = int(dut.job_done_valid.value)
+        done_ring = int(dut.job_done_ring.value)
+        for model in self.models:
+            bit = 1 << model.number
+            if start & bit:
+                model.start()
+                self.read_log.append((now, "start", model.number))
+            if (job | drop) & bit:
+                if job & drop & bit:
+                    self.violations.append(f"cycle {now}: bench fault, ring {model.number} read both a job and "
+                                           f"a drop")
+                model.end(bool(job & bit), self.violations, now)
+                self.read_log.append((now, "job" if job & bit else "drop", model.number))
+            if done and done_ring == model.number:
+                model.complete(self.violations, now)
+
+    def _write_ring(self, addr, data, strb):
+        ring, offset = (addr - 0x100) >> 6, addr & 0x3F
+        model = self.models[ring]
+        if offset == self.ring_offsets["RING_CTRL"]:
+            model.write_ctrl(merge(int(model.enable) | int(model.wb) << 1, data, strb))
+        elif offset == self.ring_offsets["RING_SIZE"]:
+            model.size = merge(model.size, data, strb) & 0xFFFF
+        elif offset == self.ring_offsets["RING_WB_LO"]:
+            low = merge(model.wb_addr & 0xFFFF_FFFF, data, strb) & 0xFFFF_FFFC
+            model.wb_addr = (model.wb_addr & ~0xFFFF_FFFF) | low
+        elif offset == self.ring_offsets["RING_WB_HI"]:
+            high = merge(model.wb_addr >> 32, data, strb) & 0xFF
+            model.wb_addr = (model.wb_addr & 0xFFFF_FFFF) | high << 32
 
     async def run(self):
         dut = self.dut
@@ -169,7 +395,7 @@ async def start(dut, peer, inputs=()):
     """Clock, reset and the peer; returns the APB master."""
     cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
     dut.idle.value = 1
-    for name in QUIET_INPUTS + tuple(inputs):
+    for name in QUIET_INPUTS + ("read_start", "read_job", "read_drop") + tuple(inputs):
         getattr(dut, name).value = 0
     peer.drive()
     await reset(dut)

@@ -1,4 +1,5 @@
 import random
+from collections import deque
 
 import cocotb
 
@@ -46,35 +47,117 @@ def counter_addr(core, index):
     return 0x080 + 0x10 * core + 4 * index
 
 
-class DecoderPeer(csr_bench.Peer):
-    """Adds the decoder's slot view, HARQ errors and per-core counter pulses to the common peer."""
+SLOT_CLEARS = 4
+# cycles from a clear pulse to the HARQ unit's answer in the top with no job in flight: the
+# clear queue's register, the slot table's take and the five cycles to the software view
+CLEAR_DELAY = 6
 
-    PULSES = csr_bench.Peer.PULSES + ("harq_err_valid",)
+
+def cleared(view):
+    """A slot after a clear: EMPTY at the next generation, the record cleared."""
+    return (0, (view[1] + 1) & 0x7F, 0, 0, 0, 0, 0)
+
+
+class DecoderPeer(csr_bench.Peer):
+    """Adds the decoder's slot view, HARQ errors and per-core counter pulses to the common peer.
+
+    It plays the HARQ unit's side of a slot clear: each clear pulse is answered on
+    i_slot_clear_done after clear_delay cycles, one answer per cycle and in order, or not
+    until hold_answers is cleared. The answer applies the clear to the slot table, whose view
+    is shown one cycle after SLOT_SEL. From the completed SLOT_CMD writes and the answers it
+    expects the wait states of the interface chapter: a SLOT_CMD write waits while four clears
+    are unanswered, a read of SLOT_INFO or SLOT_RECORD while any is.
+    """
+
+    PULSES = csr_bench.Peer.PULSES + ("harq_err_valid", "slot_clear_done")
 
     def __init__(self, dut):
         super().__init__(dut, GLOBAL)
         self.slots = {}
-        self.slot_view = EMPTY_VIEW
+        self.sel = 0
         self.slot_clears = []
+        self.clear_delay = CLEAR_DELAY
+        self.hold_answers = False
+        self.answer_queue = deque()
+        self.answers = []
+        self.answering = None
+        self.clear_writes = 0
+        self.pulses_due = deque()
         self.busy = 0
         self.iter_pulse = 0
         self.block_pulse = 0
         self.pack_start = 0
 
+    def outstanding(self):
+        """Clears written in earlier cycles that the HARQ unit has not answered in an earlier cycle."""
+        return self.clear_writes - sum(1 for cycle, _ in self.answers if cycle < self.cycle)
+
+    def view(self, slot):
+        return self.slots.get(slot, EMPTY_VIEW)
+
     def zero_counts(self):
         return [[0] * len(COUNTERS) for _ in range(NUM_CORES)]
 
+    def reset_unit(self):
+        self.answer_queue.clear()
+        self.pulses_due.clear()
+        self.answering = None
+        self.clear_writes = len(self.answers)
+
     def drive_counters(self):
-        self.dut.core_busy.value = self.busy
-        self.dut.core_iter_pulse.value = self.iter_pulse
-        self.dut.core_block_pulse.value = self.block_pulse
-        self.dut.core_pack_start.value = self.pack_start
+        dut = self.dut
+        dut.core_busy.value = self.busy
+        dut.core_iter_pulse.value = self.iter_pulse
+        dut.core_block_pulse.value = self.block_pulse
+        dut.core_pack_start.value = self.pack_start
+
+        # the answer of the oldest clear, and the slot view with it applied
+        self.answering = None
+        if self.answer_queue and not self.hold_answers and self.answer_queue[0][0] <= self.cycle:
+            _, slot = self.answer_queue.popleft()
+            self.slots[slot] = cleared(self.view(slot))
+            self.answering = slot
+            dut.slot_clear_done.value = 1
+        state, gen, valid, c, ncb, fmt, scale = self.view(self.sel)
+        dut.slot_state.value = state
+        dut.slot_gen.value = gen
+        dut.slot_rec_valid.value = valid
+        dut.slot_rec_c.value = c
+        dut.slot_rec_ncb.value = ncb
+        dut.slot_rec_fmt.value = fmt
+        dut.slot_rec_scale.value = scale
+
+    def expect_wait(self, write, addr):
+        if write:
+            return addr == reg("SLOT_CMD") and self.outstanding() >= SLOT_CLEARS
+        return addr in (reg("SLOT_INFO"), reg("SLOT_RECORD")) and self.outstanding() > 0
+
+    def access_done(self, write, addr, data, strb):
+        if write and addr == reg("SLOT_CMD") and data & strb & 1:
+            self.clear_writes += 1
+            self.pulses_due.append(self.cycle + 1)
 
     def sample_unit(self):
         dut = self.dut
-        self.slot_view = self.slots.get(int(dut.slot_sel.value), EMPTY_VIEW)
+        now = self.cycle
+        if self.answering is not None:
+            self.answers.append((now, self.answering))
+        self.sel = int(dut.slot_sel.value)
+        if self.outstanding() > SLOT_CLEARS:
+            self.violations.append(f"cycle {now}: {self.outstanding()} clears unanswered")
+        due = self.pulses_due[0] if self.pulses_due else None
         if int(dut.slot_clear_valid.value):
-            self.slot_clears.append((self.cycle, int(dut.slot_clear_slot.value)))
+            slot = int(dut.slot_clear_slot.value)
+            self.slot_clears.append((now, slot))
+            if due != now:
+                self.violations.append(f"cycle {now}: clear pulse of slot {slot:#x}, expected one at {due}")
+            else:
+                self.pulses_due.popleft()
+            at = max([now + self.clear_delay] + [entry[0] + 1 for entry in self.answer_queue])
+            self.answer_queue.append((at, slot))
+        elif due is not None and due <= now:
+            self.pulses_due.popleft()
+            self.violations.append(f"cycle {now}: clear pulse lost, due at {due}")
 
     def count(self):
         dut = self.dut
@@ -83,17 +166,6 @@ class DecoderPeer(csr_bench.Peer):
         for core in range(NUM_CORES):
             for index in range(len(COUNTERS)):
                 self.counts[core][index] += (pulses[index] >> core) & 1
-
-    def after_edge(self):
-        dut = self.dut
-        state, gen, valid, c, ncb, fmt, scale = self.slot_view
-        dut.slot_state.value = state
-        dut.slot_gen.value = gen
-        dut.slot_rec_valid.value = valid
-        dut.slot_rec_c.value = c
-        dut.slot_rec_ncb.value = ncb
-        dut.slot_rec_fmt.value = fmt
-        dut.slot_rec_scale.value = scale
 
 
 async def start(dut):
