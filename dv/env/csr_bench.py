@@ -771,3 +771,214 @@ async def check_first_write(dut, apb, registers, errors):
         errors.append("AGE_LIMIT not reset")
     if await read(apb, ring_addr(0, "RING_SIZE")) or int(dut.ring_enable.value):
         errors.append("ring registers not reset")
+
+
+async def run_events(dut, peer, plan, settle=4):
+    """Drives reads, completions and write errors at cycle offsets from now, then waits for them.
+
+    plan holds (offset, kind, ring): kind "start", "job" or "drop" for a descriptor read,
+    "done" for a completion and "wr_err" for a write error response.
+    """
+    now = peer.cycle
+    for offset, kind, ring in plan:
+        at = now + 1 + offset
+        if kind == "done":
+            peer.done_queue.append((at, ring))
+        elif kind == "wr_err":
+            peer.pulses.append((at, "wr_err_valid", {"wr_err_ring": ring}))
+        else:
+            peer.read_plan.append((at, kind, ring))
+    peer.done_queue.sort()
+    while peer.done_queue or peer.read_plan or peer.pulses:
+        await RisingEdge(dut.clk)
+    await wait_cycles(dut, settle)
+
+
+class Coalescing:
+    """A ring completion bit of IRQ_STATUS by the interface chapter, from the completions counted.
+
+    update() is called at quiet points, after IRQ_TIMER cycles without a completion.
+    """
+
+    def __init__(self, model, count, timer):
+        self.model = model
+        self.threshold = max(count, 1)
+        self.timer = timer
+        self.seen = model.counted
+        self.pending = 0
+        self.bit = False
+
+    def update(self):
+        for _ in range(self.model.counted - self.seen):
+            self.pending += 1
+            if self.pending >= self.threshold:
+                self.bit, self.pending = True, 0
+        self.seen = self.model.counted
+        if self.timer and self.pending:
+            self.bit, self.pending = True, 0
+
+    def enable(self):
+        self.update()
+        self.pending = 0
+
+
+async def check_ring_periods(dut, apb, peer, registers, ring, wb, count, timer, errors):
+    """Completions around two re-enables of a ring, with reads and jobs of earlier periods in flight.
+
+    Period 1 starts five reads, three of which become jobs, and completes one. The ring is
+    disabled and a second job completes. Enabled again (period 2), an earlier read becomes a
+    job and the other is dropped, and two reads of period 2 start. One earlier job completes,
+    and the ring is enabled a third time while jobs of periods 1 and 2 still run and a read
+    of period 2 is in flight. Only the two jobs of period 3 move the head and the head
+    write-back and count towards the interrupt. RING_HEAD, every head write and the
+    completion bit are checked against the ring model at each step.
+    """
+    irq_status = registers["IRQ_STATUS"][0]
+    model = peer.models[ring]
+    peer.auto_jobs = False
+    wb_addr = 0x40_0000_1000 + 0x100 * ring
+    ctrl = 2 if wb else 0
+    quiet = peer.hwb_latency + timer + 12
+    await setup_ring(apb, registers, ring, size=8, count=count, timer=timer, wb=wb, wb_addr=wb_addr)
+    bits = Coalescing(model, count, timer)
+
+    async def check(step, head, writes, bit):
+        await wait_cycles(dut, quiet)
+        bits.update()
+        got = await read(apb, ring_addr(ring, "RING_HEAD"))
+        if got != model.head or got != head:
+            errors.append(f"ring {ring} {step}: RING_HEAD {got}, model {model.head}, expected {head}")
+        heads = [entry[2] for entry in peer.hwb_heads if entry[1] == ring]
+        if heads != (writes if wb else []):
+            errors.append(f"ring {ring} {step}: heads written {heads}, expected {writes if wb else []}")
+        got = await read(apb, irq_status) >> ring & 1
+        if got != int(bits.bit) or got != bit:
+            errors.append(f"ring {ring} {step}: completion bit {got}, model {int(bits.bit)}, expected {bit}")
+        if got:
+            await apb.write(irq_status, 1 << ring)
+            bits.bit = False
+
+    async def enable_again(step):
+        await apb.write(ring_addr(ring, "RING_CTRL"), ctrl)
+        await wait_cycles(dut, 3)
+        await apb.write(ring_addr(ring, "RING_CTRL"), ctrl | 1)
+        bits.enable()
+        if await read(apb, ring_addr(ring, "RING_HEAD")):
+            errors.append(f"ring {ring} {step}: RING_HEAD not 0 after the enable")
+
+    # period 1: reads r1 to r5, jobs j1 to j3, j1 completes
+    await run_events(dut, peer, [(0, "start", ring), (1, "start", ring), (2, "start", ring), (2, "job", ring),
+                                 (3, "start", ring), (3, "job", ring), (4, "start", ring), (5, "job", ring),
+                                 (8, "done", ring)])
+    await check("period 1", 1, [1], int(count <= 1 or bool(timer)))
+
+    # disabled: j2 completes, still of the period
+    await apb.write(ring_addr(ring, "RING_CTRL"), ctrl)
+    await run_events(dut, peer, [(2, "done", ring)])
+    await check("disabled", 2, [1, 2], int(count <= 2 or bool(timer)))
+
+    # period 2: r4 becomes j4 and r5 is dropped, r6 and r7 start, r6 becomes j6, j3 completes
+    await apb.write(ring_addr(ring, "RING_CTRL"), ctrl | 1)
+    bits.enable()
+    await run_events(dut, peer, [(0, "job", ring), (1, "drop", ring), (2, "start", ring), (3, "start", ring),
+                                 (5, "job", ring), (7, "done", ring)])
+    await check("period 2", 0, [1, 2], 0)
+
+    # period 3, with j4 of period 1, j6 of period 2 and the read r7 of period 2 in flight
+    await enable_again("period 3")
+    await run_events(dut, peer, [(0, "job", ring), (1, "start", ring), (2, "start", ring), (3, "job", ring),
+                                 (4, "job", ring), (6, "done", ring), (8, "done", ring), (10, "done", ring)])
+    await check("period 3, earlier jobs done", 0, [1, 2], 0)
+    await run_events(dut, peer, [(0, "done", ring)])
+    await check("period 3, first job", 1, [1, 2, 1], int(count <= 1 or bool(timer)))
+    await run_events(dut, peer, [(0, "done", ring)])
+    await check("period 3, second job", 2, [1, 2, 1, 2], int(count <= 2 or bool(timer)))
+    if model.old_done != 4 or model.jobs or model.reads:
+        errors.append(f"ring {ring}: {model.old_done} earlier completions, {len(model.jobs)} jobs and "
+                      f"{len(model.reads)} reads left, expected 4, 0 and 0")
+    await apb.write(ring_addr(ring, "RING_CTRL"), 0)
+    peer.auto_jobs = True
+
+
+async def check_earlier_write_error(dut, apb, peer, registers, ring, errors):
+    """A write error of a job fetched before the last enable halts the ring and sets wr_err."""
+    irq_status = registers["IRQ_STATUS"][0]
+    model = peer.models[ring]
+    peer.auto_jobs = False
+    await setup_ring(apb, registers, ring, size=8, count=1, wb=True, wb_addr=0x22_0000_0040)
+    await apb.write(ring_addr(ring, "RING_TAIL"), 5)
+    await run_events(dut, peer, [(0, "start", ring), (1, "start", ring), (1, "job", ring), (2, "job", ring)])
+    await apb.write(ring_addr(ring, "RING_CTRL"), 0)
+    await apb.write(ring_addr(ring, "RING_CTRL"), 3)
+    await apb.write(ring_addr(ring, "RING_TAIL"), 3)
+    await wait_cycles(dut, 2)
+    if int(dut.ring_halted.value) >> ring & 1:
+        errors.append(f"ring {ring} halted after the enable")
+    requests = len(peer.hwb_requests)
+
+    # the first earlier job's output write fails, then both earlier jobs complete
+    await run_events(dut, peer, [(0, "wr_err", ring), (4, "done", ring), (6, "done", ring)], settle=40)
+    got = await read(apb, ring_addr(ring, "RING_STATUS"))
+    if got != 0x9:
+        errors.append(f"ring {ring} RING_STATUS {got:#x} after an earlier job's write error, expected 0x9")
+    if not int(dut.ring_halted.value) >> ring & 1:
+        errors.append(f"ring {ring} not halted by an earlier job's write error")
+    got = await read(apb, irq_status)
+    if got & (0x11 << ring) != 0x10 << ring:
+        errors.append(f"IRQ_STATUS {got:#x}, expected ring {ring}'s error bit alone")
+    if await read(apb, ring_addr(ring, "RING_HEAD")) or model.head or len(peer.hwb_requests) != requests:
+        errors.append(f"ring {ring}: earlier jobs moved the head or wrote it back")
+    if await read(apb, ring_addr(ring, "RING_TAIL")) != 3:
+        errors.append(f"ring {ring}: tail lost by the halt")
+
+    # the next enable clears the halt, and a job of the new period completes as usual
+    await apb.write(ring_addr(ring, "RING_CTRL"), 0)
+    await apb.write(ring_addr(ring, "RING_CTRL"), 3)
+    await apb.write(irq_status, 0x11 << ring)
+    await run_events(dut, peer, [(0, "start", ring), (1, "job", ring), (3, "done", ring)], settle=40)
+    if await read(apb, ring_addr(ring, "RING_STATUS")) != 0x8:
+        errors.append(f"ring {ring} RING_STATUS after re-enable, expected wr_err alone")
+    if await read(apb, ring_addr(ring, "RING_HEAD")) != 1 or await read(apb, irq_status) & (0x11 << ring) != 1 << ring:
+        errors.append(f"ring {ring}: the new period's completion not counted after the halt")
+    await apb.write(ring_addr(ring, "RING_CTRL"), 0)
+    await apb.write(ring_addr(ring, "RING_STATUS"), 0xE)
+    await apb.write(irq_status, 0x11 << ring)
+    peer.auto_jobs = True
+
+
+async def check_head_write_at_enable(dut, apb, peer, registers, ring, errors):
+    """An earlier job's completion swept across the enable, with the head write-back kept on while disabled.
+
+    The ring is disabled with RING_CTRL = 2, so the head write-back stays on, and a job of the
+    period completes at offsets -4 to +1 cycles from the access phase of the enable's write,
+    which is driven by hand. Whatever the head write of that completion does, no completion of
+    the new period has happened, so the ring's completion bit must stay clear.
+    """
+    irq_status = registers["IRQ_STATUS"][0]
+    model = peer.models[ring]
+    peer.auto_jobs = False
+    ctrl = ring_addr(ring, "RING_CTRL")
+    lead = 8
+    for offset in range(-4, 2):
+        await setup_ring(apb, registers, ring, size=8, count=1, wb=True, wb_addr=0x33_0000_0100)
+        await run_events(dut, peer, [(0, "start", ring), (1, "job", ring)])
+        await apb.write(ctrl, 2)
+        await apb.write(irq_status, registers["IRQ_ENABLE"][3])
+        await ReadOnly()
+        now = peer.cycle
+        peer.done_queue.append((now + lead + offset, ring))
+        for _ in range(lead - 1):
+            await RisingEdge(dut.clk)
+        await access(dut, True, ctrl, 3)
+        enabled = [begin for begin, _, write, addr, data in peer.transfers if write and addr == ctrl and data == 3]
+        await wait_cycles(dut, peer.hwb_latency + 20)
+        status = await read(apb, irq_status)
+        head = await read(apb, ring_addr(ring, "RING_HEAD"))
+        if enabled[-1] != now + lead:
+            errors.append(f"offset {offset}: enable written in cycle {enabled[-1]}, planned {now + lead}")
+        if status >> ring & 1 or head != model.head or head:
+            errors.append(f"ring {ring}, completion {offset} cycles from the enable: completion bit "
+                          f"{status >> ring & 1}, RING_HEAD {head}, expected 0 and 0")
+        await apb.write(ctrl, 0)
+        await apb.write(irq_status, registers["IRQ_ENABLE"][3])
+    peer.auto_jobs = True

@@ -2,12 +2,13 @@ import random
 from collections import deque
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from env import csr_bench
 from env.csr_bench import (check_abort_command, check_access_types, check_coalescing_count, check_coalescing_timer,
-                           check_doorbell, check_first_write, check_head_write_error, check_head_writes,
-                           check_reset_values, check_restart, check_unmapped, complete, finish, halt_ring,
-                           interrupt_cycles, read, setup_ring, wait_cycles)
+                           check_doorbell, check_earlier_write_error, check_first_write, check_head_write_error,
+                           check_head_writes, check_reset_values, check_restart, check_ring_periods, check_unmapped,
+                           complete, finish, halt_ring, interrupt_cycles, read, setup_ring, wait_cycles)
 
 NUM_CORES = 4
 
@@ -465,3 +466,152 @@ async def test_slot_record_fields(dut):
         if got != (1 << 16) | ((slot & 0x7F) << 8) | 1:
             errors.append(f"slot {slot} SLOT_INFO {got:#x} beside a format and scale")
     finish(peer, errors)
+
+
+def info_word(view):
+    """SLOT_INFO as the interface chapter places its fields."""
+    state, gen, valid, *_ = view
+    return valid << 16 | gen << 8 | state
+
+
+def record_word(view):
+    _, _, _, c, ncb, fmt, scale = view
+    return slot_record(c, fmt, scale, ncb)
+
+
+async def settle_clears(dut, peer, limit=200):
+    for _ in range(limit):
+        if not peer.outstanding() and not peer.answer_queue:
+            break
+        await RisingEdge(dut.clk)
+    await wait_cycles(dut, 2)
+
+
+@cocotb.test()
+async def test_slot_cmd_wait(dut):
+    """Five to eight back-to-back SLOT_CMD writes with the answers held: the fifth waits for the first answer."""
+    apb, peer = await start(dut)
+    errors = []
+    for writes, slot, hold in ((5, 0x21, 40), (6, 0x22, 61), (8, 0x23, 100), (7, 0x24, 3)):
+        view = (2, 0x7C, 1, 0x10, 0x500, 1, 2)
+        peer.slots[slot] = view
+        await apb.write(reg("SLOT_SEL"), slot)
+        first, pulses = len(peer.transfers), len(peer.slot_clears)
+        answered = len(peer.answers)
+        peer.hold_answers = True
+        for _ in range(writes):
+            apb.write_nowait(reg("SLOT_CMD"), 1)
+        await wait_cycles(dut, 12 + hold)
+        await ReadOnly()
+        done = len(peer.transfers) - first
+        waiting = int(dut.apb_psel.value) and int(dut.apb_penable.value) and not int(dut.apb_pready.value)
+        if done != 4 or not waiting or len(peer.slot_clears) - pulses != 4:
+            errors.append(f"{writes} writes held {hold} cycles: {done} done, fifth waiting {waiting}, "
+                          f"{len(peer.slot_clears) - pulses} clear pulses, expected 4, 1 and 4")
+        await RisingEdge(dut.clk)
+        peer.hold_answers = False
+        await apb.wait()
+        await settle_clears(dut, peer)
+        transfers = peer.transfers[first:]
+        answers = peer.answers[answered:]
+        waits = [end - begin for begin, end, *_ in transfers]
+        if len(transfers) != writes or waits[:4] != [0] * 4 or any(waits[5:]) or waits[4] < hold:
+            errors.append(f"{writes} writes: wait states {waits}, expected only the fifth's")
+        elif transfers[4][1] != answers[0][0] + 1:
+            errors.append(f"{writes} writes: fifth completed in cycle {transfers[4][1]}, first answer in "
+                          f"{answers[0][0]}")
+        clears = peer.slot_clears[pulses:]
+        if [entry[1] for entry in clears] != [slot] * writes or len(answers) != writes:
+            errors.append(f"{writes} writes: clears {clears}, {len(answers)} answers")
+        want = (0, (0x7C + writes) & 0x7F, 0, 0, 0, 0, 0)
+        got = await read(apb, reg("SLOT_INFO"))
+        if got != info_word(want):
+            errors.append(f"{writes} clears of slot {slot:#x}: SLOT_INFO {got:#x}, expected {info_word(want):#x}")
+    finish(peer, errors)
+
+
+@cocotb.test()
+async def test_slot_view_wait(dut):
+    """SLOT_INFO and SLOT_RECORD reads behind unanswered clears complete in the cycle after the last answer."""
+    apb, peer = await start(dut)
+    errors = []
+
+    async def clear_then_read(what, name, clears=1, hold=0, sel=None, others=()):
+        """Clears written back to back, a SLOT_SEL write and other reads, then the slot view read.
+
+        The read must complete in the cycle after the last answer of the clears before it,
+        with the view the HARQ model shows then, and no other access may wait.
+        """
+        first = len(peer.transfers)
+        answered = len(peer.answers)
+        peer.hold_answers = bool(hold)
+        for _ in range(clears):
+            apb.write_nowait(reg("SLOT_CMD"), 1)
+        if sel is not None:
+            apb.write_nowait(reg("SLOT_SEL"), sel)
+        for other in others:
+            apb.read_nowait(reg(other))
+        if hold:
+            await wait_cycles(dut, hold)
+            peer.hold_answers = False
+        got = await read(apb, reg(name))
+        await settle_clears(dut, peer)
+        begin, end, *_ = peer.transfers[-1]
+        before = [cycle for cycle, _ in peer.answers[answered:] if cycle < end]
+        view = peer.view(peer.sel)
+        want = info_word(view) if name == "SLOT_INFO" else record_word(view)
+        waits = [t[1] - t[0] for t in peer.transfers[first:-1]]
+        if not before or end != before[-1] + 1 or got != want or any(waits):
+            errors.append(f"{what}: {name} {got:#x} in cycle {end} after {end - begin} wait states, answers "
+                          f"in {before}, expected {want:#x} in the cycle after the last; other accesses "
+                          f"waited {waits}")
+        return end - begin
+
+    # the answer after 1, 6 and 23 cycles, each on a slot with a record
+    for delay in (1, 6, 23):
+        peer.clear_delay = delay
+        slot = 0x50 + delay
+        peer.slots[slot] = (2, 0x33, 1, 0x42, 0x1234, 2, 3)
+        await apb.write(reg("SLOT_SEL"), slot)
+        waited = await clear_then_read(f"delay {delay}", "SLOT_INFO")
+        if waited != delay:
+            errors.append(f"delay {delay}: the read right after SLOT_CMD waited {waited} cycles")
+        peer.slots[slot] = (1, 0x34, 1, 0x42, 0x1234, 2, 3)
+        await clear_then_read(f"delay {delay}", "SLOT_RECORD")
+
+    # answers held: another slot's clear holds the view of the selected one, and other
+    # registers, SLOT_SEL and SLOT_CMD reads among them, do not wait
+    peer.clear_delay = 6
+    peer.slots[0x60] = (2, 0x10, 1, 0x8, 0x700, 0, 0)
+    peer.slots[0x61] = (1, 0x20, 1, 0x9, 0x800, 2, 4)
+    await apb.write(reg("SLOT_SEL"), 0x60)
+    await clear_then_read("other slot", "SLOT_RECORD", hold=30, sel=0x61,
+                          others=("ID", "SLOT_SEL", "IRQ_STATUS", "HARQ_ERR", "PACK_CTRL"))
+    await apb.write(reg("SLOT_SEL"), 0x60)
+    await clear_then_read("held 40 cycles", "SLOT_INFO", hold=40, others=("SLOT_CMD", "STATUS"))
+    await clear_then_read("two held", "SLOT_RECORD", clears=2, hold=25)
+    await clear_then_read("four held", "SLOT_INFO", clears=4, hold=30)
+    if peer.view(0x60)[1] != 0x18 or peer.view(0x61) != (1, 0x20, 1, 0x9, 0x800, 2, 4):
+        errors.append(f"slot views {peer.view(0x60)} and {peer.view(0x61)} after the clears")
+    finish(peer, errors)
+
+
+@cocotb.test()
+async def test_ring_periods(dut):
+    """Completions of jobs fetched before an enable move neither the head, its write-back nor the interrupt."""
+    apb, peer = await start(dut)
+    errors = []
+    await check_ring_periods(dut, apb, peer, GLOBAL, 1, True, 2, 0, errors)
+    await check_ring_periods(dut, apb, peer, GLOBAL, 3, False, 4, 50, errors)
+    await check_ring_periods(dut, apb, peer, GLOBAL, 0, True, 1, 0, errors)
+    finish(peer, errors)
+
+
+@cocotb.test()
+async def test_earlier_write_error(dut):
+    """A write error of a job fetched before the last enable still halts the ring and sets wr_err."""
+    apb, peer = await start(dut)
+    errors = []
+    await check_earlier_write_error(dut, apb, peer, GLOBAL, 2, errors)
+    finish(peer, errors)
+

@@ -5,9 +5,10 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from env import csr_bench
 from env.csr_bench import (NUM_RINGS, check_abort_command, check_access_types, check_coalescing_count,
-                           check_coalescing_timer, check_doorbell, check_first_write, check_head_write_error,
-                           check_head_writes, check_reset_values, check_restart, check_unmapped, complete, finish,
-                           first_access, halt_ring, interrupt_cycles, read, ring_addr, setup_ring, wait_cycles)
+                           check_coalescing_timer, check_doorbell, check_earlier_write_error, check_first_write,
+                           check_head_write_at_enable, check_head_write_error, check_head_writes, check_reset_values,
+                           check_restart, check_ring_periods, check_unmapped, complete, finish, first_access,
+                           halt_ring, interrupt_cycles, read, ring_addr, setup_ring, wait_cycles)
 
 # register map of the encoder interface chapter: offset, access, reset value, writable bits
 GLOBAL = {
@@ -294,4 +295,24 @@ async def test_first_cycle_after_reset(dut):
     ready, _, slverr = await first_access(dut, True, 0x01C, 1)
     if not ready or not slverr:
         errors.append("unmapped first access after reset without PSLVERR")
+    finish(peer, errors)
+
+
+@cocotb.test()
+async def test_ring_periods(dut):
+    """Completions of jobs fetched before an enable move neither the head, its write-back nor the interrupt."""
+    apb, peer = await start(dut)
+    errors = []
+    for ring, wb, count, timer in ((0, False, 2, 0), (1, True, 1, 0), (2, True, 3, 40), (3, False, 1, 0)):
+        await check_ring_periods(dut, apb, peer, GLOBAL, ring, wb, count, timer, errors)
+    await check_earlier_write_error(dut, apb, peer, GLOBAL, 3, errors)
+    finish(peer, errors)
+
+
+@cocotb.test()
+async def test_head_write_at_enable(dut):
+    """A completion before the enable whose head write is taken in the enable's cycle is not counted after it."""
+    apb, peer = await start(dut)
+    errors = []
+    await check_head_write_at_enable(dut, apb, peer, GLOBAL, 2, errors)
     finish(peer, errors)
