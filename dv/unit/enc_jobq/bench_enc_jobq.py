@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from btmodel.segment import segment
+from env.desc_reads import DescReads
 
 RINGS = 4
 ADDR_MASK = (1 << 40) - 1
@@ -80,6 +81,9 @@ class Ring:
         self.tail = 0
         self.posted = deque()
         self.live = 0
+        # enables, and the jobs posted before the last one, some of which may still be emitted
+        self.period = 0
+        self.retired = []
 
 
 class EncJobqBench:
@@ -128,6 +132,7 @@ class EncJobqBench:
                      "abort_req_index", "job_ready"):
             getattr(dut, name).setimmediatevalue(0)
         dut.age_limit.setimmediatevalue(age_limit)
+        self.desc_reads = DescReads(dut, [ring.base for ring in self.rings], lambda number: self.rings[number].size)
         cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start(start_high=False))
         cocotb.start_soon(self._run())
 
@@ -139,6 +144,8 @@ class EncJobqBench:
         ring.enable = ring.restart = True
         ring.halted = False
         ring.tail = ring.live = 0
+        ring.period += 1
+        ring.retired.extend(ring.posted)
         ring.posted.clear()
         self.enabled = True
 
@@ -163,6 +170,8 @@ class EncJobqBench:
             ring.enable = ring.restart = ring.halted = False
             ring.tail = ring.live = 0
             ring.posted.clear()
+            ring.retired.clear()
+            ring.period = 0
         self.enabled = False
         self.reads.clear()
         self.beats.clear()
@@ -196,6 +205,7 @@ class EncJobqBench:
         await self.cycles(5)
 
     def check(self):
+        self.errors += self.desc_reads.check()
         for line in self.errors[:30]:
             self.dut._log.error(line)
         assert not self.errors, f"{len(self.errors)} mismatches"
@@ -251,10 +261,14 @@ class EncJobqBench:
         got = {name: int(getattr(dut, f"job_{name}").value) for name in JOB_FIELDS}
         number = got["ring"]
         ring = self.rings[number]
-        if not ring.posted:
+        earlier = self._earlier_job(ring, got)
+        if earlier is not None:
+            index, desc = earlier
+        elif not ring.posted:
             self.errors.append(f"job of ring {number}, which has nothing posted")
             return
-        index, desc = ring.posted.popleft()
+        else:
+            index, desc = ring.posted.popleft()
         if got["ring_index"] != index:
             self.errors.append(f"ring {number} emitted index {got['ring_index']}, expected {index}")
         want, lengths = expected_job(desc, number, index)
@@ -287,6 +301,17 @@ class EncJobqBench:
             due = max(due, self.headers[-1][0] + 1)
         self.headers.append((due, got["job"], number, index))
         ring.live -= 1
+
+    def _earlier_job(self, ring, got):
+        """The posted entry of a job fetched before the ring's last enable, which the read reports show."""
+        if ring.posted and ring.posted[0][0] == got["ring_index"] and ring.posted[0][1].tag == got["tag"]:
+            return None
+        for entry in ring.retired:
+            if entry[0] == got["ring_index"] and entry[1].tag == got["tag"] \
+                    and self.desc_reads.earlier_job(ring.number, entry[0], ring.period):
+                ring.retired.remove(entry)
+                return entry
+        return None
 
     def _match_reads(self):
         while self.pending_tb and self.expected_reads:

@@ -223,3 +223,83 @@ async def test_reset_mid_traffic(dut):
     bench.check()
     after = [entry for entry in bench.emitted if entry[1] == 3 and entry[0] > bench.cycle - 100_000]
     assert [entry[2] for entry in after][-10:] == list(range(10))
+
+
+@cocotb.test()
+async def test_read_reports(dut):
+    """Read reports of every descriptor read: restarts swept across reads in flight, a read error beside them.
+
+    Ring 0 is restarted at 14 times from 0 to 600 cycles after eight descriptors are posted,
+    with reads answered after 250 to 350 cycles, so that reads are in flight, answered but
+    not parsed, or done when it restarts, and once more while jobs are held, so that answered
+    reads wait in the fetch unit. Ring 1 keeps fetching and ring 2 fails one read behind
+    others. The bench's read model checks every report (dv/env/desc_reads.py).
+    """
+    bench = await start(dut, 29, latency=(250, 350), job_ready=0.8)
+    rng = random.Random(29)
+    for ring in range(3):
+        bench.enable_ring(ring, size=16)
+    tag = 0
+
+    def post(ring, count):
+        nonlocal tag
+        for _ in range(count):
+            bench.post(ring, good_descriptor(rng, tag))
+            tag += 1
+
+    delays = [0, 1, 2, 4, 7, 30, 120, 240, 260, 280, 300, 330, 400, 600]
+    for delay in delays:
+        post(0, 8)
+        post(1, 2)
+        await bench.cycles(delay)
+        bench.rings[0].enable = False
+        await bench.cycles(2)
+        bench.enable_ring(0, size=16)
+        await bench.cycles(2)
+        first = len(bench.emitted)
+        post(0, 3)
+        await bench.drain()
+        new = [entry[2] for entry in bench.emitted[first:] if entry[1] == 0]
+        assert new[-3:] == [0, 1, 2], f"restart after {delay} cycles: ring 0 emitted {new}"
+
+    # jobs held, so that answered reads wait in the fetch unit when the ring restarts and
+    # become jobs of the earlier period after it
+    bench.hold_job = True
+    post(0, 10)
+    await bench.cycles(1500)
+    bench.rings[0].enable = False
+    await bench.cycles(2)
+    bench.enable_ring(0, size=16)
+    await bench.cycles(2)
+    post(0, 2)
+    bench.hold_job = False
+    await bench.drain()
+
+    # a read error on ring 2 with reads of the ring behind it
+    failing = bench.rings[2].tail + 1
+    bench.bad_reads.add(bench.rings[2].base + 64 * failing)
+    post(2, 6)
+    await bench.wait_for(lambda: bench.rd_errors, 20_000, "no descriptor read error")
+    for entry in list(bench.rings[2].posted):
+        if entry[0] >= failing:
+            bench.rings[2].posted.remove(entry)
+    await bench.drain()
+    bench.check()
+
+    reads = bench.desc_reads
+    reasons = {}
+    for drops in reads.drops:
+        for _, _, reason in drops:
+            reasons[reason] = reasons.get(reason, 0) + 1
+    jobs = [len(entries) for entries in reads.jobs]
+    earlier = sum(1 for entry in reads.jobs[0] if entry[3])
+    dut._log.info("starts %s, jobs %s, drops by reason %s, %d earlier jobs of ring 0 emitted after a restart",
+                  reads.starts, jobs, reasons, earlier)
+    for ring in range(4):
+        assert reads.starts[ring] == jobs[ring] + len(reads.drops[ring]), \
+            f"ring {ring}: {reads.starts[ring]} starts, {jobs[ring]} jobs, {len(reads.drops[ring])} drops"
+    assert reasons.get("restart", 0) >= 10, f"too few reads in flight at a restart: {reasons}"
+    assert reasons.get("error") == 1 and reasons.get("behind an error", 0) >= 1, f"drops {reasons}"
+    assert [index for _, index, _ in reads.drops[2]][0] == failing
+    assert earlier >= 5, f"only {earlier} jobs of ring 0 fetched before a restart were emitted after it"
+    assert [entry[2] for entry in bench.emitted if entry[1] == 1] == [index % 16 for index in range(2 * len(delays))]

@@ -19,6 +19,14 @@ module tb_enc_jobq
     output logic         desc_rd_err_valid,
     output logic [  1:0] desc_rd_err_ring,
     output logic         idle,
+    output logic [  3:0] read_start,
+    output logic [  3:0] read_job,
+    output logic [  3:0] read_drop,
+
+    // descriptors handed to the parser, for the read reports
+    output logic         fetch_valid,
+    output logic [  1:0] fetch_ring,
+    output logic [ 15:0] fetch_index,
 
     // descriptor reads
     output logic         desc_req_valid,
@@ -106,6 +114,9 @@ module tb_enc_jobq
       .o_desc_rd_err_valid(desc_rd_err_valid),
       .o_desc_rd_err_ring (desc_rd_err_ring),
       .o_idle             (idle),
+      .o_read_start       (read_start),
+      .o_read_job         (read_job),
+      .o_read_drop        (read_drop),
       .o_desc_req_valid   (desc_req_valid),
       .i_desc_req_ready   (desc_req_ready),
       .o_desc_req_addr    (desc_req_addr),
@@ -131,6 +142,10 @@ module tb_enc_jobq
   );
 
   assign job_read = job.read;
+
+  assign fetch_valid = dut.fetched_valid && dut.fetched_ready;
+  assign fetch_ring = dut.fetched.ring;
+  assign fetch_index = dut.fetched.index;
 
   // job record
   assign job_info = job.queued.job;

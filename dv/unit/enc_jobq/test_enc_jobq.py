@@ -24,6 +24,7 @@ TESTS = [
     "test_abort_random",
     "test_descriptor_read_error",
     "test_reset_mid_traffic",
+    "test_read_reports",
 ]
 
 

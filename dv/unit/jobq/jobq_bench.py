@@ -8,6 +8,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiReadBus
 
 from env.desc import Descriptor
+from env.desc_reads import DescReads
 from jobq_model import SchedulerModel, expected_job, format_error, py3gpp_check
 from latency_ram import LatencyRamRead
 
@@ -53,6 +54,9 @@ class Ring:
         self.restart = False
         self.posted = deque()
         self.live = 0
+        # enables, and the jobs posted before the last one, some of which may still be emitted
+        self.period = 0
+        self.retired = []
 
     def space(self):
         return self.size - 1 - self.live
@@ -100,6 +104,7 @@ class JobqBench:
         self.memory = LatencyRamRead(AxiReadBus.from_prefix(dut, "sys"), dut.clk, dut.rst_n,
                                      size=MEM_SIZE, latency=latency, seed=seed)
         self.memory.set_stall(ar_stall, r_stall)
+        self.desc_reads = DescReads(dut, [ring.base for ring in self.rings], lambda number: self.rings[number].size)
         for name in ("enable", "ring_enable", "ring_base", "ring_size", "ring_tail",
                      "ring_halted", "ring_restart", "job_free_valid", "job_free_id",
                      "hdr_issue_valid", "hdr_issue_job", "abort_req_valid", "abort_req_ring", "abort_req_index", "task_ready"):
@@ -118,6 +123,8 @@ class JobqBench:
             ring.tail = ring.head = ring.live = 0
             ring.halted = ring.restart = False
             ring.posted.clear()
+            ring.retired.clear()
+            ring.period = 0
         self.sched.clear()
         self.by_id.clear()
         self.frees.clear()
@@ -146,6 +153,8 @@ class JobqBench:
         ring.restart = True
         ring.tail = ring.head = ring.live = 0
         ring.halted = False
+        ring.period += 1
+        ring.retired.extend(ring.posted)
         ring.posted.clear()
         self.enabled = True
 
@@ -212,8 +221,11 @@ class JobqBench:
         if self.current is None:
             number = job["ring"]
             ring = self.rings[number]
-            assert ring.posted, f"task of ring {number}, which has no job posted"
-            index, desc, want, tasks, seg = ring.posted.popleft()
+            entry = self._earlier_job(ring, job)
+            if entry is None:
+                assert ring.posted, f"task of ring {number}, which has no job posted"
+                entry = ring.posted.popleft()
+            index, desc, want, tasks, seg = entry
             assert job["ring_index"] == index, \
                 f"ring {number} emitted index {job['ring_index']}, expected {index}"
             assert self.by_id.get(job_id) == (number, index), \
@@ -248,6 +260,17 @@ class JobqBench:
                 self.headers.append((issue, current_id))
             self.frees.append((due, current_id, number))
             self.current = None
+
+    def _earlier_job(self, ring, job):
+        """The posted entry of a job fetched before the ring's last enable, which the read reports show."""
+        if ring.posted and ring.posted[0][0] == job["ring_index"] and ring.posted[0][1].tag == job["tag"]:
+            return None
+        for entry in ring.retired:
+            if entry[0] == job["ring_index"] and entry[1].tag == job["tag"] \
+                    and self.desc_reads.earlier_job(ring.number, entry[0], ring.period):
+                ring.retired.remove(entry)
+                return entry
+        return None
 
     def _decide(self, now):
         """First task of a job seen in cycle `now`: check the scheduler's choice."""
@@ -392,6 +415,8 @@ class JobqBench:
                 and int(self.dut.idle.value)
         await self.wait_for(done, limit, "jobs not emitted")
         await self.cycles(10)
+        problems = self.desc_reads.check()
+        assert not problems, "\n".join(problems[:10])
 
 
 def random_descriptor(rng, tag, formats=None):

@@ -746,3 +746,84 @@ async def test_abort_duplicates(dut):
     last = bench.headers[-1][0] if bench.headers else bench.cycle
     bench.frees = deque((last + 1 + step, job_id, 0) for step, job_id in enumerate(sorted(bench.by_id)))
     await bench.drain()
+
+
+@cocotb.test()
+async def test_read_reports(dut):
+    """Read reports of every descriptor read: restarts swept across reads in flight, a read error beside them.
+
+    Ring 0 is restarted at 16 times from 0 to 700 cycles after eight descriptors are posted,
+    with 300-cycle reads, so that reads are in flight, answered but not parsed, or done when
+    it restarts, and once more while tasks are held, so that answered reads wait in the fetch
+    unit. Ring 1 keeps fetching and ring 2 fails one read behind others. The bench's
+    read model checks every report (dv/env/desc_reads.py), and the jobs of each ring against
+    the descriptors posted in its periods.
+    """
+    bench = JobqBench(dut, seed=1601, latency=300, ar_stall=0.2, r_stall=0.2, ready_rate=0.8,
+                      free_delay=(5, 40), sizes=(16, 16, 16, 16))
+    await bench.reset()
+    for number in range(3):
+        bench.enable_ring(number)
+    rng = random.Random(1602)
+    tag = 0
+
+    def post(number, count):
+        nonlocal tag
+        for _ in range(count):
+            bench.post(number, valid_descriptor(tag=tag, tbs=rng.choice([200, 1000, 3000]), g=6000))
+            tag += 1
+
+    delays = [0, 1, 2, 3, 5, 8, 40, 150, 290, 300, 305, 310, 320, 340, 450, 700]
+    for delay in delays:
+        post(0, 8)
+        post(1, 2)
+        await bench.cycles(delay)
+        bench.disable_ring(0)
+        await bench.cycles(2)
+        bench.enable_ring(0)
+        await bench.cycles(2)
+        first = len(bench.emitted)
+        post(0, 3)
+        await bench.drain()
+        new = [index for _, number, index, _ in bench.emitted[first:] if number == 0]
+        assert new[-3:] == [0, 1, 2], f"restart after {delay} cycles: ring 0 emitted {new}"
+
+    # tasks held, so that answered reads wait in the fetch unit when the ring restarts and
+    # become jobs of the earlier period after it
+    bench.ready_rate = 0.0
+    post(0, 10)
+    await bench.cycles(1500)
+    bench.disable_ring(0)
+    await bench.cycles(2)
+    bench.enable_ring(0)
+    await bench.cycles(2)
+    post(0, 2)
+    bench.ready_rate = 0.8
+    await bench.drain()
+
+    # a read error on ring 2 with reads of the ring behind it
+    ring = bench.rings[2]
+    failing = ring.tail + 1
+    bench.memory.read_errors = [(ring.base + 64 * failing, ring.base + 64 * failing + 64)]
+    post(2, 6)
+    await bench.drain()
+    bench.memory.read_errors = []
+
+    reads = bench.desc_reads
+    reasons = {}
+    for drops in reads.drops:
+        for _, _, reason in drops:
+            reasons[reason] = reasons.get(reason, 0) + 1
+    jobs = [len(entries) for entries in reads.jobs]
+    earlier = sum(1 for entry in reads.jobs[0] if entry[3])
+    dut._log.info("starts %s, jobs %s, drops by reason %s, %d earlier jobs of ring 0 emitted after a restart",
+                  reads.starts, jobs, reasons, earlier)
+    for number in range(4):
+        assert reads.starts[number] == jobs[number] + len(reads.drops[number]), \
+            f"ring {number}: {reads.starts[number]} starts, {jobs[number]} jobs, {len(reads.drops[number])} drops"
+    assert reasons.get("restart", 0) >= 10, f"too few reads in flight at a restart: {reasons}"
+    assert reasons.get("error") == 1 and reasons.get("behind an error", 0) >= 1, f"drops {reasons}"
+    assert [index for _, index, _ in reads.drops[2]][0] == failing
+    assert earlier >= 5, f"only {earlier} jobs of ring 0 fetched before a restart were emitted after it"
+    assert [index for _, number, index, _ in bench.emitted if number == 1] == \
+        [index % 16 for index in range(2 * len(delays))]

@@ -22,6 +22,9 @@ module tb_jobq
     output logic [     15:0] fetch_index,
     output logic [JOB_W-1:0] fetch_job,
     output logic             idle,
+    output logic [      3:0] read_start,
+    output logic [      3:0] read_job,
+    output logic [      3:0] read_drop,
 
     // descriptor reads
     output logic [  SYS_ID_W-1:0] sys_arid,
@@ -139,6 +142,9 @@ module tb_jobq
       .o_fetch_index      (fetch_index),
       .o_fetch_job        (fetch_job),
       .o_idle             (idle),
+      .o_read_start       (read_start),
+      .o_read_job         (read_job),
+      .o_read_drop        (read_drop),
       .o_desc_req_valid   (desc_req_valid),
       .i_desc_req_ready   (desc_req_ready),
       .o_desc_req_addr    (desc_req_addr),
