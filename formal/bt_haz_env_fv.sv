@@ -158,6 +158,7 @@ module bt_haz_env_fv
       .o_slot_rec_scale(),
       .i_slot_clear,
       .i_slot_clear_slot,
+      .o_slot_clear_done(),
       .o_harq_wr_err_valid(),
       .o_harq_wr_err_slot(),
       .o_harq_arid(),

@@ -2,13 +2,14 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from harq_bench import (
     SLOT_DONE,
     SLOT_EMPTY,
     SLOT_HELD,
     SLOT_INVALID,
+    STATE_NAMES,
     Harness,
     Job,
     check_fill,
@@ -837,3 +838,171 @@ async def compressed_every_scale(dut):
 async def backpressure_formats(dut):
     """Random jobs in every format, with 30% stalls on every AXI channel and every stream."""
     await random_order(dut, 67, 4, stall=0.3, formats=((1, 1), (2, 2), (0, 0), (1, 4), (2, 0), (0, 0)))
+
+
+# a clear reaches the software view this many cycles after the slot table takes it
+CLEAR_SHOW = 5
+SLOT_CLEARS = 4
+SWEEP = 256
+GEN_MASK = 0x7F
+
+
+class ClearWatch:
+    """Clears issued, taken by the slot table and answered, and the slot view in every cycle.
+
+    The take is read inside the unit (``clear_take``), since the answer is defined from it. At
+    each answer the view of a slot selected for the last three cycles must be EMPTY at a
+    generation from the count of that slot's clears up to the answered one to the count of
+    those taken before the answer's cycle.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.released = None
+        self.issued = []
+        self.takes = []
+        self.dones = []
+        self.sels = {}
+        self.views = {}
+        self.gens = {}
+        cocotb.start_soon(self._run())
+
+    def unanswered(self):
+        return len(self.issued) - len(self.dones)
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            now = self.cycle
+            if not int(dut.rst_n.value):
+                self.released = None
+                continue
+            if self.released is None:
+                self.released = now
+            self.sels[now] = int(dut.slot_sel.value)
+            self.views[now] = (int(dut.slot_state.value), int(dut.slot_gen.value), int(dut.slot_rec_valid.value),
+                               int(dut.slot_rec_c.value), int(dut.slot_rec_ncb.value))
+            if int(dut.slot_clear.value):
+                self.issued.append((now, int(dut.slot_clear_slot.value)))
+            if int(dut.dut.clear_take.value):
+                self.takes.append((now, int(dut.dut.clear_slot.value)))
+            if int(dut.slot_clear_done.value):
+                self.dones.append(now)
+
+    def check(self, start_gens=None):
+        """Every issued clear taken in order and answered CLEAR_SHOW cycles later, the view holding it."""
+        errors = []
+        if [slot for _, slot in self.takes] != [slot for _, slot in self.issued]:
+            errors.append(f"slots taken {[slot for _, slot in self.takes]}, issued "
+                          f"{[slot for _, slot in self.issued]}")
+        if self.dones != [cycle + CLEAR_SHOW for cycle, _ in self.takes]:
+            errors.append(f"answers in cycles {self.dones}, takes in {[cycle for cycle, _ in self.takes]}")
+        gens = dict(start_gens or {})
+        for number, (take, slot) in enumerate(self.takes):
+            gens[slot] = gens.get(slot, 0) + 1
+            done = take + CLEAR_SHOW
+            if done not in self.views or any(self.sels.get(done - back) != slot for back in range(3)):
+                continue
+            latest = gens[slot] + sum(1 for cycle, other in self.takes[number + 1:] if other == slot and cycle < done)
+            state, gen, valid, c, ncb = self.views[done]
+            if state != SLOT_EMPTY or (valid, c, ncb) != (0, 0, 0) \
+                    or not any(gen == count & GEN_MASK for count in range(gens[slot], latest + 1)):
+                errors.append(f"clear {number} of slot {slot} answered in cycle {done} with the view "
+                              f"{STATE_NAMES[state]} generation {gen} record {(valid, c, ncb)}, expected EMPTY at "
+                              f"generation {gens[slot]} to {latest}")
+        self.gens = gens
+        return errors
+
+
+@cocotb.test()
+async def slot_clear_answer(dut):
+    """Each clear is answered CLEAR_SHOW cycles after the slot table takes it, with the view on
+    the slot already EMPTY at the new generation: alone, back to back on four slots, and in a
+    stream behind the slot operations of running jobs."""
+    harness = await start(dut, seed=21)
+    watch = ClearWatch(dut)
+
+    async def cycles(count):
+        target = harness.cycle + count
+        await harness.run(lambda: harness.cycle >= target)
+
+    async def clears(slots, sel):
+        dut.slot_sel.value = sel
+        await cycles(4)
+        harness.pending_clears += slots
+        await harness.run(lambda: not harness.pending_clears and not watch.unanswered())
+        await cycles(8)
+
+    for slot in (3, 77, 255, 3, 0):
+        await clears([slot], slot)
+    await clears([10, 11, 12, 13], 12)
+    await clears([10, 11, 12, 13], 10)
+
+    # a stream of clears of slot 21 while two-block jobs on slot 20 take the table for their
+    # decisions, retires and ends, so that some clears wait behind them
+    seg = seg_of(*TWO_BLOCKS)
+    jobs = [harness.add_job(new_job(0, 20, seg, 0x4000, decode_cycles=60)),
+            harness.add_job(retx_job(1, 20, seg, 0x4000, decode_cycles=30))]
+    dut.slot_sel.value = 21
+    while not all(block.done for job in jobs for block in job.blocks):
+        if not harness.pending_clears and watch.unanswered() < SLOT_CLEARS - 1:
+            harness.pending_clears.append(21)
+        await cycles(1)
+    await harness.finish()
+    await harness.run(lambda: not watch.unanswered())
+
+    errors = watch.check()
+    delays = {take[0] - issue[0] for issue, take in zip(watch.issued, watch.takes)}
+    dut._log.info("%d clears, %d cycles from the pulse to the take", len(watch.takes), max(delays))
+    assert not errors, "\n".join(errors[:10])
+    assert len(watch.takes) >= 20 and max(delays) > min(delays), "no clear waited behind another operation"
+    for slot, count in watch.gens.items():
+        if slot == 20:
+            continue
+        assert_slot(await harness.slot_info(slot), SLOT_EMPTY, count & GEN_MASK)
+    h = [check_block(block) for block in jobs[0].blocks]
+    for block in jobs[1].blocks:
+        check_block(block, prev_h=h[block.r], combined=1)
+    assert_slot(await harness.slot_info(20), SLOT_HELD, 1, seg)
+
+
+@cocotb.test()
+async def clears_in_reset_sweep(dut):
+    """Clears written in the slot table's sweep after reset, at most four unanswered, are all
+    applied in order after it."""
+    harness = Harness(dut, seed=22)
+    watch = ClearWatch(dut)
+    order = [5, 9, 5, 200, 5, 9, 31, 5, 200, 77, 5, 5]
+    dut.slot_sel.value = 5
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    pending = list(order)
+    in_sweep = 0
+    while pending or watch.unanswered():
+        await RisingEdge(dut.clk)
+        dut.slot_clear.value = 0
+        if pending and watch.released is not None and watch.unanswered() < SLOT_CLEARS \
+                and watch.cycle >= watch.released + 2:
+            dut.slot_clear.value = 1
+            dut.slot_clear_slot.value = pending.pop(0)
+            in_sweep += int(watch.cycle < watch.released + SWEEP)
+        assert watch.cycle < 2000, "watchdog: clears not answered"
+    dut.slot_clear.value = 0
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+
+    errors = watch.check()
+    first = watch.takes[0][0] - watch.released
+    dut._log.info("%d clears written in the sweep, the first taken %d cycles after reset", in_sweep, first)
+    assert not errors, "\n".join(errors[:10])
+    assert in_sweep == SLOT_CLEARS, f"{in_sweep} clears written in the sweep"
+    assert SWEEP <= first < SWEEP + 20, f"first clear taken {first} cycles after reset"
+    assert len(watch.dones) == len(order)
+    for slot in sorted(set(order)):
+        assert_slot(await harness.slot_info(slot), SLOT_EMPTY, order.count(slot))
+    assert_slot(await harness.slot_info(6), SLOT_INVALID, 0)

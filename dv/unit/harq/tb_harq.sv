@@ -88,6 +88,7 @@ module tb_harq
     output logic [SCALE_W-1:0] slot_rec_scale,
     input  logic              slot_clear,
     input  logic [SLOT_W-1:0] slot_clear_slot,
+    output logic              slot_clear_done,
     output logic              wr_err_valid,
     output logic [SLOT_W-1:0] wr_err_slot,
 
@@ -228,6 +229,7 @@ module tb_harq
       .o_slot_rec_scale      (slot_rec_scale),
       .i_slot_clear          (slot_clear),
       .i_slot_clear_slot     (slot_clear_slot),
+      .o_slot_clear_done     (slot_clear_done),
       .o_harq_wr_err_valid   (wr_err_valid),
       .o_harq_wr_err_slot    (wr_err_slot),
       .o_harq_arid           (harq_arid),

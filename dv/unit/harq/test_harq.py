@@ -56,6 +56,8 @@ TESTS = (
     "format0_scale_field",
     "compressed_every_scale",
     "backpressure_formats",
+    "slot_clear_answer",
+    "clears_in_reset_sweep",
 )
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
