@@ -59,6 +59,27 @@ py3gpp needs three workarounds, each named in the test with its reason:
   layers or a limited buffer go through its per-block core, ``_rateMatch``, with ``E_r``,
   ``Ncb`` and ``k0`` computed in the test from the formulas of 38.212 section 5.4.2.1.
 
+Unit benches
+------------
+
+The encoder's register unit and job queue share their ring registers and descriptor fetch
+with the decoder's, and their benches check them by the same models (Test plan chapter,
+Unit benches). The tests added with the earlier-period rule of the rings:
+
+=================================== ================================================================
+Test                                Content
+=================================== ================================================================
+``test_ring_periods``               ``enc_csr``: reads, drops and jobs of earlier periods around two
+                                    re-enables of every ring, with and without head write-back,
+                                    against the ring model, and an earlier job's write error
+``test_head_write_at_enable``       ``enc_csr``, expected to fail: an earlier completion swept
+                                    across the enable with the head write-back kept on (Test plan
+                                    chapter, Unit benches)
+``test_read_reports``               ``enc_jobq``: every read report against the read model,
+                                    restarts swept across reads in flight, a read error behind
+                                    others
+=================================== ================================================================
+
 Top-level bench
 ---------------
 

@@ -21,6 +21,7 @@ Bench                                Content                                    
                                      CRCs, decoding of encoded blocks
 ``dv/unit/jobq``                     segmentation and range checks against the model,
                                      fetch, priorities, aging, abort look-up
+                                     ``test_read_reports`` read reports, restarts swept
 ``dv/unit/ingest``                   soft-bit reads, alignment, 4 KB splits, errors,
                                      sustained rate
 ``dv/unit/rrec``                     rate recovery against py3gpp and the model, every   R5, R6
@@ -29,6 +30,8 @@ Bench                                Content                                    
 ``dv/unit/harq``                     combining and write-back against the model, slot    R1 to R4,
                                      rules, errors, ordering cases of the HARQ models,   R8, D1
                                      a block accepted into the last free hazard entry
+                                     ``slot_clear_answer`` answer 5 cycles after take
+                                     ``clears_in_reset_sweep`` clears held by the sweep
 ``dv/unit/dec``                      decoder bit-true against the model, every lifting   R7, R11,
                                      set including Zc 2 to 6 and 384, normalization      D2
                                      modes, early termination, limits, abort,
@@ -40,7 +43,26 @@ Bench                                Content                                    
                                      status words, header after data responses
 ``dv/unit/csr``                      register map, reset values, PSLVERR, doorbell       D3
                                      errors, interrupt coalescing and ordering
+                                     ``test_slot_cmd_wait`` SLOT_CMD held at four clears
+                                     ``test_slot_view_wait`` view reads wait for answers
+                                     ``test_ring_periods`` earlier jobs over two enables
+                                     ``test_earlier_write_error`` earlier job halts ring
+                                     ``test_csr_known_faults`` expected to fail, below
 ==================================== =================================================== ==========
+
+The csr and enc_csr peers keep a model of each ring's periods, head and head write-back
+(``dv/env/csr_bench.py``), against which every head write of every test is checked, and the
+csr peer expects the wait states of ``SLOT_CMD``, ``SLOT_INFO`` and ``SLOT_RECORD`` from the
+clears it has answered. The jobq and enc_jobq benches check every descriptor read report of
+every test against a model of the reads (``dv/env/desc_reads.py``).
+
+``test_csr_known_faults`` runs ``test_head_write_at_enable`` of ``dv/unit/csr/faults_csr.py``
+and is marked expected to fail, as is the same test of ``dv/unit/enc_csr``. A ring disabled
+with its head write-back kept on has a job complete at offsets of -4 to +1 cycles from the
+access phase of the write that enables it again. At -1 the head write is taken in the
+enable's cycle, and its response sets the completion bit of the new period, in which no job
+has completed. ``bt_csr_ring`` clears ``covered_r`` at an enable only when no head write is
+taken in that cycle.
 
 Top-level tests
 ---------------

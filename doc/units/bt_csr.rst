@@ -202,7 +202,7 @@ Verification
 The unit bench ``dv/unit/csr`` (``python3 -m pytest dv/unit/csr``) uses the
 ``cocotbext-apb`` master and a testbench peer for every other port. It checks every
 register's reset value and access type, partial writes, PSLVERR on unaligned and unmapped
-addresses, the absence of wait states, the doorbell range error, coalescing by count and
+addresses, wait states as below, the doorbell range error, coalescing by count and
 by timer, that each interrupt follows the response of the head write covering its last
 completion, a failing head write, ring enable and halt, the abort command, the counters
 with a clear under counting, and an access whose setup phase is the first cycle after
@@ -214,4 +214,15 @@ A generation of 0x7F is read through ``SLOT_INFO``. ``test_slot_record_fields`` 
 ``VERSION`` as release 1.1 and ``SLOT_RECORD`` for every format code and scale, each field
 also at both ends of its range, with ``SLOT_INFO`` beside it. ``test_register_header``
 compiles ``sw/bt_regs.h`` and compares its offsets, shifts and masks with the register
-map. ``make test`` runs the fourteen cocotb tests and the header test.
+map. The peer answers each slot clear after a delay it can set or hold, and in every access
+expects the wait states of ``SLOT_CMD``, ``SLOT_INFO`` and ``SLOT_RECORD`` from its answers
+and no wait state elsewhere. It also checks every head write against its model of each
+ring's periods and head. ``test_slot_cmd_wait`` holds the answers under five to eight
+back-to-back ``SLOT_CMD`` writes: the fifth waits until the first answer and every clear is
+pulsed. ``test_slot_view_wait`` reads ``SLOT_INFO`` and ``SLOT_RECORD`` behind one to four
+unanswered clears, answered after 1 to 23 cycles or held, each completing in the cycle after
+the last answer with the view then. ``test_ring_periods`` completes jobs around two
+re-enables with reads and jobs of earlier periods in flight, and ``test_earlier_write_error``
+has an earlier job's write error halt the ring. ``make test`` runs the eighteen cocotb
+tests, the header test and ``test_csr_known_faults``, which is expected to fail (Test plan
+chapter).

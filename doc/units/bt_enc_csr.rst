@@ -148,6 +148,8 @@ The unit bench ``dv/unit/enc_csr`` (``python3 -m pytest -n 2 dv/unit/enc_csr``) 
 APB port with the ``cocotbext-apb`` master and every other port from a testbench peer that
 plays the job queue, the output unit and the head-write path. Its expected values are the
 register tables of the interface chapter and the peer's own count of the events it drove.
+The peer gives every completion a descriptor read that became a job, and checks every head
+write against its model of the ring's periods and head.
 
 ============================= ===============================================================
 Test                          Checks
@@ -174,6 +176,12 @@ test_reset_mid_traffic        reset with completions, head writes and counts in 
                               register back to reset, the rings usable again
 test_first_cycle_after_reset  writes, a read and an unmapped access in the first cycle after
                               reset
+test_ring_periods             completions around two re-enables of every ring with reads and
+                              jobs of earlier periods in flight, ``RING_HEAD``, head writes and
+                              the completion bit against the ring model, an earlier job's write
+                              error
+test_head_write_at_enable     expected to fail: an earlier completion swept across the enable
+                              with the head write-back kept on (Test plan chapter)
 ============================= ===============================================================
 
 ``dv/unit/regs/test_enc_regs_header.py`` compiles ``sw/bt_enc_regs.h`` and compares its

@@ -124,7 +124,8 @@ job order after a random delay. Descriptors carry random data in every reserved 
 Expected jobs come from the project's segmentation model (``dv/btmodel/segment.py``) and the
 interface chapter's alignment rules. Every job is checked field by field, with ``E_r`` of
 every block rebuilt from ``e_lo``, ``e_hi`` and ``r_split``, and every read request against
-the jobs that have a read.
+the jobs that have a read. The read reports are checked in every test by the model of the
+descriptor reads that the decoder's bench uses as well (``dv/env/desc_reads.py``).
 
 ========================== ==================================================================
 Test                       Checks
@@ -142,4 +143,7 @@ test_abort_random          random aborts, read flags and flags against the abort
 test_descriptor_read_error error response on one descriptor, ring halted, other rings go on
 test_reset_mid_traffic     reset with reads, jobs and aborts in flight, outputs quiet and a
                            ring enabled in the first cycle after reset
+test_read_reports          ring 0 restarted 14 times, 0 to 600 cycles after a doorbell, and
+                           once with answered reads held, a read error behind others on ring
+                           2, every read report against the read model
 ========================== ==================================================================

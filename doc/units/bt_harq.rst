@@ -344,6 +344,12 @@ backpressure_formats                  random jobs in every format with 30% stall
                                       AXI channel and every stream
 hazard_room_last_entry                63 held write entries, and a new-data block that takes the
                                       last free entry without waiting for a retire
+slot_clear_answer                     each clear answered on ``o_slot_clear_done`` five cycles
+                                      after the slot table takes it, the view on the slot EMPTY
+                                      at the new generation then: alone, back to back on four
+                                      slots, and in a stream behind two jobs' slot operations
+clears_in_reset_sweep                 clears written in the sweep after reset, at most four
+                                      unanswered, all taken in order after its 256 cycles
 ===================================== ==========================================================
 
 The bench's dispatcher forms packs of consecutive blocks and closes a pack before a block

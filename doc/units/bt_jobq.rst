@@ -258,7 +258,11 @@ compared with py3gpp as well. The bench's own model gives each job's format, sca
 storage beats, groups and buffer size ``S`` by the rules of the interface chapter, and the
 block addresses from ``S``. A model of the queues checks every scheduling choice. The bench
 can issue headers ahead of the returns, and every lookup is checked against the lowest
-identifier of that ring and index whose header has not been issued.
+identifier of that ring and index whose header has not been issued. In every test a model of
+the descriptor reads (``dv/env/desc_reads.py``) checks ``o_read_start``, ``o_read_job`` and
+``o_read_drop``: a start for each descriptor request, one job or drop for each start in ring
+order, and drops for a failed read, the ring's reads behind it and its reads in flight at a
+restart.
 
 ============================== ==============================================================
 Test                           Content
@@ -300,4 +304,7 @@ test_abort_headers             lookups aimed at header issues, in the answer cyc
 test_abort_duplicates          three jobs at one ring index after ring restarts, lookups with
                                a return and a header issue in the answer cycle and a return
                                in the request cycle
+test_read_reports              ring 0 restarted 16 times, 0 to 700 cycles after a doorbell,
+                               and once with answered reads held, a read error behind others
+                               on ring 2, every read report against the read model
 ============================== ==============================================================

@@ -229,7 +229,7 @@ async def test_reset_mid_traffic(dut):
 async def test_read_reports(dut):
     """Read reports of every descriptor read: restarts swept across reads in flight, a read error beside them.
 
-    Ring 0 is restarted at 14 times from 0 to 600 cycles after eight descriptors are posted,
+    Ring 0 is restarted 14 times, 0 to 600 cycles after eight descriptors are posted,
     with reads answered after 250 to 350 cycles, so that reads are in flight, answered but
     not parsed, or done when it restarts, and once more while jobs are held, so that answered
     reads wait in the fetch unit. Ring 1 keeps fetching and ring 2 fails one read behind

@@ -752,7 +752,7 @@ async def test_abort_duplicates(dut):
 async def test_read_reports(dut):
     """Read reports of every descriptor read: restarts swept across reads in flight, a read error beside them.
 
-    Ring 0 is restarted at 16 times from 0 to 700 cycles after eight descriptors are posted,
+    Ring 0 is restarted 16 times, 0 to 700 cycles after eight descriptors are posted,
     with 300-cycle reads, so that reads are in flight, answered but not parsed, or done when
     it restarts, and once more while tasks are held, so that answered reads wait in the fetch
     unit. Ring 1 keeps fetching and ring 2 fails one read behind others. The bench's
