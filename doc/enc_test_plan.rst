@@ -72,9 +72,9 @@ Test                                Content
 ``test_ring_periods``               ``enc_csr``: reads, drops and jobs of earlier periods around two
                                     re-enables of every ring, with and without head write-back,
                                     against the ring model, and an earlier job's write error
-``test_head_write_at_enable``       ``enc_csr``, expected to fail: an earlier completion swept
-                                    across the enable with the head write-back kept on (Test plan
-                                    chapter, Unit benches)
+``test_head_write_at_enable``       ``enc_csr``: an earlier completion swept across the enable
+                                    with the head write-back kept on, its head write taken in the
+                                    enable's cycle counted for neither period
 ``test_read_reports``               ``enc_jobq``: every read report against the read model,
                                     restarts swept across reads in flight, a read error behind
                                     others

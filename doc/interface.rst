@@ -422,7 +422,8 @@ complete normally, and they still do after the ring is enabled again. Such a job
 output, block status and header, but moves neither ``RING_HEAD`` nor the head write-back and
 is not counted towards the ring's interrupt, which follow only the jobs fetched since the
 last enable. An error response on one of its writes still sets ``wr_err``, halts the ring
-and sets its error bit of ``IRQ_STATUS``. A ring completion bit of ``IRQ_STATUS`` is set when the count of
+and sets its error bit of ``IRQ_STATUS``. A head write issued up to the cycle of the enable
+still writes the earlier head, and the new period's first head write follows it. A ring completion bit of ``IRQ_STATUS`` is set when the count of
 completions not yet signalled reaches ``IRQ_COUNT``, or when ``IRQ_TIMER`` cycles have
 passed since the first of them. Setting the bit resets that count and the timer. The count
 is compared as completions are added, so a lower ``IRQ_COUNT`` takes effect at the next

@@ -47,7 +47,7 @@ Bench                                Content                                    
                                      ``test_slot_view_wait`` view reads wait for answers
                                      ``test_ring_periods`` earlier jobs over two enables
                                      ``test_earlier_write_error`` earlier job halts ring
-                                     ``test_csr_known_faults`` expected to fail, below
+                                     ``test_head_write_at_enable`` head write at enable
 ==================================== =================================================== ==========
 
 The csr and enc_csr peers keep a model of each ring's periods, head and head write-back
@@ -56,13 +56,11 @@ csr peer expects the wait states of ``SLOT_CMD``, ``SLOT_INFO`` and ``SLOT_RECOR
 clears it has answered. The jobq and enc_jobq benches check every descriptor read report of
 every test against a model of the reads (``dv/env/desc_reads.py``).
 
-``test_csr_known_faults`` runs ``test_head_write_at_enable`` of ``dv/unit/csr/faults_csr.py``
-and is marked expected to fail, as is the same test of ``dv/unit/enc_csr``. A ring disabled
-with its head write-back kept on has a job complete at offsets of -4 to +1 cycles from the
-access phase of the write that enables it again. At -1 the head write is taken in the
-enable's cycle, and its response sets the completion bit of the new period, in which no job
-has completed. ``bt_csr_ring`` clears ``covered_r`` at an enable only when no head write is
-taken in that cycle.
+``test_head_write_at_enable`` of the csr and enc_csr benches disables a ring with its head
+write-back kept on and has a job complete at offsets of -4 to +1 cycles from the access
+phase of the write that enables it again. At -1 the head write is taken in the enable's
+cycle. Its response must set no completion bit, because no job of the new period has
+completed.
 
 Top-level tests
 ---------------

@@ -250,6 +250,6 @@ pulsed. ``test_slot_view_wait`` reads ``SLOT_INFO`` and ``SLOT_RECORD`` behind o
 unanswered clears, answered after 1 to 23 cycles or held, each completing in the cycle after
 the last answer with the view then. ``test_ring_periods`` completes jobs around two
 re-enables with reads and jobs of earlier periods in flight, and ``test_earlier_write_error``
-has an earlier job's write error halt the ring. ``make test`` runs the eighteen cocotb
-tests, the header test and ``test_csr_known_faults``, which is expected to fail (Test plan
-chapter).
+has an earlier job's write error halt the ring. ``test_head_write_at_enable`` has an
+earlier job's head write taken in the enable's cycle and checks that its response counts for
+neither period. ``make test`` runs the nineteen cocotb tests and the header test.

@@ -189,8 +189,8 @@ test_ring_periods             completions around two re-enables of every ring wi
                               jobs of earlier periods in flight, ``RING_HEAD``, head writes and
                               the completion bit against the ring model, an earlier job's write
                               error
-test_head_write_at_enable     expected to fail: an earlier completion swept across the enable
-                              with the head write-back kept on (Test plan chapter)
+test_head_write_at_enable     an earlier completion swept across the enable with the head
+                              write-back kept on, counted for neither period
 ============================= ===============================================================
 
 ``dv/unit/regs/test_enc_regs_header.py`` compiles ``sw/bt_enc_regs.h`` and compares its

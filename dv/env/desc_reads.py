@@ -1,7 +1,7 @@
 """The job queue's descriptor read reports (o_read_start, o_read_job, o_read_drop) against a model of its reads.
 
 Each descriptor read the fetch unit issues is reported once as it starts, and once more as it
-ends, as a job or as a drop. A ring's reads are issued in ring order and end in the order they
+ends, as a job or as a drop, each report in the cycle after its event. A ring's reads are issued in ring order and end in the order they
 started. A read becomes a job unless it is dropped: one whose response failed, the reads of
 that ring still in flight when it failed, and the reads of a ring still in flight when the ring
 restarts. A halted ring starts no read until it restarts. The model takes one snapshot of the
@@ -21,6 +21,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 RINGS = 4
+REPORTS = ("read_start", "read_job", "read_drop")
 
 
 @dataclass
@@ -83,16 +84,23 @@ class DescReads:
         return self.errors
 
     async def _monitor(self):
+        # the reports leave the unit from registers, a cycle after the events they report, so
+        # each cycle's reports are stepped with the other ports of the cycle before
         dut = self.dut
+        previous = None
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            self.cycle += 1
             if not int(dut.rst_n.value):
                 self.reset()
+                previous = None
                 continue
-            self._step(self._snapshot())
-            assert not self.errors, "\n".join(self.errors[:10])
+            current = self._snapshot()
+            if previous is not None:
+                self.cycle += 1
+                self._step({**previous, **{name: current[name] for name in REPORTS}})
+                assert not self.errors, "\n".join(self.errors[:10])
+            previous = current
 
     def _snapshot(self):
         dut = self.dut

@@ -27,12 +27,8 @@ def check_counts(total, failed, expected):
     assert failed == 0, f"{failed} of {total} cocotb tests failed"
 
 
-def run_unit_bench(unit, here, expected, module=None, build=None):
-    """Builds tb_bt_<unit> from the unit's file list and runs bench_<unit>, expecting that many tests.
-
-    module names another test module of the bench, and build another build folder, for tests
-    that run apart from the bench's own, such as those of a known fault.
-    """
+def run_unit_bench(unit, here, expected):
+    """Builds tb_bt_<unit> from the unit's file list and runs bench_<unit>, expecting that many tests."""
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
     for path in (ROOT / "dv", here):
         if str(path) not in sys.path:
@@ -43,7 +39,7 @@ def run_unit_bench(unit, here, expected, module=None, build=None):
         + read_file_list(f"rtl/{unit}/{unit}.f")
         + [here / f"tb_bt_{unit}.sv"]
     )
-    build_dir = Path(os.environ.get("BT_BUILD_DIR", ROOT / "build")).resolve() / (build or unit)
+    build_dir = Path(os.environ.get("BT_BUILD_DIR", ROOT / "build")).resolve() / unit
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
@@ -55,7 +51,7 @@ def run_unit_bench(unit, here, expected, module=None, build=None):
         always=True,
     )
     results = runner.test(
-        test_module=module or f"bench_{unit}",
+        test_module=f"bench_{unit}",
         hdl_toplevel=f"tb_bt_{unit}",
         test_dir=here,
         build_dir=build_dir,

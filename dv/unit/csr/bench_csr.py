@@ -6,7 +6,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from env import csr_bench
 from env.csr_bench import (check_abort_command, check_access_types, check_coalescing_count, check_coalescing_timer,
-                           check_doorbell, check_earlier_write_error, check_first_write, check_head_write_error,
+                           check_doorbell, check_earlier_write_error, check_first_write, check_head_write_at_enable,
+                           check_head_write_error,
                            check_head_writes, check_reset_values, check_restart, check_ring_periods, check_unmapped,
                            complete, finish, halt_ring, interrupt_cycles, read, setup_ring, wait_cycles)
 
@@ -615,3 +616,11 @@ async def test_earlier_write_error(dut):
     await check_earlier_write_error(dut, apb, peer, GLOBAL, 2, errors)
     finish(peer, errors)
 
+
+@cocotb.test()
+async def test_head_write_at_enable(dut):
+    """A completion before the enable whose head write is taken in the enable's cycle is not counted after it."""
+    apb, peer = await start(dut)
+    errors = []
+    await check_head_write_at_enable(dut, apb, peer, GLOBAL, 1, errors)
+    finish(peer, errors)

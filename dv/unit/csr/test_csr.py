@@ -1,8 +1,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 from env.unit_bench import ROOT, run_unit_bench
 
 HERE = Path(__file__).resolve().parent
@@ -11,19 +9,7 @@ if str(HERE) not in sys.path:
 
 
 def test_csr():
-    run_unit_bench("csr", HERE, 18)
-
-
-# known RTL faults, each with the test in faults_csr.py that shows it
-HEAD_WRITE_AT_ENABLE = (
-    "bt_csr_ring: a head write taken in the cycle of the enable's write copies the earlier period's "
-    "uncovered completions into covered_r, which is cleared at an enable only without a take, so its "
-    "response counts an earlier job towards the new period's interrupt")
-
-
-@pytest.mark.xfail(strict=True, reason=HEAD_WRITE_AT_ENABLE)
-def test_csr_known_faults():
-    run_unit_bench("csr", HERE, 1, module="faults_csr", build="csr_faults")
+    run_unit_bench("csr", HERE, 19)
 
 
 # register fields of the interface chapter, as (macro prefix, mask)

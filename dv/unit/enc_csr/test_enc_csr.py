@@ -28,10 +28,7 @@ TESTS = [
     "test_reset_mid_traffic",
     "test_first_cycle_after_reset",
     "test_ring_periods",
-    pytest.param("test_head_write_at_enable", marks=pytest.mark.xfail(strict=True, reason=(
-        "bt_csr_ring: a head write taken in the cycle of the enable's write copies the earlier period's "
-        "uncovered completions into covered_r, which is cleared at an enable only without a take, so its "
-        "response counts an earlier job towards the new period's interrupt"))),
+    "test_head_write_at_enable",
 ]
 
 
