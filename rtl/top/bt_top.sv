@@ -1275,11 +1275,12 @@ module bt_top
   ))
   else $error("HARQ W changed before WREADY");
 
-  // register port
-  apb_no_wait :
+  // register port, wait states only on the slot command and the slot view
+  apb_wait_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apb_psel && i_apb_penable |-> o_apb_pready)
-  else $error("APB access phase without PREADY");
+      i_apb_psel && i_apb_penable && !o_apb_pready |-> i_apb_paddr[11:0] inside {
+      bt_csr_pkg::REG_SLOT_CMD, bt_csr_pkg::REG_SLOT_INFO, bt_csr_pkg::REG_SLOT_RECORD})
+  else $error("APB wait state on %h", i_apb_paddr);
 
   apb_error_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
