@@ -47,3 +47,4 @@ from .encoder import (
     unpack_enc_descriptor,
     unpack_enc_header,
 )
+from .ring import RingModel
