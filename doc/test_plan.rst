@@ -18,7 +18,8 @@ Bench                                Content                                    
 ``dv/unit/bg_pkg``                   every entry of the base-graph package against
                                      py3gpp's tables
 ``dv/unit/model``                    model against py3gpp: segmentation, rate recovery,
-                                     CRCs, decoding of encoded blocks
+                                     CRCs, decoding of encoded blocks, and the ring head
+                                     model across enables
 ``dv/unit/jobq``                     segmentation and range checks against the model,
                                      fetch, priorities, aging, abort look-up
 ``dv/unit/ingest``                   soft-bit reads, alignment, 4 KB splits, errors,
@@ -127,7 +128,31 @@ Test                                       Content                              
                                            on, slots INVALID, then jobs against the model
 ``test_cores_finish_together``             an aborted block's done and a decoded block's offered in
                                            one cycle, one ``BLOCKS`` count on each core
+``test_slot_clears_after_reset``           five to eight back-to-back slot clears soon after resets
+                                           of 1 to 20 cycles with no job, ``SLOT_CMD`` held while
+                                           four clears wait, reads right after clears inside and
+                                           after the slot table's set-up
+``test_slot_clear_read_wait``              wait states of ``SLOT_INFO`` and ``SLOT_RECORD`` reads
+                                           right after a slot clear with no job in flight
+``test_slot_clears_with_jobs``             bursts of eight slot clears while combining HARQ jobs of
+                                           other slots run, then those jobs and slots against the
+                                           model
+``test_ring_reenable_while_decoding``      ring disabled and enabled again while four fetched jobs
+                                           decode, ``RING_HEAD``, head write-back and interrupt count
+                                           of the two later jobs only, the earlier jobs' outputs and
+                                           headers
+``test_ring_halt_recovery``                descriptor read error halts a ring, which is enabled again
+                                           while its three fetched jobs decode, then two later jobs
+                                           move ``RING_HEAD``
+``test_ring_reenable_twice``               a second enable while jobs of two earlier periods still
+                                           run
 ========================================== ========================================================== ========
+
+The slot clear tests drive the APB pins by hand, so that clears follow one another with no
+idle cycle and every wait state is counted. The ring period tests read ``RING_HEAD`` in
+back-to-back transfers while the jobs run. Each read must show a head that the ring model
+had reached by the read's access phase, and not one that it had left more than 100 cycles
+before the read's setup phase.
 
 The two cases planned from the HARQ ordering models run in
 ``test_harq_abort_writeback_after_header`` and ``test_harq_clear_before_read_stage``. The

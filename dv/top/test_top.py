@@ -43,6 +43,12 @@ TESTS = [
     "test_head_write_error",
     "test_reset_quiet_ports",
     "test_cores_finish_together",
+    "test_slot_clears_after_reset",
+    "test_slot_clear_read_wait",
+    "test_slot_clears_with_jobs",
+    "test_ring_reenable_while_decoding",
+    "test_ring_halt_recovery",
+    "test_ring_reenable_twice",
 ]
 
 # code-block packing, in a module of their own

@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import btmodel
 from env import regs, stimulus
-from env.apb_pins import apb_access_after_reset
+from env.apb_pins import apb_access_after_reset, transfer
 from env.axi_mem import high
 from env.desc import Descriptor
 from env.scoreboard import ABORT_FROM_DUT, Scoreboard
@@ -2155,3 +2155,441 @@ async def test_cores_finish_together(dut):
     assert history[-1][1] == 0 and history[-1][2], f"the two done offers did not meet (delay, gap, offer waited): {history}"
     LOG.info("done offers met (delay, gap, offer waited): %s", history)
     await sb.check(jobs)
+
+
+# cycles after reset in which the HARQ unit sets its slot table and applies no clear
+SLOT_TABLE_SETUP = 256
+CLEAR_QUEUE = 4
+CLEAR_READ_WAIT = 6
+
+
+def slot_view(info):
+    return {"state": info & 3, "generation": info >> 8 & 0x7F, "record_valid": info >> 16 & 1}
+
+
+def expected_view(model, slot):
+    return {key: value for key, value in model.slot_info(slot).items() if key in ("state", "generation", "record_valid")}
+
+
+async def reset_for(tb, cycles):
+    """Holds i_rst_n low over exactly `cycles` clock edges and returns in the first cycle after its release."""
+    await RisingEdge(tb.dut.clk)
+    await tb.reset(cycles)
+
+
+async def select_slot(dut, slot):
+    waits, error, _ = await transfer(dut, True, regs.SLOT_SEL, slot)
+    assert not waits and not error, f"SLOT_SEL write: {waits} wait states, PSLVERR {error}"
+
+
+async def clear_burst(dut, clears):
+    """Back-to-back SLOT_CMD writes, each as (wait states, cycle of its last access phase from the first setup phase)."""
+    elapsed = 0
+    writes = []
+    for _ in range(clears):
+        waits, error, _ = await transfer(dut, True, regs.SLOT_CMD, 1)
+        assert not error, "SLOT_CMD write answered with PSLVERR"
+        elapsed += 2 + waits
+        writes.append((waits, elapsed - 1))
+    return writes
+
+
+async def read_view(dut, address=regs.SLOT_INFO):
+    waits, error, value = await transfer(dut, False, address)
+    assert not error, f"read of {address:#x} answered with PSLVERR"
+    return waits, value
+
+
+@cocotb.test()
+async def test_slot_clears_after_reset(dut):
+    """Bursts of five to eight slot clears soon after resets of 1 to 20 cycles, then reads right after clears."""
+    tb = Testbench(dut, seed=311, watchdog=400_000)
+    model = btmodel.SystemModel(tb.sys)
+    rng = np.random.default_rng(311)
+    cases = [(1, 0, 0, 5), (20, 100, 255, 8), (1, 100, 17, 8), (20, 0, 128, 5)]
+    cases += [(int(rng.integers(1, 21)), int(rng.integers(0, 101)), int(rng.integers(0, 256)), int(rng.integers(5, 9)))
+              for _ in range(8)]
+    for reset_cycles, delay, slot, clears in cases:
+        case = f"reset {reset_cycles}, delay {delay}, slot {slot}, {clears} clears"
+        await reset_for(tb, reset_cycles)
+        model.reset()
+        await ClockCycles(dut.clk, delay)
+
+        # SLOT_SEL takes cycles delay and delay + 1 after the release, and the clears follow
+        await select_slot(dut, slot)
+        writes = await clear_burst(dut, clears)
+        for _ in range(clears):
+            model.clear_slot(slot)
+        ends = [delay + 2 + end for _, end in writes]
+        LOG.info("%s: SLOT_CMD wait states %s, last access cycles %s", case, [waits for waits, _ in writes], ends)
+        assert all(waits == 0 for waits, _ in writes[:CLEAR_QUEUE]), f"{case}: a clear waited with room queued: {writes}"
+        early = [end for end in ends[CLEAR_QUEUE:] if end < SLOT_TABLE_SETUP]
+        assert not early, f"{case}: clears past the fourth ended in cycles {early}, before the slot table was set"
+
+        await ClockCycles(dut.clk, 1000)
+        waits, info = await read_view(dut)
+        assert slot_view(info) == expected_view(model, slot), \
+            f"{case}: SLOT_INFO {slot_view(info)} ({waits} wait states), expected {expected_view(model, slot)}"
+
+        for _ in range(3):
+            await clear_burst(dut, 1)
+            model.clear_slot(slot)
+            waits, info = await read_view(dut)
+            assert slot_view(info) == expected_view(model, slot), \
+                f"{case}: SLOT_INFO {slot_view(info)} right after a clear, expected {expected_view(model, slot)}"
+
+    # a read right after a clear inside the set-up waits for it
+    for register in (regs.SLOT_INFO, regs.SLOT_RECORD):
+        await reset_for(tb, 4)
+        model.reset()
+        await select_slot(dut, 9)
+        writes = await clear_burst(dut, 1)
+        model.clear_slot(9)
+        waits, value = await read_view(dut, register)
+        end = 2 + writes[-1][1] + 2 + waits
+        assert end >= SLOT_TABLE_SETUP, f"read of {register:#x} right after a clear ended in cycle {end}"
+        LOG.info("read of %#x right after a clear in cycles 2 and 3 ended in cycle %d", register, end)
+        waits, info = await read_view(dut)
+        assert slot_view(info) == expected_view(model, 9), f"SLOT_INFO {slot_view(info)} after a clear in the set-up"
+
+
+@cocotb.test()
+async def test_slot_clear_read_wait(dut):
+    """Wait states of SLOT_INFO and SLOT_RECORD reads right after slot clears, with no job in flight."""
+    bench = await bring_up(dut, seed=321, watchdog=200_000)
+    tb, model = bench.tb, bench.sb.model
+    await ClockCycles(dut.clk, 2 * SLOT_TABLE_SETUP)
+    figures = {regs.SLOT_INFO: [], regs.SLOT_RECORD: []}
+    behind_four = []
+    for slot in (0, 77, 255):
+        await select_slot(dut, slot)
+        for register in figures:
+            writes = await clear_burst(dut, 1)
+            assert writes[0][0] == 0, f"slot {slot}: a lone clear waited {writes[0][0]} cycles"
+            model.clear_slot(slot)
+            waits, value = await read_view(dut, register)
+            figures[register].append(waits)
+            if register == regs.SLOT_INFO:
+                assert slot_view(value) == expected_view(model, slot), f"slot {slot}: SLOT_INFO {slot_view(value)}"
+            await ClockCycles(dut.clk, 20)
+
+        # four clears queued, then a read
+        writes = await clear_burst(dut, CLEAR_QUEUE)
+        for _ in range(CLEAR_QUEUE):
+            model.clear_slot(slot)
+        waits, value = await read_view(dut)
+        behind_four.append(([waits for waits, _ in writes], waits))
+        assert slot_view(value) == expected_view(model, slot), f"slot {slot}: SLOT_INFO {slot_view(value)} after four"
+        await ClockCycles(dut.clk, 20)
+    LOG.info("wait states of a read right after one clear: SLOT_INFO %s, SLOT_RECORD %s; after four clears "
+             "(writes, read) %s", figures[regs.SLOT_INFO], figures[regs.SLOT_RECORD], behind_four)
+    for register, waits in figures.items():
+        assert set(waits) == {CLEAR_READ_WAIT}, \
+            f"read of {register:#x} right after a clear waited {waits} cycles, expected {CLEAR_READ_WAIT}"
+
+
+def header_response(tb, job):
+    """Cycle of the write response of a job's header, None while it has not arrived."""
+    cycles = response_cycles(tb.sys, job.desc.status_addr, job.desc.status_addr + 32)
+    return cycles[0] if cycles else None
+
+
+async def watch_descriptor_data(tb, log):
+    """Logs the cycle of every last read beat on ARID 0, which only descriptor reads use."""
+    dut = tb.dut
+    while True:
+        await RisingEdge(dut.clk)
+        if high(dut.sys_rvalid) and high(dut.sys_rready) and high(dut.sys_rlast) and int(dut.sys_rid.value) == 0:
+            log.append(tb.sys.cycle)
+
+
+async def wait_descriptors_read(tb, ring, count, data_log, since, limit=20_000):
+    """Waits until the descriptors at indices 0 to count - 1 have been read, with every burst's data returned."""
+    base = tb.ring_base(ring)
+    start = tb.cycles
+    while True:
+        bursts = [entry for entry in tb.sys.ar_log
+                  if entry[0] >= since and entry[1] == 0 and base <= entry[2] < base + 64 * tb.ring_size[ring]]
+        covered = {(address - base + 32 * beat) // 64 for _, _, address, beats in bursts for beat in range(beats)}
+        returned = [cycle for cycle in data_log if cycle >= since]
+        if covered >= set(range(count)) and len(returned) >= len(bursts):
+            return
+        assert tb.cycles - start < limit, f"ring {ring}: descriptors read {sorted(covered)}"
+        await ClockCycles(tb.dut.clk, 5)
+
+
+# cycles a RING_HEAD read may trail the completion that moves the head
+HEAD_LAG = 100
+
+
+async def poll_head(tb, ring, jobs, limit=300_000):
+    """Reads RING_HEAD in back-to-back transfers until HEAD_LAG cycles after every job's header response.
+
+    Each read is given as (cycle before its setup phase, cycle of its access phase, value).
+    """
+    reads = []
+    start = tb.sys.cycle
+    last = None
+    while last is None or tb.sys.cycle < last + HEAD_LAG:
+        before = tb.sys.cycle
+        value = await tb.read(regs.ring(ring, regs.RING_HEAD)) & 0xFFFF
+        reads.append((before, tb.sys.cycle, value))
+        if last is None and all(header_response(tb, job) is not None for job in jobs):
+            last = max(header_response(tb, job) for job in jobs)
+        assert tb.sys.cycle - start < limit, f"ring {ring}: jobs not complete after {limit} cycles"
+    return reads
+
+
+def head_timeline(tb, model, tokens, jobs, enabled):
+    """The ring model's head after each completion since the last enable, as (header response cycle, head).
+
+    tokens maps a job's ring sequence to the model's token from its fetch.
+    """
+    timeline = [(enabled, model.head)]
+    for job in sorted(jobs, key=lambda job: header_response(tb, job)):
+        if model.complete(tokens[job.sequence]):
+            timeline.append((header_response(tb, job), model.head))
+    return timeline
+
+
+def check_head_reads(reads, timeline):
+    """Each read shows a head the model had reached by the read's access phase, and none it had left HEAD_LAG cycles before."""
+    wrong = []
+    for before, end, value in reads:
+        reached = [head for cycle, head in timeline if cycle <= end]
+        settled = [head for cycle, head in timeline if cycle <= before - HEAD_LAG]
+        allowed = reached[max(0, len(settled) - 1):]
+        if value not in allowed:
+            wrong.append((before, value, allowed))
+    assert not wrong, f"RING_HEAD reads (cycle, value, allowed) {wrong[:8]}, model heads {timeline}"
+    assert reads[-1][2] == timeline[-1][1], f"RING_HEAD ends at {reads[-1][2]}, model heads {timeline}"
+    turns = [(before, value) for position, (before, _, value) in enumerate(reads)
+             if position == 0 or reads[position - 1][2] != value]
+    LOG.info("RING_HEAD (cycle, value) as it changed: %s, model heads %s", turns, timeline)
+
+
+def head_writes_since(tb, ring, cycle):
+    wb = tb.ring_wb_address(ring)
+    return [int.from_bytes(data, "little") for _, written, address, data in tb.sys.write_log
+            if address == wb and len(data) == 4 and written >= cycle]
+
+
+def check_head_writes_since(tb, ring, model, cycle):
+    """Head write-backs after an enable carry heads of the model's, each once and in order, ending at its last."""
+    written = head_writes_since(tb, ring, cycle)
+    assert written and all(a < b for a, b in zip(written, written[1:])) and set(written) <= set(model.head_writes) \
+        and written[-1] == model.head_writes[-1], \
+        f"ring {ring}: heads written back since cycle {cycle}: {written}, model {model.head_writes}"
+    return written
+
+
+def check_irq_after_head_writes(tb, ring, model):
+    """o_irq rises once, after the response of the first head write that covers the model's one signal."""
+    responses = head_write_responses(tb, ring)
+    covering = [cycle for cycle, head in responses if model.signals and head >= model.signals[0]]
+    seen = rises(tb)
+    assert len(model.signals) == 1 and len(seen) == 1 and covering and seen[0] > covering[0], \
+        f"o_irq rose at {seen}, the model sets the bit at heads {model.signals}, head writes answered {responses}"
+
+
+async def reenable(tb, ring, control):
+    """RING_CTRL 0 then `control`, returning the cycle of the second write; the bench's tail starts again at 0."""
+    await tb.write(regs.ring(ring, regs.RING_CTRL), 0)
+    await tb.write(regs.ring(ring, regs.RING_CTRL), control)
+    tb.ring_tail[ring] = 0
+    return tb.sys.cycle
+
+
+async def long_jobs(bench, ring, count, iter_limit):
+    """Base graph 1 jobs of A = 400 at QPSK with early termination off, behind one doorbell."""
+    jobs = []
+    for _ in range(count):
+        desc, transport = bench.prepare(400, 0, rate=0.5, qm=2, iter_limit=iter_limit, et_en=0)
+        jobs.append(await bench.submit(ring, desc, transport, doorbell=False))
+    await bench.tb.doorbell(ring)
+    return jobs
+
+
+async def short_jobs(bench, ring, count):
+    """Base graph 2 jobs of A = 24 with an iteration limit of 1, behind one doorbell."""
+    jobs = []
+    for _ in range(count):
+        desc, transport = bench.prepare(24, 1, rate=0.5, iter_limit=1)
+        jobs.append(await bench.submit(ring, desc, transport, doorbell=False))
+    await bench.tb.doorbell(ring)
+    return jobs
+
+
+@cocotb.test()
+async def test_ring_reenable_while_decoding(dut):
+    """RING_CTRL cleared and set again while four fetched jobs decode, then two jobs of the new period."""
+    bench = await bring_up(dut, seed=331, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    ring = 2
+    data_log = []
+    cocotb.start_soon(watch_descriptor_data(tb, data_log))
+    tb.sys.watch.append((tb.ring_wb_address(ring), tb.ring_wb_address(ring) + 4))
+    model = btmodel.RingModel(8, write_back=True, irq_count=2)
+    await tb.write(regs.CTRL, 1)
+    await tb.start_ring(ring, size=8, wb=True, irq_count=2, enable=False)
+    await tb.write(regs.IRQ_ENABLE, 1 << ring)
+    model.enable()
+    tokens = {}
+
+    since = tb.sys.cycle
+    old = await long_jobs(bench, ring, 4, 6)
+    tokens.update({job.sequence: model.fetch(job.index) for job in old})
+    await wait_descriptors_read(tb, ring, 4, data_log, since)
+    await ClockCycles(dut.clk, 300)
+    assert all(header_response(tb, job) is None for job in old), "a job completed before the ring was enabled again"
+    assert not head_writes_since(tb, ring, 0) and not rises(tb), "a head write-back or interrupt before the enable"
+
+    enabled = await reenable(tb, ring, 3)
+    model.enable()
+    new = await short_jobs(bench, ring, 2)
+    tokens.update({job.sequence: model.fetch(job.index) for job in new})
+    reads = await poll_head(tb, ring, old + new)
+    assert max(header_response(tb, job) for job in old) < min(header_response(tb, job) for job in new), \
+        "the new period's jobs completed before the old ones"
+
+    timeline = head_timeline(tb, model, tokens, old + new, enabled)
+    check_head_reads(reads, timeline)
+    await sb.check(old + new)
+    written = check_head_writes_since(tb, ring, model, enabled)
+    LOG.info("heads written back since the enable: %s", written)
+
+    check_irq_after_head_writes(tb, ring, model)
+    assert await tb.read(regs.IRQ_STATUS) == 1 << ring
+
+
+@cocotb.test()
+async def test_ring_halt_recovery(dut):
+    """A descriptor read error halts a ring whose other jobs decode on while it is enabled again with new jobs."""
+    bench = await bring_up(dut, seed=341, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    ring = 1
+    model = btmodel.RingModel(8, write_back=False)
+    await tb.start_ring(ring, size=8, wb=False)
+    model.enable()
+    base = tb.ring_base(ring)
+    tb.sys.read_errors.append((base + 3 * 64, base + 4 * 64))
+    old = await long_jobs(bench, ring, 4, 8)
+    lost = old.pop()
+    tb.jobs.remove(lost)
+    tokens = {job.sequence: model.fetch(job.index) for job in old}
+
+    await wait_until(tb, lambda: first_read(tb.sys, base + 3 * 64, base + 4 * 64) is not None, "the failing read")
+    start = tb.cycles
+    while not (status := await tb.read(regs.ring(ring, regs.RING_STATUS))) & 1:
+        await ClockCycles(dut.clk, 10)
+        assert tb.cycles - start < 20_000, "the ring did not halt on the descriptor read error"
+    assert status & 4, f"RING_STATUS {status:#x} without desc_rd_err"
+    assert all(header_response(tb, job) is None for job in old), "a job completed before the halt was seen"
+
+    tb.sys.read_errors.clear()
+    enabled = await reenable(tb, ring, 1)
+    model.enable()
+    await tb.write(regs.ring(ring, regs.RING_STATUS), 0xE)
+    new = await short_jobs(bench, ring, 2)
+    tokens.update({job.sequence: model.fetch(job.index) for job in new})
+    reads = await poll_head(tb, ring, old + new)
+
+    timeline = head_timeline(tb, model, tokens, old + new, enabled)
+    check_head_reads(reads, timeline)
+    await sb.check(old + new)
+    assert header_response(tb, lost) is None and not response_cycles(tb.sys, lost.desc.status_addr,
+                                                                      lost.desc.status_addr + 0x400), \
+        "the descriptor that failed to read was run"
+    assert await tb.read(regs.ring(ring, regs.RING_STATUS)) == 0
+
+
+@cocotb.test()
+async def test_ring_reenable_twice(dut):
+    """A second enable while jobs of the first two periods still run, with head write-back and a count of two."""
+    bench = await bring_up(dut, seed=351, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    ring = 3
+    data_log = []
+    cocotb.start_soon(watch_descriptor_data(tb, data_log))
+    tb.sys.watch.append((tb.ring_wb_address(ring), tb.ring_wb_address(ring) + 4))
+    model = btmodel.RingModel(8, write_back=True, irq_count=2)
+    await tb.start_ring(ring, size=8, wb=True, irq_count=2)
+    await tb.write(regs.IRQ_ENABLE, 1 << ring)
+    model.enable()
+    tokens = {}
+
+    # three long jobs, then one more long job in a second period
+    since = tb.sys.cycle
+    first = await long_jobs(bench, ring, 3, 8)
+    tokens.update({job.sequence: model.fetch(job.index) for job in first})
+    await wait_descriptors_read(tb, ring, 3, data_log, since)
+    await reenable(tb, ring, 3)
+    model.enable()
+    since = tb.sys.cycle
+    second = await long_jobs(bench, ring, 1, 8)
+    tokens.update({job.sequence: model.fetch(job.index) for job in second})
+    await wait_descriptors_read(tb, ring, 1, data_log, since)
+    await ClockCycles(dut.clk, 100)
+    assert all(header_response(tb, job) is None for job in first + second), "a job completed before the second enable"
+
+    enabled = await reenable(tb, ring, 3)
+    model.enable()
+    third = await short_jobs(bench, ring, 3)
+    tokens.update({job.sequence: model.fetch(job.index) for job in third})
+    jobs = first + second + third
+    reads = await poll_head(tb, ring, jobs)
+
+    timeline = head_timeline(tb, model, tokens, jobs, enabled)
+    check_head_reads(reads, timeline)
+    await sb.check(jobs)
+    written = check_head_writes_since(tb, ring, model, enabled)
+    LOG.info("heads written back since the last enable: %s", written)
+    check_irq_after_head_writes(tb, ring, model)
+
+
+@cocotb.test()
+async def test_slot_clears_with_jobs(dut):
+    """Bursts of eight slot clears while HARQ jobs of other slots pass the read stage, combine and write back."""
+    bench = await bring_up(dut, seed=361, watchdog=1_000_000)
+    tb, sb = bench.tb, bench.sb
+    rng = np.random.default_rng(361)
+    await tb.start_ring(0)
+    spec = c2_job_fields()
+    slots = (40, 41, 42, 43)
+    cleared = 50
+    jobs = []
+    for slot in slots:
+        desc, transport = bench.prepare(spec["a"], spec["bg2"], g=spec["g"], qm=spec["qm"], snr_db=0.0, harq_en=1,
+                                        harq_slot=slot)
+        jobs.append(await bench.submit(0, desc, transport, doorbell=False))
+    for first in list(jobs):
+        desc, transport = bench.prepare(spec["a"], spec["bg2"], g=spec["g"], qm=spec["qm"], rv=2, snr_db=2.0,
+                                        bits=first.transport.a, harq_en=1, new_data=0, harq_slot=first.desc.harq_slot,
+                                        harq_addr=first.desc.harq_addr)
+        jobs.append(await bench.submit(0, desc, transport, doorbell=False))
+    await tb.doorbell(0)
+    await tb.apb.wait()
+    await RisingEdge(dut.clk)
+
+    bursts = 0
+    write_waits = []
+    read_waits = []
+    while any(header_response(tb, job) is None for job in jobs):
+        await select_slot(dut, cleared)
+        write_waits.append(max(waits for waits, _ in await clear_burst(dut, 8)))
+        for _ in range(8):
+            sb.clear_slot(cleared)
+        waits, info = await read_view(dut)
+        read_waits.append(waits)
+        bursts += 1
+        assert slot_view(info) == expected_view(sb.model, cleared), \
+            f"burst {bursts}: SLOT_INFO {slot_view(info)}, expected {expected_view(sb.model, cleared)}"
+        await ClockCycles(dut.clk, int(rng.integers(0, 200)))
+    LOG.info("%d bursts while the jobs ran, most wait states of a SLOT_CMD write in each: %s, wait states of the "
+             "read after each: %s", bursts, write_waits, read_waits)
+    assert bursts >= 10, f"only {bursts} bursts while the jobs ran"
+
+    await tb.wait_jobs(jobs)
+    await sb.check(jobs, slots=list(slots) + [cleared])
+    assert all(block.status["combined"] for job in jobs[4:] for block in job.expected["prediction"].blocks), \
+        "a retransmission did not combine"
