@@ -18,9 +18,11 @@ Bench                                Content                                    
 ``dv/unit/bg_pkg``                   every entry of the base-graph package against
                                      py3gpp's tables
 ``dv/unit/model``                    model against py3gpp: segmentation, rate recovery,
-                                     CRCs, decoding of encoded blocks
+                                     CRCs, decoding of encoded blocks, and the ring head
+                                     model across enables
 ``dv/unit/jobq``                     segmentation and range checks against the model,
                                      fetch, priorities, aging, abort look-up
+                                     ``test_read_reports`` read reports, restarts swept
 ``dv/unit/ingest``                   soft-bit reads, alignment, 4 KB splits, errors,
                                      sustained rate
 ``dv/unit/rrec``                     rate recovery against py3gpp and the model, every   R5, R6
@@ -29,6 +31,8 @@ Bench                                Content                                    
 ``dv/unit/harq``                     combining and write-back against the model, slot    R1 to R4,
                                      rules, errors, ordering cases of the HARQ models,   R8, D1
                                      a block accepted into the last free hazard entry
+                                     ``slot_clear_answer`` answer 5 cycles after take
+                                     ``clears_in_reset_sweep`` clears held by the sweep
 ``dv/unit/dec``                      decoder bit-true against the model, every lifting   R7, R11,
                                      set including Zc 2 to 6 and 384, normalization      D2
                                      modes, early termination, limits, abort,
@@ -40,7 +44,24 @@ Bench                                Content                                    
                                      status words, header after data responses
 ``dv/unit/csr``                      register map, reset values, PSLVERR, doorbell       D3
                                      errors, interrupt coalescing and ordering
+                                     ``test_slot_cmd_wait`` SLOT_CMD held at four clears
+                                     ``test_slot_view_wait`` view reads wait for answers
+                                     ``test_ring_periods`` earlier jobs over two enables
+                                     ``test_earlier_write_error`` earlier job halts ring
+                                     ``test_head_write_at_enable`` head write at enable
 ==================================== =================================================== ==========
+
+The csr and enc_csr peers keep a model of each ring's periods, head and head write-back
+(``dv/env/csr_bench.py``), against which every head write of every test is checked, and the
+csr peer expects the wait states of ``SLOT_CMD``, ``SLOT_INFO`` and ``SLOT_RECORD`` from the
+clears it has answered. The jobq and enc_jobq benches check every descriptor read report of
+every test against a model of the reads (``dv/env/desc_reads.py``).
+
+``test_head_write_at_enable`` of the csr and enc_csr benches disables a ring with its head
+write-back kept on and has a job complete at offsets of -4 to +1 cycles from the access
+phase of the write that enables it again. At -1 the head write is taken in the enable's
+cycle. Its response must set no completion bit, because no job of the new period has
+completed.
 
 Top-level tests
 ---------------
@@ -127,7 +148,31 @@ Test                                       Content                              
                                            on, slots INVALID, then jobs against the model
 ``test_cores_finish_together``             an aborted block's done and a decoded block's offered in
                                            one cycle, one ``BLOCKS`` count on each core
+``test_slot_clears_after_reset``           five to eight back-to-back slot clears soon after resets
+                                           of 1 to 20 cycles with no job, ``SLOT_CMD`` held while
+                                           four clears wait, reads right after clears inside and
+                                           after the slot table's set-up
+``test_slot_clear_read_wait``              wait states of ``SLOT_INFO`` and ``SLOT_RECORD`` reads
+                                           right after a slot clear with no job in flight
+``test_slot_clears_with_jobs``             bursts of eight slot clears while combining HARQ jobs of
+                                           other slots run, then those jobs and slots against the
+                                           model
+``test_ring_reenable_while_decoding``      ring disabled and enabled again while four fetched jobs
+                                           decode, ``RING_HEAD``, head write-back and interrupt count
+                                           of the two later jobs only, the earlier jobs' outputs and
+                                           headers
+``test_ring_halt_recovery``                descriptor read error halts a ring, which is enabled again
+                                           while its three fetched jobs decode, then two later jobs
+                                           move ``RING_HEAD``
+``test_ring_reenable_twice``               a second enable while jobs of two earlier periods still
+                                           run
 ========================================== ========================================================== ========
+
+The slot clear tests drive the APB pins by hand, so that clears follow one another with no
+idle cycle and every wait state is counted. The ring period tests read ``RING_HEAD`` in
+back-to-back transfers while the jobs run. Each read must show a head that the ring model
+had reached by the read's access phase, and not one that it had left more than 100 cycles
+before the read's setup phase.
 
 The two cases planned from the HARQ ordering models run in
 ``test_harq_abort_writeback_after_header`` and ``test_harq_clear_before_read_stage``. The

@@ -9,7 +9,7 @@ if str(HERE) not in sys.path:
 
 
 def test_csr():
-    run_unit_bench("csr", HERE, 14)
+    run_unit_bench("csr", HERE, 19)
 
 
 # register fields of the interface chapter, as (macro prefix, mask)

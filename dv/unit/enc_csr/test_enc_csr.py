@@ -27,6 +27,8 @@ TESTS = [
     "test_counters",
     "test_reset_mid_traffic",
     "test_first_cycle_after_reset",
+    "test_ring_periods",
+    "test_head_write_at_enable",
 ]
 
 
