@@ -27,18 +27,17 @@ Units
 Measured by ``make synth-units`` with ``SYNTH_UNITS`` set to the six encoder units (each unit
 also by ``make synth-<unit>``, such as ``make synth-enc_csr``). The row of ``bt_enc_ldpc`` was
 measured again by ``make synth-enc_ldpc`` after its step list was padded. The rows of
-``bt_enc_jobq`` and ``bt_enc_csr`` were measured again by ``make synth-enc_jobq`` on commit
-``f03f8e1`` and ``make synth-enc_csr`` on commit ``b36eaf6``, with the ring read outputs of
-the job queue and the read counts, clear counter and wait-state input of the shared ring
-and register modules. ``make synth`` builds the same units after those of the decoder.
-Cells and area include the macros.
+``bt_enc_jobq`` and ``bt_enc_csr`` were measured again by ``make synth-enc_jobq`` and ``make
+synth-enc_csr`` on commit ``cc11c2f``, where the job queue registers its ring read outputs and
+the shared ring module takes no enable into its completion test. ``make synth`` builds the
+same units after those of the decoder. Cells and area include the macros.
 
 =========== ====== ========= ===== ====== ===== ======== ========== ======== ======== ======= ======= ======
 Unit        Cells  Registers Area  Macros Macro Estimate Unrepaired WC setup BC setup WC hold BC hold Target
                                           area
 =========== ====== ========= ===== ====== ===== ======== ========== ======== ======== ======= ======= ======
-bt_enc_csr  7,304  1,433     988   0      0     17       -85        95       778      32      16      met
-bt_enc_jobq 24,152 5,880     5,281 8      1,835 31       114        145      288      6       -4      met
+bt_enc_csr  7,333  1,433     994   0      0     4        -96        57       750      32      16      met
+bt_enc_jobq 23,838 5,888     5,289 8      1,835 15       76         128      284      6       -4      met
 bt_enc_seg  29,291 3,887     3,884 0      0     133      234        600      1,014    31      16      met
 bt_enc_ldpc 48,740 8,662     8,152 6      1,376 80       397        634      1,026    7       -4      met
 bt_enc_rm   26,177 6,606     6,030 8      2,202 0        59         100      270      7       9       met
@@ -53,14 +52,16 @@ their own, and the path is gone.
 The estimates of ``bt_enc_rm`` (0.4 ps) and ``bt_enc_out`` (1 ps) are set by paths from an
 input straight to an output, which have 20 % of the period in the unit constraints. Any logic
 added on them will miss. The WC netlist meets them by 100 ps and 132 ps. The estimate of
-``bt_enc_jobq`` is now set in the same way, by its ring read outputs, which are formed in the
-cycle from the ring tails (31 ps).
+``bt_enc_jobq`` (15 ps) is set in the same way, by the abort answer, which a header issue in
+the answer cycle decides (``i_hdr_issue_job`` to ``o_abort_rsp_found``). Its ring read
+outputs leave from registers.
 
-In ``bt_enc_csr`` the estimate fell from 155 to 17 ps and the unrepaired figure from 67 to
--85 ps. Both are set by the decode of an APB write that reaches the registered completion
-count of a ring (``counted_r``), whose sum of the covered, unwritten and new completions is a
-ripple chain of full adders, as in the decoder's ``bt_csr``. The unit target does not include
-the unrepaired figure (Implementation, section Timing figures), so the unit meets it.
+In ``bt_enc_csr`` both figures are set by a completion (``i_job_done``) that reaches the
+registered completion count of a ring (``counted_r``), whose sum of the covered, unwritten
+and new completions is a ripple chain of full adders, as in the decoder's ``bt_csr``. The
+enable does not enter the completion test, so no APB write reaches the count. The unit
+target does not include the unrepaired figure (Implementation, section Timing figures), so
+the unit meets it.
 
 Worst paths
 -----------
@@ -77,12 +78,12 @@ Unit        Start                            End                                
 =========== ================================ ===================================== ===== ===== ==========
 bt_enc_rm   ``i_cb_rec``                     ``o_cb_pop``                          6     0     estimate
 bt_enc_out  ``i_bits_count``                 ``o_bits_ready``                      6     1     estimate
-bt_enc_csr  ``i_apb_psel``                   ``g_ring[2].ring_regs.counted_r``     29    17    estimate
-bt_enc_jobq ``i_ring_tail``                  ``o_read_start``                      7     31    estimate
+bt_enc_csr  ``i_job_done``                   ``g_ring[1].ring_regs.counted_r``     27    4     estimate
+bt_enc_jobq ``i_hdr_issue_job``              ``o_abort_rsp_found``                 6     15    estimate
 bt_enc_ldpc ``core_col_r``                   ``o_info_pop``                        10    80    estimate
 bt_enc_seg  ``u_pack.write_ptr_r``           ``u_pack.gear_r``                     17    133   estimate
-bt_enc_csr  ``i_apb_penable``                ``g_ring[2].ring_regs.counted_r``     29    -85   unrepaired
-bt_enc_jobq ``i_desc_rsp_valid``             ``o_read_start``                      8     114   unrepaired
+bt_enc_csr  ``i_job_done``                   ``g_ring[1].ring_regs.counted_r``     28    -96   unrepaired
+bt_enc_jobq ``i_hdr_issue_valid``            ``o_abort_rsp_found``                 6     76    unrepaired
 bt_enc_rm   ``u_fetch.read_valid_r``         ``u_fetch.gen_word_r``                30    366   unrepaired
 =========== ================================ ===================================== ===== ===== ==========
 
@@ -92,7 +93,7 @@ Memories
 Every RAM of the encoder above 4,096 bits is a 1R1W wrapper and is built from
 ``fakeregfile`` macros of the shape that needs the fewest (RAM wrappers, section Tiling). Fill
 is the share of the macro bits that the array uses. ``make synth-<unit>`` lists each instance
-in ``build/syn/<unit>/rams.txt``. The row of ``bt_enc_jobq`` is of commit ``f03f8e1``.
+in ``build/syn/<unit>/rams.txt``. The row of ``bt_enc_jobq`` is of commit ``cc11c2f``.
 
 =========== ============================ ===== ===== ===== ====== ============================ ====
 Unit        Instance                     Ports Depth Width Bits   Macros                       Fill
@@ -176,15 +177,15 @@ the synthesis of the guide (20 to 60 s a unit).
 =========== ====== ======================== ====== ===============
 Unit        Cells  Netlist                  Time   Result
 =========== ====== ======================== ====== ===============
-bt_enc_csr  7,304  synthesized              2 s    equivalent
-bt_enc_jobq 24,152 synthesized              4 s    equivalent
+bt_enc_csr  7,333  synthesized              2 s    equivalent
+bt_enc_jobq 23,838 synthesized              5 s    equivalent
 bt_enc_seg  29,291 synthesized              51 s   equivalent
 bt_enc_rm   26,177 synthesized              103 s  equivalent
 bt_enc_out  29,739 synthesized              60 s   equivalent
 bt_enc_ldpc 48,740 synthesized              260 s  equivalent
-bt_enc_csr  8,439  routed, current flow     2 s    equivalent
+bt_enc_csr  8,443  routed, current flow     2 s    equivalent
 bt_enc_seg  37,967 routed                   132 s  equivalent
-bt_enc_jobq 30,306 routed, current flow     5 s    equivalent
+bt_enc_jobq 29,921 routed, current flow     5 s    equivalent
 bt_enc_rm   42,383 routed                   81 s   equivalent
 bt_enc_out  35,880 routed                   60 s   equivalent
 bt_enc_ldpc 56,879 routed, current flow     119 s  equivalent
@@ -199,7 +200,7 @@ current flow on layouts made after it.
 The rows of ``bt_enc_csr`` and ``bt_enc_jobq`` were measured again on the commits of their
 synthesis rows, by ``make equiv-run EQUIV_UNIT=<unit>`` and ``make equiv-routed
 EQUIV_ROUTED_UNITS=<unit>`` with the defaults of four threads and 3,600 s, on the netlist of
-``make synth-<unit>`` and on the layout of the second layout table. Each peaked below 0.9 GB.
+``make synth-<unit>`` and on the layout of the second layout table. Each peaked below 1 GB.
 
 Before its step list was padded to a power of two, ``bt_enc_ldpc`` read past the end of the
 list, and its check ended with no answer after 869 s under the normal rule. The same netlist
@@ -298,18 +299,18 @@ M6. Its second layout keeps 4 µm at the pins (``macro_halo_enc_rm``) and is cle
 
 After commit ``34be4a1`` the units were laid out again, one at a time, on their current
 netlists and with the halos of ``syn/config.mk``. The rows of ``bt_enc_csr`` and
-``bt_enc_jobq`` were laid out once more on the netlists of their synthesis rows (commits
-``b36eaf6`` and ``f03f8e1``), by ``make pnr-run PNR_UNIT=<unit>``, which synthesized the
-unit again with the same netlist, on four cores, in 29 s and 48 s with synthesis and the
-timing of the routed design. Each was clean at its first attempt. Every unit of the encoder
-has a clean layout in this flow.
+``bt_enc_jobq`` were laid out once more on the netlists of their synthesis rows (commit
+``cc11c2f``), by ``make pnr-run PNR_UNIT=<unit>``, which synthesized the unit again with the
+same netlist, on four cores, in 33 s and 51 s with synthesis and the timing of the routed
+design. Each was clean at its first attempt. Every unit of the encoder has a clean layout in
+this flow.
 
 =========== ====== ====== ========= ======== ========== ======== ======== ======= ======= ==========
 Unit        Cells  Macros Core area Overflow Router DRC WC setup BC setup WC hold BC hold Result
                           (µm²)     (edges)
 =========== ====== ====== ========= ======== ========== ======== ======== ======= ======= ==========
-bt_enc_csr  8,439  0      2,172     0 (0)    0          208      823      46      18      clean
-bt_enc_jobq 30,306 8      11,793    0 (0)    0          65       245      33      17      clean
+bt_enc_csr  8,443  0      2,192     0 (0)    0          195      824      42      18      clean
+bt_enc_jobq 29,921 8      11,798    0 (0)    0          118      276      33      19      clean
 bt_enc_seg  33,543 0      8,592     0 (0)    0          194      310      35      19      clean
 bt_enc_ldpc 56,879 6      18,116    0 (0)    0          821      1,132    34      11      clean
 bt_enc_rm   32,167 8      13,448    2 (2)    0          55       245      30      20      not clean
@@ -362,6 +363,7 @@ Not run
   wired into them.
 - The whole encoder has no equivalence run, and of the layouts of the current flow only those
   of ``bt_enc_csr``, ``bt_enc_jobq`` and ``bt_enc_ldpc`` have a routed equivalence run.
-- ``make synth-enc_top`` and the layout of the whole encoder were not run again on the RTL of
-  the ring read outputs and the read counts, so their figures are of the earlier RTL.
+- ``make synth-enc_top`` and the layout of the whole encoder were not run again on the present
+  RTL of ``bt_enc_csr``, ``bt_enc_jobq`` and ``bt_enc_top``, so their figures are of the
+  earlier RTL.
 - The whole encoder has no clean layout (Layout of the whole encoder).

@@ -123,9 +123,9 @@ Results
 The rows of every unit but ``bt_ingest`` and ``bt_rrec`` were measured by
 ``make synth-<unit>``, one unit at a time. Those of ``bt_load``, ``bt_chk``, ``bt_dec`` and
 ``bt_core`` are of commit ``8f0cc14``, where every read of these units stays inside its
-array. Those of ``bt_jobq``, ``bt_harq`` and ``bt_csr`` are of commits ``5cc3fbb``,
-``f03f8e1`` and ``b36eaf6``, which hold the same RTL of these units, with compressed storage,
-the ring read counts, the slot clear answer and the wait states of the slot registers. The
+array. Those of ``bt_jobq`` and ``bt_csr`` are of commit ``cc11c2f``, where the job queue
+registers its ring read outputs and the ring registers take no enable into their completion
+test. That of ``bt_harq`` is of commit ``f03f8e1``, and its RTL has not changed since. The
 others are of commit ``42581f9``. The RTL of ``bt_ingest`` and ``bt_rrec`` did not change
 with code-block packing, and their rows are those of ``make synth`` before it. Cells and area
 include the macros. Slacks are in picoseconds and areas in square micrometres.
@@ -134,8 +134,8 @@ include the macros. Slacks are in picoseconds and areas in square micrometres.
 Unit      Cells   Registers Area    Macros Macro    Estimate Unrepaired WC setup BC setup WC hold BC hold Target
                                            area
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
-bt_csr    9,691   1,878     1,316   0      0        55       -59        123      394      27      16      met
-bt_jobq   44,604  10,443    8,177   8      1,835    26       82         136      283      6       -4      met
+bt_csr    9,586   1,878     1,322   0      0        11       -119       39       394      27      16      met
+bt_jobq   44,557  10,451    8,172   8      1,835    13       41         86       263      6       -4      met
 bt_disp   5,731   932       726     0      0        -39      -136       19       228      32      17      missed
 bt_ingest 15,828  4,340     6,836   16     4,403    220      105        444      1,082    6       12      met
 bt_rrec   66,784  16,814    36,273  96     26,418   140      -14        524      1,110    36      19      met
@@ -171,27 +171,29 @@ target does not include that figure (section Timing figures), so ``bt_csr``, ``b
 ``bt_chk`` are counted as met.
 
 None of the three units changed for compressed storage keeps the 125 ps that it must
-(section Timing figures). No RTL was changed to reach it, and the misses are listed here.
+(section Timing figures). Each misses it on both figures, as the table gives from ``make
+synth-<unit>``. No RTL was changed and no constraint relaxed to reach it.
 
-========= ======== ========== =============== =================
-Unit      Estimate Unrepaired Estimate before Unrepaired before
-========= ======== ========== =============== =================
-bt_jobq   26       82         17              94
-bt_harq   15       -166       2               -115
-bt_csr    55       -59        277             357
-========= ======== ========== =============== =================
+========= ======== ========== ========
+Unit      Estimate Unrepaired 125 ps
+========= ======== ========== ========
+bt_csr    11       -119       missed
+bt_jobq   13       41         missed
+bt_harq   15       -166       missed
+========= ======== ========== ========
 
-The columns marked before give ``make synth-<unit>`` on the RTL with compressed storage,
-before the ring read counts, the slot clear answer and the wait states. In ``bt_jobq`` the estimate is now set by the ring read outputs,
-which are formed in the cycle from the ring tails (``i_ring_tail`` to ``o_read_start``), a
-path from a port straight to an output, and then by the abort answer (``u_ids.match_r`` to
-``o_abort_job``, 30 ps). Its unrepaired figure is set by the subtraction of the head wait in
-the scheduler, from a queue's read pointer through the head stamp to ``u_sched.wait_high_r``. In
+In ``bt_csr`` both figures are set by a completion (``i_job_done``) that reaches the
+registered completion count of ring 2 (``counted_r``) through 29 cells, most of them the
+ripple chain of full adders that sums the covered, unwritten and new completions. No APB
+write reaches the count, because the enable does not enter the completion test. In
+``bt_jobq`` the ring read outputs leave from registers, and the path from the ring tails to
+them keeps 538 ps by wire loads. Both figures are set by the abort answer, in which the returned
+identifier (``i_job_free_id``) is compared with the lowest matched identifiers to choose the
+one named. It reaches ``o_abort_job`` through 8 cells by the estimate and ``o_abort_valid``
+through 7 by wire loads, a path from a port straight to an output. The subtraction of the
+head wait in the scheduler follows with 48 ps by the estimate and 58 ps by wire loads. In
 ``bt_harq`` both figures are set by the search for the two lowest free hazard entries, which
-the allocation of the entries just found feeds back into (section Worst paths). In
-``bt_csr`` the decode of an APB write reaches the registered completion count of a ring
-(``counted_r``), whose sum of the covered, unwritten and new completions is a ripple chain of
-full adders, 27 cells from ``i_apb_pwrite``.
+the allocation of the entries just found feeds back into (section Worst paths).
 
 ``bt_core`` meets its estimate by 0.04 ps, on a path of the decoder from the packing
 control's pack register to the contexts of a check node unit, which the bounded reads do
@@ -212,12 +214,12 @@ Unit      Start                                                    End          
 bt_chk    ``i_crc_req_valid``                                      ``u_unpack.gap_r``                               27    -191
 bt_harq   ``first_entry_r``                                        ``first_entry_r``                                38    -166
 bt_disp   ``i_task`` (HARQ address)                                ``regions.end_r``                                33    -136
-bt_csr    ``i_apb_pwrite``                                         ``g_ring[2].ring_regs.counted_r``                27    -59
+bt_csr    ``i_job_done``                                           ``g_ring[2].ring_regs.counted_r``                29    -119
 bt_disp   ``i_task`` (HARQ address)                                ``o_out_blk_valid``                              11    -16
 bt_rrec   ``u_place.active_r``                                     ``u_place.cursor_r``                             26    -14
+bt_jobq   ``i_job_free_id``                                        ``o_abort_valid``                                7     41
+bt_jobq   ``u_sched.g_queue[2].u_queue.read_ptr_r``                ``u_sched.wait_high_r``                          37    58
 bt_harq   ``invalid_pending_r``                                    ``slots.slot_ram.g_macros.hit_r``                31    77
-bt_jobq   ``u_sched.g_queue[0].u_queue.read_ptr_r``                ``u_sched.wait_high_r``                          40    82
-bt_jobq   ``i_ring_tail``                                          ``o_read_start``                                 9     97
 bt_dec    ``u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``         ``u_dsched.u_ctrl.remaining_max_r``              43    126
 bt_core   ``u_dec.u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``   ``u_dec.u_dsched.u_ctrl.remaining_max_r``        43    131
 bt_load   ``i_done_ready``                                         ``o_blk_ready``                                  1     348
@@ -233,7 +235,7 @@ bt_disp   ``i_task`` (job identifier)    ``o_task_ready``       9     -39
 bt_disp   ``i_task`` (HARQ address)      ``o_core_blk_valid``   11    -39
 ========= ============================== ====================== ===== =====
 
-The estimates of ``bt_chk``, ``bt_csr`` and ``bt_harq`` (37, 55 and 15 ps) meet every path
+The estimates of ``bt_chk``, ``bt_csr`` and ``bt_harq`` (37, 11 and 15 ps) meet every path
 of the first table, and that of ``bt_disp`` gives ``regions.end_r`` 29 ps. In ``bt_chk`` the
 crc request selects its lane slot's code record, and the column unpacker subtracts the
 lifting size from the slot's length before ``gap_r``. In ``bt_harq`` the entries that an
@@ -438,10 +440,10 @@ for ``bt_harq`` either.
 Unit      Cells   Netlist                  Time     Result
 ========= ======= ======================== ======== ===============
 bt_disp   5,731   synthesized              4 s      equivalent
-bt_csr    9,691   synthesized              2 s      equivalent
+bt_csr    9,586   synthesized              2 s      equivalent
 bt_chk    79,794  synthesized              1,010 s  no answer
 bt_chk    79,887  synthesized              24 s     equivalent
-bt_jobq   44,604  synthesized              11 s     equivalent
+bt_jobq   44,557  synthesized              10 s     equivalent
 bt_ingest 15,828  synthesized              30 s     equivalent
 bt_harq   55,446  synthesized, no reset    1,813 s  no answer
 bt_harq   55,446  synthesized, from reset  2,400 s  no answer
@@ -461,9 +463,9 @@ bt_dec    531,675 synthesized              230 s    equivalent
 bt_core   606,767 synthesized              1,450 s  equivalent
 bt_core   711,172 synthesized, from reset  229 s    equivalent
 bt_core   711,172 synthesized              294 s    equivalent
-bt_csr    11,104  routed                   2 s      equivalent
+bt_csr    11,095  routed                   2 s      equivalent
 bt_disp   8,714   routed                   67 s     equivalent
-bt_jobq   52,085  routed                   7 s      equivalent
+bt_jobq   51,922  routed                   10 s     equivalent
 bt_ingest 23,802  routed                   4 s      equivalent
 bt_out    72,804  routed, not clean        20 s     equivalent
 bt_chk    89,334  routed                   29 s     equivalent
@@ -481,7 +483,7 @@ synth-<unit>`` and then ``make equiv-run EQUIV_UNIT=<unit>``, from reset for ``b
 power-up were measured by ``make equiv-run EQUIV_UNIT=<unit> EQUIV_SYNTH=0`` on the guide of
 the run from reset, which is how ``make equiv`` now runs them, with peaks of 8.6 and 10.8
 GB. The rows of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` were measured by ``make equiv-run
-EQUIV_UNIT=<unit>`` on the commits of the results table, on four threads, with peaks of 0.5,
+EQUIV_UNIT=<unit>`` on the commits of the results table, on four threads, with peaks of 0.45,
 1.3 and 4.8 GB. The other rows marked ``synthesized`` were measured by ``make equiv
 EQUIV_UNITS=<unit>`` on commit ``42581f9``.
 The row of ``bt_out`` was measured by ``make equiv EQUIV_UNITS=out`` on commit ``dd2c73a``,
@@ -651,8 +653,9 @@ The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and 
 were laid out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
 ``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
 ``bt_jobq`` and ``bt_harq`` were laid out in the same way from the netlists of the results
-table (commits ``b36eaf6``, ``5cc3fbb`` and ``f03f8e1``), with compressed storage, the ring
-read counts, the slot clear answer and the wait states of the slot registers, on four cores.
+table (commit ``cc11c2f`` for ``bt_csr`` and ``bt_jobq``, ``f03f8e1`` for ``bt_harq``), on
+four cores. ``make pnr-run`` synthesizes the unit again first, and each netlist it laid out is
+byte for byte the one that ``make equiv-run`` proved.
 The row of ``bt_core`` is its layout on the present RTL with the settings of
 ``syn/config.mk``, which stopped in detailed routing, and the row of ``bt_dec`` is its layout
 on the present RTL with those settings (section Core).
@@ -661,9 +664,9 @@ on the present RTL with those settings (section Core).
 Unit      Cells   Macros Core area Overflow        Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
                          (µm²)     (edges)
 ========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
-bt_csr    11,104  0      2,901     0 (0)           0          219      359      31      20      finished, clean  4        pnr-run
+bt_csr    11,095  0      2,922     0 (0)           0          156      359      32      20      finished, clean  5        pnr-run
 bt_disp   8,714   0      8,348     0 (0)           0          28       228      40      18      finished, clean  4        pnr-run
-bt_jobq   52,085  8      18,196    0 (0)           0          50       242      23      18      finished, clean  4        pnr-run
+bt_jobq   51,922  8      18,188    0 (0)           0          68       254      33      16      finished, clean  5        pnr-run
 bt_ingest 23,802  16     15,372    0 (0)           0          642      1,126    23      13      finished, clean  7        pnr-run
 bt_out    72,804  32     37,749    1 (1)           0          106      269      38      12      finished         9        pnr-run
 bt_chk    89,334  0      26,200    0 (0)           0          196      310      32      19      finished, clean  8        pnr-run
@@ -687,9 +690,10 @@ Detailed routing ended with no violation in every layout that routes up to M7 an
 of ``bt_harq``, which routes up to M8. ``bt_load`` and ``bt_core``, which also route up to M8,
 kept ``Min Step`` violations on M8. After synthesis the flow took from 21 s (``bt_disp``) to
 260 s (``bt_load``) on two or three cores, on a machine shared with other jobs. On four cores
-``make pnr-run`` took 31 s for ``bt_csr``, 63 s for ``bt_jobq`` and 177 s for ``bt_harq``,
+``make pnr-run`` took 36 s for ``bt_csr``, 81 s for ``bt_jobq`` and 177 s for ``bt_harq``,
 with synthesis and the timing of the routed design, and the flow of ``bt_harq`` used at most
-3.1 GB.
+3.1 GB. The layouts of ``bt_csr`` and ``bt_jobq`` were clean at the first attempt on their
+present RTL.
 
 The port delays taken from a register removed the padding of the input paths from every unit
 (section Constraints), which cleared the timing misses of ``bt_harq`` and cut its overflow
@@ -1146,11 +1150,11 @@ Not run
   runs of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` have been repeated, on the netlists of the
   results table.
 - ``bt_csr``, ``bt_jobq`` and ``bt_harq`` miss the 125 ps of synthesis slack that they must
-  keep (section Results). The synthesis target of each is met, their layouts are clean and
-  their netlists are proved.
-- The ring read outputs of ``bt_jobq`` are formed in the cycle from ``i_ring_tail``, a path
-  from a port straight to an output, which the estimate leaves 26 ps. Logic added on it will
-  miss.
+  keep, with estimates of 11, 13 and 15 ps and unrepaired figures of -119, 41 and -166 ps
+  (section Results). The synthesis target of each is met, their layouts are clean and their
+  netlists are proved.
+- The abort answer of ``bt_jobq`` runs from ``i_job_free_id`` straight to ``o_abort_job``,
+  and the estimate leaves it 13 ps. Logic added on it will miss.
 - The whole top was not laid out, because no core layout finished.
 - ``bt_out``'s row in the results table and the proof of its synthesized netlist are of
   commit ``dd2c73a``, and it has no gate-level run of the current RTL. Its layout and the

@@ -73,15 +73,16 @@ Timing
 A job takes 15 cycles of segmentation without divisions and about 190 cycles with all six.
 The scheduler delivers at most one job every five cycles.
 
-``make synth-enc_jobq`` builds the unit in 24,152 cells, 5,880 of them registers, with the job
+``make synth-enc_jobq`` builds the unit in 23,838 cells, 5,888 of them registers, with the job
 store (16 words of 480 bits) in 8 ``fakeregfile_64x64`` macros. At the slow corner the
-estimate of synthesis leaves 31 ps and the netlist's timing with fan-out wire loads 114 ps,
-both on the ring read outputs. These are decoded in the cycle from the ring tails and the
-descriptor response (``i_ring_tail`` and ``i_desc_rsp_valid`` to ``o_read_start``), a path
-from a port straight to an output with 20 % of the period. ``make equiv-run
+estimate of synthesis leaves 15 ps and the netlist's timing with fan-out wire loads 76 ps,
+and the netlist meets setup at WC by 128 ps. Both figures are set by the abort answer, in
+which a header issue in the answer cycle (``i_hdr_issue_job``, ``i_hdr_issue_valid``) decides
+``o_abort_rsp_found`` through 6 cells, a path from a port straight to an output with 20 % of
+the period. The ring read outputs leave from registers. ``make equiv-run
 EQUIV_UNIT=enc_jobq`` proves the netlist equal to the RTL. ``make pnr-run PNR_UNIT=enc_jobq``
-lays the unit out clean in 30,306 cells on a core of 11,793 µm², with setup slack of 65 ps at
-WC and 245 ps at BC and hold slack of 33 ps and 17 ps, and ``make equiv-routed
+lays the unit out clean in 29,921 cells on a core of 11,798 µm², with setup slack of 118 ps
+at WC and 276 ps at BC and hold slack of 33 ps and 19 ps, and ``make equiv-routed
 EQUIV_ROUTED_UNITS=enc_jobq`` proves the routed netlist equal to the RTL. After reset from
 unknown state every control output of the netlist is known (``make gate-reset-run
 GATE_UNIT=enc_jobq``).

@@ -54,12 +54,12 @@ fan-out of the word select.
 A rising ring enable reaches the unit as ``i_ring_restart``, which sets the fetch pointer
 to 0, clears the local halt and drops every read of that ring still in flight.
 
-``o_read_start``, ``o_read_job`` and ``o_read_drop`` carry one bit per ring. A bit of
-``o_read_start`` is set in the cycle a read of that ring takes its identifier, a bit of
-``o_read_job`` in the cycle the parser takes one of its descriptors (with ``o_fetch_valid``),
-and a bit of ``o_read_drop`` in the cycle its oldest slot is dropped, for a read error or a
-restart. The register unit counts them to tell the jobs fetched before a ring's last enable
-from those after it.
+``o_read_start``, ``o_read_job`` and ``o_read_drop`` carry one bit per ring and leave from
+registers. A bit of ``o_read_start`` is set in the cycle after a read of that ring takes its
+identifier, a bit of ``o_read_job`` in the cycle after the parser takes one of its
+descriptors (with ``o_fetch_valid``), and a bit of ``o_read_drop`` in the cycle after its
+oldest slot is dropped, for a read error or a restart. The register unit counts them to
+tell the jobs fetched before a ring's last enable from those after it.
 
 Descriptor read errors
 ----------------------
@@ -246,22 +246,24 @@ o_abort_job               out    6            the job found, valid with ``o_abor
 Timing
 ------
 
-``make synth-jobq`` builds the unit in 44,604 cells, 10,443 of them registers, and the job
+``make synth-jobq`` builds the unit in 44,557 cells, 10,451 of them registers, and the job
 store (64 words of 480 bits) in 8 ``fakeregfile_64x64`` macros, 94 % filled. At the slow
-corner the estimate of synthesis leaves 26 ps and the netlist's timing with fan-out wire
-loads 82 ps, short of the 125 ps margin asked of the unit. The estimate is set by the ring
-read outputs, which are decoded in the cycle from the ring tails (``i_ring_tail`` to
-``o_read_start``), a path from a port straight to an output with 20 % of the period, and
-then by the abort answer, from the registered matches through the search for the lowest
-identifiers to ``o_abort_job`` (30 ps). With wire loads the subtraction of the head wait in
-the scheduler is the worst path. The abort answer and the head wait hold counts or sums,
-which synthesis builds as small as the time left allows, so their slack stays small. The port paths of the answer cycle
-cannot leave the cycle, because a return or header issue in the answer cycle decides the
-answer.
+corner the estimate of synthesis leaves 13 ps and the netlist's timing with fan-out wire
+loads 41 ps, both short of the 125 ps margin asked of the unit, and the netlist meets setup
+at WC by 86 ps. Both figures are set by the abort answer, in which a return in the answer
+cycle (``i_job_free_id``) is compared with the lowest matched identifiers to choose the one
+named, a path from a port straight to an output with 20 % of the period. It reaches
+``o_abort_job`` through 8 cells by the estimate and ``o_abort_valid`` through 7 by wire
+loads. The subtraction of the head wait in the scheduler follows, with 48 ps by the estimate
+and 58 ps by wire loads. The abort answer and the head wait hold counts or sums, which
+synthesis builds as small as the time left allows, so their slack stays small. The port
+paths of the answer cycle cannot leave the cycle, because a return or header issue in the
+answer cycle decides the answer. The ring read outputs are registered, and the path from the
+ring tails to their registers keeps 538 ps by wire loads.
 
 ``make equiv-run EQUIV_UNIT=jobq`` proves the netlist equal to the RTL. ``make pnr-run
-PNR_UNIT=jobq`` lays the unit out clean in 52,085 cells on a core of 18,196 µm², with setup
-slack of 50 ps at WC and 242 ps at BC and hold slack of 23 ps and 18 ps, and ``make
+PNR_UNIT=jobq`` lays the unit out clean in 51,922 cells on a core of 18,188 µm², with setup
+slack of 68 ps at WC and 254 ps at BC and hold slack of 33 ps and 16 ps, and ``make
 equiv-routed EQUIV_ROUTED_UNITS=jobq`` proves the routed netlist equal to the RTL. After
 reset from unknown state every control output of the netlist is known (``make
 gate-reset-run GATE_UNIT=jobq``).
