@@ -95,6 +95,7 @@ module bt_csr_ring
   logic wr_err;
   logic [PENDING_W-1:0] counted;
   logic [PENDING_W-1:0] counted_r;
+  logic done_counted_r;
   logic [PENDING_W:0] pending_sum;
   logic [PENDING_W-1:0] pending_new;
   logic [PENDING_W-1:0] threshold;
@@ -251,21 +252,28 @@ module bt_csr_ring
   always_comb begin
     counted = '0;
     if (i_wb_done) counted = covered_r;
-    if (!wb_en_r) counted = counted + unwritten_r + PENDING_W'(done);
+    if (!wb_en_r) counted = counted + unwritten_r;
   end
 
   // The count is registered, so the coalescing below runs a cycle late and takes the enable
   // late as well (restart_r). This keeps the completion inputs off the pending and timer
   // registers at the cost of one cycle of interrupt latency.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) counted_r <= '0;
-    else counted_r <= counted;
+    if (!i_rst_n) begin
+      counted_r <= '0;
+      done_counted_r <= 1'b0;
+    end else begin
+      counted_r <= counted;
+      done_counted_r <= done && !wb_en_r;
+    end
   end
 
-  assign pending_sum = (PENDING_W + 1)'(pending_r) + (PENDING_W + 1)'(counted_r);
+  // a completion without write-back joins the count as its carry in, off the completion path
+  assign pending_sum = (PENDING_W + 1)'(pending_r) + (PENDING_W + 1)'(counted_r)
+      + (PENDING_W + 1)'(done_counted_r);
   assign pending_new = pending_sum[PENDING_W] ? '1 : pending_sum[PENDING_W-1:0];
   assign threshold   = (irq_count_r > 8'd1) ? PENDING_W'(irq_count_r) : PENDING_W'(1);
-  assign fire_count  = counted_r != '0 && pending_new >= threshold;
+  assign fire_count  = (counted_r != '0 || done_counted_r) && pending_new >= threshold;
   assign fire_timer  = irq_timer_r != '0 && pending_r != '0 && timer_r + 1'b1 >= irq_timer_r;
 
   always_ff @(posedge i_clk) begin
