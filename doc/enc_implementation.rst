@@ -27,16 +27,17 @@ Units
 Measured by ``make synth-units`` with ``SYNTH_UNITS`` set to the six encoder units (each unit
 also by ``make synth-<unit>``, such as ``make synth-enc_csr``). The row of ``bt_enc_ldpc`` was
 measured again by ``make synth-enc_ldpc`` after its step list was padded. The rows of
-``bt_enc_jobq`` and ``bt_enc_csr`` were measured again by ``make synth-enc_jobq`` and ``make
-synth-enc_csr`` on commit ``cc11c2f``, where the job queue registers its ring read outputs and
-the shared ring module takes no enable into its completion test. ``make synth`` builds the
+``bt_enc_jobq`` and ``bt_enc_csr`` were measured again by ``make synth-enc_jobq`` on commit
+``cc11c2f``, where the job queue registers its ring read outputs, and by ``make
+synth-enc_csr`` on commit ``43cf6af``, where the shared ring module adds a completion without
+head write-back to its interrupt count a cycle after it. ``make synth`` builds the
 same units after those of the decoder. Cells and area include the macros.
 
 =========== ====== ========= ===== ====== ===== ======== ========== ======== ======== ======= ======= ======
 Unit        Cells  Registers Area  Macros Macro Estimate Unrepaired WC setup BC setup WC hold BC hold Target
                                           area
 =========== ====== ========= ===== ====== ===== ======== ========== ======== ======== ======= ======= ======
-bt_enc_csr  7,333  1,433     994   0      0     4        -96        57       750      32      16      met
+bt_enc_csr  7,218  1,437     987   0      0     336      259        397      925      32      16      met
 bt_enc_jobq 23,838 5,888     5,289 8      1,835 15       76         128      284      6       -4      met
 bt_enc_seg  29,291 3,887     3,884 0      0     133      234        600      1,014    31      16      met
 bt_enc_ldpc 48,740 8,662     8,152 6      1,376 80       397        634      1,026    7       -4      met
@@ -56,12 +57,10 @@ added on them will miss. The WC netlist meets them by 100 ps and 132 ps. The est
 the answer cycle decides (``i_hdr_issue_job`` to ``o_abort_rsp_found``). Its ring read
 outputs leave from registers.
 
-In ``bt_enc_csr`` both figures are set by a completion (``i_job_done``) that reaches the
-registered completion count of a ring (``counted_r``), whose sum of the covered, unwritten
-and new completions is a ripple chain of full adders, as in the decoder's ``bt_csr``. The
-enable does not enter the completion test, so no APB write reaches the count. The unit
-target does not include the unrepaired figure (Implementation, section Timing figures), so
-the unit meets it.
+In ``bt_enc_csr`` the estimate is set by a head write's response (``i_hwb_done_valid``) on
+its way to a ring's completion count (``counted_r``), and the unrepaired figure by a write's
+byte strobes on their way to a ring's count of unwritten completions. A new completion
+reaches the count only through a register.
 
 Worst paths
 -----------
@@ -78,11 +77,11 @@ Unit        Start                            End                                
 =========== ================================ ===================================== ===== ===== ==========
 bt_enc_rm   ``i_cb_rec``                     ``o_cb_pop``                          6     0     estimate
 bt_enc_out  ``i_bits_count``                 ``o_bits_ready``                      6     1     estimate
-bt_enc_csr  ``i_job_done``                   ``g_ring[1].ring_regs.counted_r``     27    4     estimate
 bt_enc_jobq ``i_hdr_issue_job``              ``o_abort_rsp_found``                 6     15    estimate
 bt_enc_ldpc ``core_col_r``                   ``o_info_pop``                        10    80    estimate
 bt_enc_seg  ``u_pack.write_ptr_r``           ``u_pack.gear_r``                     17    133   estimate
-bt_enc_csr  ``i_job_done``                   ``g_ring[1].ring_regs.counted_r``     28    -96   unrepaired
+bt_enc_csr  ``i_hwb_done_valid``             ``g_ring[0].ring_regs.counted_r``     21    336   estimate
+bt_enc_csr  ``i_apb_pstrb``                  ``g_ring[1].ring_regs.unwritten_r``   24    259   unrepaired
 bt_enc_jobq ``i_hdr_issue_valid``            ``o_abort_rsp_found``                 6     76    unrepaired
 bt_enc_rm   ``u_fetch.read_valid_r``         ``u_fetch.gen_word_r``                30    366   unrepaired
 =========== ================================ ===================================== ===== ===== ==========
@@ -177,13 +176,13 @@ the synthesis of the guide (20 to 60 s a unit).
 =========== ====== ======================== ====== ===============
 Unit        Cells  Netlist                  Time   Result
 =========== ====== ======================== ====== ===============
-bt_enc_csr  7,333  synthesized              2 s    equivalent
+bt_enc_csr  7,218  synthesized              2 s    equivalent
 bt_enc_jobq 23,838 synthesized              5 s    equivalent
 bt_enc_seg  29,291 synthesized              51 s   equivalent
 bt_enc_rm   26,177 synthesized              103 s  equivalent
 bt_enc_out  29,739 synthesized              60 s   equivalent
 bt_enc_ldpc 48,740 synthesized              260 s  equivalent
-bt_enc_csr  8,443  routed, current flow     2 s    equivalent
+bt_enc_csr  8,338  routed, current flow     2 s    equivalent
 bt_enc_seg  37,967 routed                   132 s  equivalent
 bt_enc_jobq 29,921 routed, current flow     5 s    equivalent
 bt_enc_rm   42,383 routed                   81 s   equivalent
@@ -299,17 +298,17 @@ M6. Its second layout keeps 4 µm at the pins (``macro_halo_enc_rm``) and is cle
 
 After commit ``34be4a1`` the units were laid out again, one at a time, on their current
 netlists and with the halos of ``syn/config.mk``. The rows of ``bt_enc_csr`` and
-``bt_enc_jobq`` were laid out once more on the netlists of their synthesis rows (commit
-``cc11c2f``), by ``make pnr-run PNR_UNIT=<unit>``, which synthesized the unit again with the
-same netlist, on four cores, in 33 s and 51 s with synthesis and the timing of the routed
-design. Each was clean at its first attempt. Every unit of the encoder has a clean layout in
+``bt_enc_jobq`` were laid out once more on the netlists of their synthesis rows (commits
+``43cf6af`` and ``cc11c2f``), by ``make pnr-run PNR_UNIT=<unit>``, which synthesized the unit
+again with the same netlist, on four cores, in about 35 s and 51 s with synthesis and the
+timing of the routed design. Each was clean at its first attempt. Every unit of the encoder has a clean layout in
 this flow.
 
 =========== ====== ====== ========= ======== ========== ======== ======== ======= ======= ==========
 Unit        Cells  Macros Core area Overflow Router DRC WC setup BC setup WC hold BC hold Result
                           (µm²)     (edges)
 =========== ====== ====== ========= ======== ========== ======== ======== ======= ======= ==========
-bt_enc_csr  8,443  0      2,192     0 (0)    0          195      824      42      18      clean
+bt_enc_csr  8,338  0      2,172     0 (0)    0          438      941      40      20      clean
 bt_enc_jobq 29,921 8      11,798    0 (0)    0          118      276      33      19      clean
 bt_enc_seg  33,543 0      8,592     0 (0)    0          194      310      35      19      clean
 bt_enc_ldpc 56,879 6      18,116    0 (0)    0          821      1,132    34      11      clean

@@ -123,9 +123,9 @@ Results
 The rows of every unit but ``bt_ingest`` and ``bt_rrec`` were measured by
 ``make synth-<unit>``, one unit at a time. Those of ``bt_load``, ``bt_chk``, ``bt_dec`` and
 ``bt_core`` are of commit ``8f0cc14``, where every read of these units stays inside its
-array. Those of ``bt_jobq`` and ``bt_csr`` are of commit ``cc11c2f``, where the job queue
-registers its ring read outputs and the ring registers take no enable into their completion
-test. That of ``bt_harq`` is of commit ``f03f8e1``, and its RTL has not changed since. The
+array. That of ``bt_jobq`` is of commit ``cc11c2f``, where the job queue registers its ring
+read outputs, and that of ``bt_csr`` of commit ``43cf6af``, where a ring adds a completion
+without head write-back to its interrupt count a cycle after it. That of ``bt_harq`` is of commit ``f03f8e1``, and its RTL has not changed since. The
 others are of commit ``42581f9``. The RTL of ``bt_ingest`` and ``bt_rrec`` did not change
 with code-block packing, and their rows are those of ``make synth`` before it. Cells and area
 include the macros. Slacks are in picoseconds and areas in square micrometres.
@@ -134,7 +134,7 @@ include the macros. Slacks are in picoseconds and areas in square micrometres.
 Unit      Cells   Registers Area    Macros Macro    Estimate Unrepaired WC setup BC setup WC hold BC hold Target
                                            area
 ========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
-bt_csr    9,586   1,878     1,322   0      0        11       -119       39       394      27      16      met
+bt_csr    9,448   1,882     1,318   0      0        277      243        357      394      29      16      met
 bt_jobq   44,557  10,451    8,172   8      1,835    13       41         86       263      6       -4      met
 bt_disp   5,731   932       726     0      0        -39      -136       19       228      32      17      missed
 bt_ingest 15,828  4,340     6,836   16     4,403    220      105        444      1,082    6       12      met
@@ -165,27 +165,27 @@ the job identifier (``i_task.job.job``) the path selects the job's abort bit amo
 reaches ``o_task_ready`` through 9 cells. From the HARQ address the path compares the head's
 region with the write regions of the open pack and reaches ``o_core_blk_valid`` through 11
 cells. Both paths run from a port straight to an output, which has 20 % of the period
-(section Constraints). By wire loads by fan-out (the unrepaired figure), ``bt_csr``,
-``bt_disp``, ``bt_harq`` and ``bt_chk`` fall below zero, and ``bt_rrec`` did before. The unit
-target does not include that figure (section Timing figures), so ``bt_csr``, ``bt_harq`` and
-``bt_chk`` are counted as met.
+(section Constraints). By wire loads by fan-out (the unrepaired figure), ``bt_disp``,
+``bt_harq`` and ``bt_chk`` fall below zero, and ``bt_rrec`` did before. The unit target does
+not include that figure (section Timing figures), so ``bt_harq`` and ``bt_chk`` are counted
+as met.
 
-None of the three units changed for compressed storage keeps the 125 ps that it must
-(section Timing figures). Each misses it on both figures, as the table gives from ``make
-synth-<unit>``. No RTL was changed and no constraint relaxed to reach it.
+Of the three units changed for compressed storage only ``bt_csr`` keeps the 125 ps that they
+must (section Timing figures). ``bt_jobq`` and ``bt_harq`` miss it on both figures, as the
+table gives from ``make synth-<unit>``. No constraint was relaxed to reach it.
 
 ========= ======== ========== ========
 Unit      Estimate Unrepaired 125 ps
 ========= ======== ========== ========
-bt_csr    11       -119       missed
+bt_csr    277      243        met
 bt_jobq   13       41         missed
 bt_harq   15       -166       missed
 ========= ======== ========== ========
 
-In ``bt_csr`` both figures are set by a completion (``i_job_done``) that reaches the
-registered completion count of ring 2 (``counted_r``) through 29 cells, most of them the
-ripple chain of full adders that sums the covered, unwritten and new completions. No APB
-write reaches the count, because the enable does not enter the completion test. In
+In ``bt_csr`` the estimate is set by the slot view from ``bt_harq`` on its way to PRDATA
+(``i_slot_gen`` to ``o_apb_prdata``), and the unrepaired figure by a head write's response
+(``i_hwb_done_valid``) on its way to a ring's completion count (``counted_r``), 20 cells
+deep. A new completion reaches the count only through a register. In
 ``bt_jobq`` the ring read outputs leave from registers, and the path from the ring tails to
 them keeps 538 ps by wire loads. Both figures are set by the abort answer, in which the returned
 identifier (``i_job_free_id``) is compared with the lowest matched identifiers to choose the
@@ -214,10 +214,10 @@ Unit      Start                                                    End          
 bt_chk    ``i_crc_req_valid``                                      ``u_unpack.gap_r``                               27    -191
 bt_harq   ``first_entry_r``                                        ``first_entry_r``                                38    -166
 bt_disp   ``i_task`` (HARQ address)                                ``regions.end_r``                                33    -136
-bt_csr    ``i_job_done``                                           ``g_ring[2].ring_regs.counted_r``                29    -119
 bt_disp   ``i_task`` (HARQ address)                                ``o_out_blk_valid``                              11    -16
 bt_rrec   ``u_place.active_r``                                     ``u_place.cursor_r``                             26    -14
 bt_jobq   ``i_job_free_id``                                        ``o_abort_valid``                                7     41
+bt_csr    ``i_hwb_done_valid``                                     ``g_ring[0].ring_regs.counted_r``                20    243
 bt_jobq   ``u_sched.g_queue[2].u_queue.read_ptr_r``                ``u_sched.wait_high_r``                          37    58
 bt_harq   ``invalid_pending_r``                                    ``slots.slot_ram.g_macros.hit_r``                31    77
 bt_dec    ``u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``         ``u_dsched.u_ctrl.remaining_max_r``              43    126
@@ -235,7 +235,7 @@ bt_disp   ``i_task`` (job identifier)    ``o_task_ready``       9     -39
 bt_disp   ``i_task`` (HARQ address)      ``o_core_blk_valid``   11    -39
 ========= ============================== ====================== ===== =====
 
-The estimates of ``bt_chk``, ``bt_csr`` and ``bt_harq`` (37, 11 and 15 ps) meet every path
+The estimates of ``bt_chk`` and ``bt_harq`` (37 and 15 ps) meet every path
 of the first table, and that of ``bt_disp`` gives ``regions.end_r`` 29 ps. In ``bt_chk`` the
 crc request selects its lane slot's code record, and the column unpacker subtracts the
 lifting size from the slot's length before ``gap_r``. In ``bt_harq`` the entries that an
@@ -440,7 +440,7 @@ for ``bt_harq`` either.
 Unit      Cells   Netlist                  Time     Result
 ========= ======= ======================== ======== ===============
 bt_disp   5,731   synthesized              4 s      equivalent
-bt_csr    9,586   synthesized              2 s      equivalent
+bt_csr    9,448   synthesized              2 s      equivalent
 bt_chk    79,794  synthesized              1,010 s  no answer
 bt_chk    79,887  synthesized              24 s     equivalent
 bt_jobq   44,557  synthesized              10 s     equivalent
@@ -463,7 +463,7 @@ bt_dec    531,675 synthesized              230 s    equivalent
 bt_core   606,767 synthesized              1,450 s  equivalent
 bt_core   711,172 synthesized, from reset  229 s    equivalent
 bt_core   711,172 synthesized              294 s    equivalent
-bt_csr    11,095  routed                   2 s      equivalent
+bt_csr    10,854  routed                   2 s      equivalent
 bt_disp   8,714   routed                   67 s     equivalent
 bt_jobq   51,922  routed                   10 s     equivalent
 bt_ingest 23,802  routed                   4 s      equivalent
@@ -653,8 +653,8 @@ The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and 
 were laid out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
 ``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
 ``bt_jobq`` and ``bt_harq`` were laid out in the same way from the netlists of the results
-table (commit ``cc11c2f`` for ``bt_csr`` and ``bt_jobq``, ``f03f8e1`` for ``bt_harq``), on
-four cores. ``make pnr-run`` synthesizes the unit again first, and each netlist it laid out is
+table (commit ``43cf6af`` for ``bt_csr``, ``cc11c2f`` for ``bt_jobq`` and ``f03f8e1`` for
+``bt_harq``), on four cores. ``make pnr-run`` synthesizes the unit again first, and each netlist it laid out is
 byte for byte the one that ``make equiv-run`` proved.
 The row of ``bt_core`` is its layout on the present RTL with the settings of
 ``syn/config.mk``, which stopped in detailed routing, and the row of ``bt_dec`` is its layout
@@ -664,7 +664,7 @@ on the present RTL with those settings (section Core).
 Unit      Cells   Macros Core area Overflow        Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
                          (µm²)     (edges)
 ========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
-bt_csr    11,095  0      2,922     0 (0)           0          156      359      32      20      finished, clean  5        pnr-run
+bt_csr    10,854  0      2,904     0 (0)           0          296      362      34      22      finished, clean  6        pnr-run
 bt_disp   8,714   0      8,348     0 (0)           0          28       228      40      18      finished, clean  4        pnr-run
 bt_jobq   51,922  8      18,188    0 (0)           0          68       254      33      16      finished, clean  5        pnr-run
 bt_ingest 23,802  16     15,372    0 (0)           0          642      1,126    23      13      finished, clean  7        pnr-run
@@ -690,7 +690,7 @@ Detailed routing ended with no violation in every layout that routes up to M7 an
 of ``bt_harq``, which routes up to M8. ``bt_load`` and ``bt_core``, which also route up to M8,
 kept ``Min Step`` violations on M8. After synthesis the flow took from 21 s (``bt_disp``) to
 260 s (``bt_load``) on two or three cores, on a machine shared with other jobs. On four cores
-``make pnr-run`` took 36 s for ``bt_csr``, 81 s for ``bt_jobq`` and 177 s for ``bt_harq``,
+``make pnr-run`` took about 40 s for ``bt_csr``, 81 s for ``bt_jobq`` and 177 s for ``bt_harq``,
 with synthesis and the timing of the routed design, and the flow of ``bt_harq`` used at most
 3.1 GB. The layouts of ``bt_csr`` and ``bt_jobq`` were clean at the first attempt on their
 present RTL.
@@ -1149,10 +1149,10 @@ Not run
   built the buffer trees and before ``bt_out`` registered its write response. Only the reset
   runs of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` have been repeated, on the netlists of the
   results table.
-- ``bt_csr``, ``bt_jobq`` and ``bt_harq`` miss the 125 ps of synthesis slack that they must
-  keep, with estimates of 11, 13 and 15 ps and unrepaired figures of -119, 41 and -166 ps
-  (section Results). The synthesis target of each is met, their layouts are clean and their
-  netlists are proved.
+- ``bt_jobq`` and ``bt_harq`` miss the 125 ps of synthesis slack that they must keep, with
+  estimates of 13 and 15 ps and unrepaired figures of 41 and -166 ps (section Results).
+  ``bt_csr`` keeps it (277 and 243 ps). The synthesis target of each is met, their layouts
+  are clean and their netlists are proved.
 - The abort answer of ``bt_jobq`` runs from ``i_job_free_id`` straight to ``o_abort_job``,
   and the estimate leaves it 13 ps. Logic added on it will miss.
 - The whole top was not laid out, because no core layout finished.

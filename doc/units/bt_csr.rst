@@ -219,17 +219,17 @@ only when ``PACKS`` is set, which the encoder clears.
 Timing
 ------
 
-``make synth-csr`` builds the unit in 9,586 cells, 1,878 of them registers. At the slow
-corner the estimate of synthesis leaves 11 ps and the netlist's timing with fan-out wire
-loads -119 ps, both short of the 125 ps margin asked of the unit, and the netlist meets
-setup at WC by 39 ps. Both figures are set by a completion (``i_job_done``) that reaches the
-registered completion count of ring 2 (``counted_r``) through 29 cells, most of them the
-ripple chain that sums the covered, unwritten and new completions. The enable does not
-enter the completion test, so no APB write reaches the count.
+``make synth-csr`` builds the unit in 9,448 cells, 1,882 of them registers. At the slow
+corner the estimate of synthesis leaves 277 ps and the netlist's timing with fan-out wire
+loads 243 ps, both above the 125 ps margin asked of the unit, and the netlist meets setup at
+WC by 357 ps. The estimate is set by the slot view on its way to PRDATA, and the wire-load
+figure by a head write's response on its way to a ring's completion count (``counted_r``),
+whose sum of the covered and unwritten completions is a ripple chain. A new completion
+joins the count from a register, as its carry in.
 
 ``make equiv-run EQUIV_UNIT=csr`` proves the netlist equal to the RTL. ``make pnr-run
-PNR_UNIT=csr`` lays the unit out clean in 11,095 cells on a core of 2,922 µm², with setup
-slack of 156 ps at WC and 359 ps at BC and hold slack of 32 ps and 20 ps, and ``make
+PNR_UNIT=csr`` lays the unit out clean in 10,854 cells on a core of 2,904 µm², with setup
+slack of 296 ps at WC and 362 ps at BC and hold slack of 34 ps and 22 ps, and ``make
 equiv-routed EQUIV_ROUTED_UNITS=csr`` proves the routed netlist equal to the RTL. After
 reset from unknown state every output of the netlist is known (``make gate-reset-run
 GATE_UNIT=csr``).

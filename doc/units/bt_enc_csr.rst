@@ -153,17 +153,17 @@ o_irq                  out    1
 Timing
 ------
 
-``make synth-enc_csr`` builds the unit in 7,333 cells, 1,433 of them registers. At the slow
-corner the estimate of synthesis leaves 4 ps and the netlist's timing with fan-out wire loads
--96 ps, and the netlist meets setup at WC by 57 ps, so the unit meets its synthesis target,
-which leaves the wire-load figure out (Encoder implementation). Both figures are set by a
-completion (``i_job_done``) that reaches the registered completion count of ring 1
-(``counted_r``) through 27 cells by the estimate and 28 by wire loads, most of them the
-ripple chain of ``bt_csr_ring`` that sums the covered, unwritten and new completions.
+``make synth-enc_csr`` builds the unit in 7,218 cells, 1,437 of them registers. At the slow
+corner the estimate of synthesis leaves 336 ps and the netlist's timing with fan-out wire
+loads 259 ps, and the netlist meets setup at WC by 397 ps. The estimate is set by a head
+write's response on its way to a ring's completion count (``counted_r``) through 21 cells,
+most of them the ripple chain of ``bt_csr_ring`` that sums the covered and unwritten
+completions, and the wire-load figure by a write's byte strobes on their way to a ring's
+count of unwritten completions.
 
 ``make equiv-run EQUIV_UNIT=enc_csr`` proves the netlist equal to the RTL. ``make pnr-run
-PNR_UNIT=enc_csr`` lays the unit out clean in 8,443 cells on a core of 2,192 µm², with setup
-slack of 195 ps at WC and 824 ps at BC and hold slack of 42 ps and 18 ps, and ``make
+PNR_UNIT=enc_csr`` lays the unit out clean in 8,338 cells on a core of 2,172 µm², with setup
+slack of 438 ps at WC and 941 ps at BC and hold slack of 40 ps and 20 ps, and ``make
 equiv-routed EQUIV_ROUTED_UNITS=enc_csr`` proves the routed netlist equal to the RTL. After
 reset from unknown state every output of the netlist is known (``make gate-reset-run
 GATE_UNIT=enc_csr``).
