@@ -136,8 +136,8 @@ and hold is repaired with a margin for the skew that routing adds. On the RTL wi
 packing and its review fixes, `bt_ingest`, `bt_chk` and `bt_disp` are laid out clean,
 `bt_rrec`, `bt_out` and `bt_load` meet timing at both corners and miss by 4, 1 and 5 tracks
 of overflow (`bt_load` also by 4 DRC violations), `bt_dec` overflows by 1,869 tracks and one
-core stops in detailed routing. `bt_harq`, `bt_jobq` and `bt_csr` were not laid out from the
-compressed-storage RTL, and the whole top's synthesis is of the RTL before packing. The whole top
+core stops in detailed routing. `bt_harq`, `bt_jobq` and `bt_csr` are laid out clean from the
+present RTL, and the whole top's synthesis is of the RTL before packing. The whole top
 (about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out. The
 encoder's six units are laid out clean from the same config and SDC, and the whole encoder
 (about 210,000 cells and 30 macros after placement) routes with one track of overflow.
@@ -187,7 +187,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
 | Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run; missed after two attempts (known issues) | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners), RTL with packing and its review fixes | every unit | clean: bt_ingest (23,802 cells), bt_chk (89,334) and bt_disp (8,714), WC and BC setup and hold met; bt_rrec 4 tracks of overflow, bt_out 1, bt_load 5 and 4 `Min Step` violations on M8, each meeting timing at both corners; bt_dec 1,869 tracks, timing met; bt_core stopped in detailed routing after 10,603 tracks of overflow in global routing (379 violations, one net unrouted); bt_harq, bt_jobq and bt_csr not laid out from the compressed-storage RTL; routed netlists of the six routed units other than bt_dec proved equal (`make equiv-routed`); the encoder's units other than `bt_enc_out` clean again with the hold margin | `make pnr-run PNR_UNIT=<unit>`, `make pnr-stage` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners), RTL with packing and its review fixes | every unit | clean: bt_ingest (23,802 cells), bt_chk (89,334) and bt_disp (8,714), WC and BC setup and hold met; bt_rrec 4 tracks of overflow, bt_out 1, bt_load 5 and 4 `Min Step` violations on M8, each meeting timing at both corners; bt_dec 1,869 tracks, timing met; bt_core stopped in detailed routing after 10,603 tracks of overflow in global routing (379 violations, one net unrouted); on the present RTL bt_harq (193,084 cells), bt_jobq (51,922) and bt_csr (10,854) clean; routed netlists of the nine routed units other than bt_dec proved equal (`make equiv-routed`); the encoder's units other than `bt_enc_out` clean again with the hold margin, `bt_enc_jobq` and `bt_enc_csr` on the present RTL | `make pnr-run PNR_UNIT=<unit>`, `make pnr-stage` |
 | Unit layouts, RTL before packing | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core routes every net, overflows by 329 tracks (243 edges), has 2 `Min Step` violations on M8 and misses hold by 17 ps at BC, setup and WC hold met (known issues); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` passed with its own checks on the shipped `bt_core` netlist in core 0 (1,354 s, 9.2 GiB, commit `08341b4`); also replayed on an earlier core netlist with no output bit different from the RTL run (`test_smoke`, `test_bg1_smallest_lifting`, `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-smoke GATE_UNIT=core`, `make gate-replay GATE_UNIT=core` |
@@ -230,8 +230,22 @@ decoder arithmetic chapter recommends (1 for 6 bits, 2 for 4 bits).
 | Cores busy, sustained-throughput run, each format | 90% or more | 95.5% in formats 0, 1 and 2 (40,463, 40,478 and 40,472 cycles) | `make perf` (`test_throughput`, `test_harq_fmt_throughput_6bit`, `_4bit`) |
 | Accuracy, 6-bit against 8-bit storage at combined BLER 10% | 0.1 dB or less | +0.036 dB (BG1 R = 2/3, K = 8,448), +0.036 dB (BG2 R = 1/2) | `make accuracy` |
 | Accuracy, 4-bit against 8-bit storage at combined BLER 10% | 0.5 dB or less | +0.089 dB (BG1 R = 2/3), +0.086 dB (BG2 R = 1/2) | `make accuracy` |
-| Slack at 2,500 ps, slow corner, estimate and wire loads by fan-out | 125 ps or more | `bt_csr` +277 and +357 ps; `bt_jobq` +17 and +94 ps; `bt_harq` +2 and -115 ps (WC setup +206 ps); missed in `bt_jobq` and `bt_harq` after two attempts (known issues) | `make synth-csr`, `make synth-jobq`, `make synth-harq` |
-| Netlists proved equal to their RTL | every changed unit | `bt_csr` and `bt_jobq` under the normal rule; `bt_harq` from reset with an unknown of the RTL standing for any value, as before | `make equiv-run EQUIV_UNIT=<unit>` |
+| Slack at 2,500 ps, slow corner, estimate and wire loads by fan-out, present RTL | 125 ps or more | `bt_csr` +277 and +243 ps; `bt_jobq` +13 and +41 ps; `bt_harq` +15 and -166 ps (WC setup +258 ps); missed in `bt_jobq` and `bt_harq` (known issues) | `make synth-csr`, `make synth-jobq`, `make synth-harq` |
+| Netlists proved equal to their RTL, present RTL | every changed unit | `bt_csr` and `bt_jobq` under the normal rule, synthesized and routed; `bt_harq` from reset with an unknown of the RTL standing for any value, as before, synthesized and routed | `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed EQUIV_ROUTED_UNITS=<unit>` |
+
+### Register ports
+
+The figures below were measured on the present RTL, where slot clears are never lost and a
+ring enabled again counts only the jobs fetched since.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Five to eight back-to-back `SLOT_CMD` writes within 262 cycles of the end of a reset of 1 to 20 cycles | every clear applied (interface chapter, Registers) | `SLOT_INFO` EMPTY at generation n in all 12 cases; the fifth write waits until the slot table is set, 262 cycles after the reset | `make test` (`test_slot_clears_after_reset`) |
+| Wait of a `SLOT_INFO` or `SLOT_RECORD` read right after a clear, no job in flight | 6 cycles (interface chapter, Registers) | 6 in every case | `make test` (`test_slot_clear_read_wait`) |
+| Bursts of eight clears while HARQ jobs of other slots run | every clear applied, jobs as the model | all applied, jobs and slots as the model; 0 or 1 wait state after the set-up | `make test` (`test_slot_clears_with_jobs`) |
+| `RING_HEAD`, head write-back and interrupt after an enable while earlier jobs run | only jobs fetched since the enable (interface chapter, Registers) | decoder: 0 until a new job completes, head writes 1 and 2 only, one interrupt, the earlier jobs' outputs and headers as the model, also after a halt and across a second enable; encoder: the same with and without a halt, `JOBS` counting all six jobs | `make test` (`test_ring_reenable_while_decoding`, `test_ring_halt_recovery`, `test_ring_reenable_twice`, `test_reenable_in_flight`, `test_reenable_after_halt`) |
+| Layouts of the changed units, present RTL | clean, timing met at both corners | `bt_harq`, `bt_jobq`, `bt_csr`, `bt_enc_jobq` and `bt_enc_csr` clean, WC setup +121, +68, +296, +118 and +438 ps, BC hold +8, +16, +22, +19 and +20 ps | `make pnr-run PNR_UNIT=<unit>` |
+| Sign-off of the changed units, present RTL | netlists equal to the RTL, every control output known after reset | synthesized and routed netlists of all five proved equal; no control output unknown after reset from unknown state | `make equiv-run`, `make equiv-routed`, `make gate-reset-run GATE_UNIT=<unit>` |
 
 ### Encoder
 
@@ -260,6 +274,28 @@ other runs, as the last column gives.
 
 Each line names the issue and its reason or best figure.
 
+Register ports:
+
+- A slot clear is applied only in a cycle that the HARQ unit's other slot operations leave
+  free, and none in the 256 cycles after reset, so the wait states of a `SLOT_CMD` write or
+  a slot view read have no fixed bound while jobs run. The tests saw 0 or 1 wait state with
+  jobs in flight and up to 262 cycles after a reset.
+- The HARQ unit's queue of job ends (four entries) takes each job end from the output unit
+  without back-pressure, as the clear queue did, and serves it after write-back results and
+  invalidations. Only an assertion (`a_jobend_room`) guards it. No test has filled it, and no
+  bound shows that it cannot overflow under a burst of small HARQ jobs.
+- An `ABORT` names a ring and an index. After a ring is enabled again while jobs of an
+  earlier period still run, one index can name an earlier job and a new one, and the abort
+  then takes the job with the lower identifier. The interface chapter does not say which.
+- The 7 cycles from a header's write response to `SLOT_INFO` showing the job's end state
+  (interface chapter, HARQ soft buffer) were measured in one run with no other slot
+  operation waiting, and no test checks them. The interface chapters give no time from a
+  header's write response to `RING_HEAD`, so the decoder's ring tests accept a read up to
+  100 cycles behind the model and the encoder's 200 cycles, and saw 2.
+- A write error of a job fetched before the ring's last enable is checked in the register
+  benches only (`test_earlier_write_error` of `dv/unit/csr` and `dv/unit/enc_csr`), not at
+  the top level.
+
 Compressed soft-buffer storage:
 
 - `.ci/run` was not run whole on the merged state with compressed storage. Its parts ran
@@ -271,23 +307,19 @@ Compressed soft-buffer storage:
   to `make test` and the new mutant rows about 7 to `make mutants`, on top of the 156
   CPU-minutes of the packing run.
 - Synthesis misses the 125 ps of slack that the units changed for compressed storage must
-  keep, after two attempts each. `bt_jobq` has +17 ps on the estimate and +94 ps with wire
-  loads by fan-out, on the abort answer's lowest-identifier search, its port paths from
-  `i_job_free_id` and `i_hdr_issue_job` to `o_abort_valid`, and the head-wait subtraction.
-  `bt_harq` has +2 ps and -115 ps, on the search for the next two free hazard entries
-  (`alloc_cmd_r` to `second_entry_r`) and from the block's HARQ enable to `o_blk_ready`; a
-  parallel-prefix search for the free entries and a job table entered a cycle after
-  acceptance were not tried. Between runs of one RTL the figures move by about 20 ps on the
-  estimate and 60 ps with wire loads (`make synth-jobq`, `make synth-harq`).
+  keep, after two attempts each. On the present RTL `bt_jobq` has +13 ps on the estimate and
+  +41 ps with wire loads by fan-out, on the abort answer's lowest-identifier search from
+  `i_job_free_id` to `o_abort_job` and `o_abort_valid`, a port-to-output path, and the
+  head-wait subtraction. `bt_harq` has +15 ps and -166 ps, on the search for the next two
+  free hazard entries (`first_entry_r` and `second_entry_r`); a parallel-prefix search for
+  the free entries and a job table entered a cycle after acceptance were not tried. Between
+  runs of one RTL the figures move by about 20 ps on the estimate and 60 ps with wire loads
+  (`make synth-jobq`, `make synth-harq`). `bt_csr` keeps it (+277 and +243 ps).
 - A write-back takes a few cycles more per block than in release 1.0 (the entry's counts
   load a cycle after its selection, the read-out start is registered and the gearbox
   drains), about 1 % of a largest block, and the read side gives a combined group four
   cycles later. The throughput runs are unchanged at 95.5 %. The write-back gearbox adds
   about 3,250 registers.
-- `bt_harq`, `bt_jobq` and `bt_csr` were not laid out from this RTL. The synthesis and
-  equivalence figures of `bt_harq` are of the RTL before a read-stage decision's generation
-  field was set to 0 (an unknown there failed `a_stage_op_head` on the second simulator,
-  whose checker runs in CI); that one-line change was not synthesized again.
 - In the top-level tests the blocks with `A` = 200 have a filler position at position 170
   of their first unit, so the straddling read error is checked at positions 341 and 426 of
   the second unit. Which blocks of the aborted two-block job end aborted depends on timing,
@@ -409,8 +441,8 @@ Code-block packing:
   the arrays that fill their macros poorly (66, 68 and 38 words). `bt_enc_out` no longer
   passes the layout flow's synthesis, whose memory limit of 4,096 bits its header record
   queue (5,824 bits of flops) exceeds; the other encoder units are clean again with the
-  hold margin. `bt_harq`, `bt_jobq` and `bt_csr` wait for a layout from the
-  compressed-storage RTL. The layout folders of `bt_dec` and `bt_core` take about 26 GB.
+  hold margin. `bt_harq`, `bt_jobq` and `bt_csr` are clean on the present RTL, `bt_harq`
+  with 6 um beside its macros' pins after 3 tracks of overflow with 4 um. The layout folders of `bt_dec` and `bt_core` take about 26 GB.
 - Before the floorplans, layout (`make pnr`) was clean for `bt_csr`, `bt_disp`, `bt_jobq`,
   `bt_ingest` and `bt_out` on the RTL before packing. The other four units had two attempts each after the causes were found, and each meets
   timing at both corners. The port delays used to count from the ideal clock edge after the
@@ -542,8 +574,6 @@ Code-block packing:
 - The two read-out buffers of `bt_load` use 26% of their `fakeram7_256x256` macros and
   hold 55% of a core's macro area. Their macros are the cause of `bt_load`'s remaining
   overflow, and no other organisation behind the RAM wrapper has been tried.
-- The interface chapter does not give the time from a `SLOT_CMD` clear until `SLOT_INFO`
-  shows it. The tests wait 10 cycles.
 - The stimulus uses soft bits of amplitude 12, because check messages saturate at 31 and
   larger inputs, combined retransmissions above all, decode worse.
 - py3gpp's `nrLDPCEncode` picks the wrong shift set and Kb for base graph 2 below K = 640,
