@@ -103,41 +103,47 @@ left out, as in ``make test``.
 Results
 -------
 
-In CI's run on two cores on commit c89931c, ``make coverage`` measured the data of
-``make test`` and passed. All 189 bench tests passed and every simulation of an instrumented
-model wrote its data. Over both blocks 4,758 of 4,786 lines (99.4%) and 1,776 of 1,798
-branches (98.8%) were hit, every unit is at 97.6% or more of its lines and of its branches
-(``bt_enc_ldpc`` lowest), and all 252 cover bins and cover properties were hit.
-
-The tables below come from earlier runs. The decoder's is from ``make coverage`` as it was
-then, a second pass of the benches (now ``python3 dv/coverage/run.py --run --jobs 3``),
-run once in full on the release RTL with every unit bench and all 29 top-level tests of
-``make test``. All 107 bench tests passed and every simulation wrote its data. The run
-passed. It took 27 minutes on three workers of a shared machine, and its tests used 3,496
-CPU seconds. Every unit is above 90% of its lines and of its branches.
+``make coverage`` measured the data of ``make test`` on the present RTL and passed. All 264
+bench tests passed, none was skipped, and every simulation of an instrumented model wrote
+its data. Over both blocks 5,812 of 5,840 lines (99.5%) and 2,105 of 2,122 branches (99.2%)
+were hit, every unit is at 97.6% or more of its lines and of its branches (``enc_ldpc``
+lowest), and all 314 cover bins and cover properties were hit.
 
 ========== ============== ======== ============== ========
 Unit       Lines          %        Branches       %
 ========== ============== ======== ============== ========
-common     192 of 192     100.0    74 of 74       100.0
-core       415 of 416     99.8     118 of 118     100.0
-csr        253 of 253     100.0    111 of 112     99.1
-dec        804 of 812     99.0     290 of 296     98.0
-disp       58 of 58       100.0    22 of 22       100.0
-harq       526 of 527     99.8     212 of 216     98.1
+common     286 of 286     100.0    89 of 90       98.9
+core       586 of 591     99.2     155 of 156     99.4
+csr        326 of 326     100.0    133 of 134     99.3
+dec        969 of 975     99.4     342 of 346     98.8
+disp       255 of 255     100.0    86 of 86       100.0
+enc_csr    7 of 7         100.0    6 of 6         100.0
+enc_hand   17 of 17       100.0    14 of 14       100.0
+enc_jobq   30 of 30       100.0    18 of 18       100.0
+enc_ldpc   204 of 209     97.6     80 of 82       97.6
+enc_out    134 of 134     100.0    50 of 50       100.0
+enc_rm     315 of 315     100.0    110 of 110     100.0
+enc_seg    231 of 231     100.0    126 of 126     100.0
+enc_top    0 of 0                  0 of 0
+harq       814 of 815     99.9     327 of 328     99.7
 ingest     113 of 113     100.0    46 of 46       100.0
-jobq       595 of 602     98.8     208 of 212     98.1
+jobq       655 of 660     99.2     233 of 236     98.7
 macros     17 of 17       100.0    6 of 6         100.0
-out        341 of 343     99.4     119 of 120     99.2
+out        385 of 387     99.5     133 of 134     99.3
 rrec       410 of 414     99.0     147 of 150     98.0
-top        0 of 0                  0 of 0
-**total**  3724 of 3747   **99.4** 1353 of 1372   **98.6**
+top        58 of 58       100.0    4 of 4         100.0
+**total**  5812 of 5840   **99.5** 2105 of 2122   **99.2**
 ========== ============== ======== ============== ========
 
-``bt_top`` holds only instances and continuous assignments, so it has no points of its
-own. The least covered files are ``bt_harq_haz.sv`` (87.5% of branches),
-``bt_jobq_emit.sv`` (93.8% of lines, 90.0% of branches), ``bt_out_rob.sv`` (92.9% of
-lines and branches) and ``bt_dpath_cnu.sv`` (93.3% of lines and branches).
+The least covered files are ``bt_shift_mod.sv`` (87.5% of branches), ``bt_jobq_emit.sv``
+(93.8% of lines, 90.0% of branches), ``bt_dpath_cnu.sv`` (93.3% of lines and branches) and
+``bt_enc_ldpc.sv`` (95.7% of lines, 96.0% of branches).
+
+The cost of the second pass comes from earlier runs. Over the decoder's benches alone
+(``python3 dv/coverage/run.py --run --jobs 3``), with every unit bench and the 29 top-level
+tests of that time, its 107 bench tests took 27 minutes on three workers of a shared machine
+and used 3,496 CPU seconds. Over both blocks, with 185 bench tests on two workers, it took
+57 minutes on a shared machine under a load of about 25.
 
 Exclusions
 ----------
@@ -150,15 +156,16 @@ is claimed unreachable fails the run if any of its points was reached.
 ============================== ============================================================
 Excluded                       Reason
 ============================== ============================================================
-``bt_crc.sv`` ``masks``        constant function, evaluated by the compiler at elaboration
-                               and never at run time
-``bt_chk.sv`` default arm of   the four named states fill the two-bit encoding and each has
-the state case                 its own arm
-``bt_dsched_ctrl.sv`` default  the four named states fill the two-bit encoding and each has
-arm of the state case          an arm
-``bt_jobq_segment.sv``,        every named state has its own arm and reset loads a named
-``bt_rrec_setup.sv`` default   state, so the default arm cannot be reached after reset
+``bt_crc.sv`` ``masks``,       constant functions, evaluated by the compiler at elaboration
+``bt_ram_1r1w.sv`` and         and never at run time
+``bt_ram_1rw.sv``
+``best_shape``
+``bt_dsched_ctrl.sv``,         every named state has its own arm and reset loads a named
+``bt_jobq_segment.sv``,        state, so the default arm cannot be reached after reset
+``bt_rrec_setup.sv`` default
 arm of the state case
+``bt_top.sv``                  property declaration of the port checks, which Verilator
+``held_until_ready``           counts as lines although an assertion adds no points
 ============================== ============================================================
 
 The default arms of the state cases in ``bt_divider``, ``bt_load`` and ``bt_jobq_sched``
@@ -168,67 +175,110 @@ registers still hold random initial values.
 Uncovered code
 --------------
 
-Every line and branch that no run reached is listed below with the case that would reach
-it, with the line numbers of the run above. Two of them cannot be reached by construction,
-although no assertion in the unit states it. The others are reachable, and none is excluded.
+The 28 lines and 17 branches that no run reached are listed below with the case that would
+reach them, with the line numbers of the run above. A branch arm is given with the lines of
+its body. Five entries cannot be reached by construction, although no assertion in the unit
+states it, and two others only from a register's initial value. The others are reachable,
+and none is excluded.
 
 ============================ ================ =============================================
 File                         Line (arm)       Case not reached
 ============================ ================ =============================================
-``bt_dpath.sv``              485 (else)       unreachable at the built widths, because
-                                              ``LANES`` (16 and 384) is a multiple of the
-                                              group of 8
-``bt_jobq_segment.sv``       325 (if)         no lifting size found, unreachable while the
-                                              block count keeps K' at or below Kcb (8448
-                                              and 3840), which Zc = 384 always covers
-``bt_jobq_segment.sv``       441 (else)       a finished result held by ``i_ready`` low
-``bt_harq_comb.sv``          136 (if)         a stored HARQ value of -128
-``bt_harq_haz.sv``           77, 78 (else)    an allocation without a write
-``bt_harq.sv``               296 (else)       the pass stage held without a pop
-``bt_rrec_tile.sv``          138 (if)         a soft bit of -128 at the rate recovery input
-``bt_rrec_place.sv``         98, 99 (if)      a placement step that wraps the circular
-                                              buffer once or twice
-``bt_dpath_cnu.sv``          57, 60 (if)      a posterior value beyond the APP limit
-``bt_dpath.sv``              543 (if)         a load write to the column being counted
-``bt_dsched_ctrl.sv``        116 (if)         an abort for a block offered but not yet
-                                              taken
-``bt_dsched_issue.sv``       306 (else)       a write-back head position one past the
+``bt_shift_mod.sv``          40 (else)        a stage step past the last step, unreachable
+                                              at the built width
+``bt_chk.sv``                266 (if), lines  an abort of a job in the cycle in which its
+                             266 to 268       end is queued
+``bt_chk.sv``                325              the unused fourth state encoding, which reset
+                                              never loads and no arm enters, so only an
+                                              initial value before reset can hold it
+``bt_col_unpack.sv``         202              an issue cycle that neither advances nor
+                                              emits, unreachable
+``bt_csr_regs.sv``           240 (cond_else)  an abort write without the ring byte strobe
+``bt_dpath.sv``              636 (if), lines  a load write to the column being counted
+                             636 and 637
+``bt_dpath_cnu.sv``          58 (if), lines   a posterior value beyond the APP limit
+                             58 and 59
+``bt_dpath_cnu.sv``          61 (if), lines   a posterior value beyond the negative APP
+                             61 and 62        limit
+``bt_dsched_issue.sv``       391 (cond_else)  a write-back head position one past the
                                               widest row
-``bt_col_unpack.sv``         201              an issue cycle that neither advances nor
-                                              emits
-``bt_jobq_fetch.sv``         172 (if)         a ring reset with a descriptor read in flight
-``bt_jobq_emit.sv``          37 (if)          the block length of a descriptor in error
-``bt_out_rob.sv``            100 (if)         flags and allocation of one slot in one cycle
-``bt_out_drain.sv``          268              an issue while idle
-``bt_csr.sv``                306 (else)       an abort write without the ring byte strobe
+``bt_enc_ldpc.sv``           215 (if), lines  a parity step offered while the last core
+                             215 to 217       step is still in the first or second shifter
+                                              stage, unreachable at the built step lists
+``bt_enc_ldpc.sv``           222 (if), lines  a step that needs a credit offered while the
+                             222 and 223      four-column queue to the packer is full
+``bt_harq.sv``               491 (else)       the pass stage held without a pop
+``bt_harq_slot.sv``          151              an operation kind outside the eight named
+                                              ones, which no sender gives, so only the
+                                              operation register's initial value before
+                                              its first load can hold one
+``bt_jobq_emit.sv``          38 (if), lines   the block length of a descriptor in error
+                             38 and 39
+``bt_jobq_segment.sv``       326 (if), lines  no lifting size found, unreachable while the
+                             326 to 328       block count keeps K' at or below Kcb (8448
+                                              and 3840), which Zc = 384 always covers
+``bt_jobq_segment.sv``       442 (else)       a finished result held by ``i_ready`` low
+``bt_out_drain.sv``          270              an issue while idle, unreachable
+``bt_out_rob.sv``            157 (if), line   flags and allocation of one slot in one cycle
+                             157
+``bt_rrec_place.sv``         99 (if), line 99 a placement step that wraps the circular
+                                              buffer twice
+``bt_rrec_place.sv``         100 (if), line   a placement step that wraps the circular
+                             100              buffer once
+``bt_rrec_tile.sv``          139 (if), lines  a soft bit of -128 at the rate recovery input
+                             139 and 140
 ============================ ================ =============================================
+
+The five that cannot be reached follow from the code as follows.
+
+- ``bt_shift_mod`` is built only with ``VALUE_W`` = ``ZC_W`` = 9, in the decoder's shift
+  table fill and in the LDPC encoder. Its eight steps fill four stages of two, so no
+  stage has a step past the last.
+- In ``bt_col_unpack`` a cycle that does not advance has its column end beyond the word
+  (``col_end_r`` above ``WORD_SPAN``), and that sets ``word_done``, so it always emits.
+- In ``bt_enc_ldpc`` the solve steps are placed two extension steps after the last core
+  step (``SOLVE_GAP``). The issue takes at most one step a cycle and the shifter stages
+  advance every cycle, so the last core step has reached the third stage when the first
+  solve step is offered.
+- ``bt_jobq_segment`` picks the lifting size after K' is set either to B at or below Kcb or
+  to B / C + 24 with C = ceil(B / (Kcb - 24)), so K' never exceeds Kcb. At Zc = 384,
+  Kb = 22 gives 8448 and Kb = 10 gives 3840, and Kb = 6, 8 and 9 are used only for B up to
+  640.
+- ``bt_out_drain`` issues only in a state other than ``ST_IDLE``, and the other three states
+  of the two-bit encoding have their own arms.
 
 Cover points
 ------------
 
 The covergroups are described under Cover points in the test plan. The counts below come
-from the same run of ``make coverage``, which reported 127 bins and hit every one. Each
-covergroup is given with its least bin count, and ``build/coverage/report.txt`` lists
-every bin.
+from the same run of ``make coverage``, which reported 189 bins of the decoder's
+covergroups and hit every one. Each covergroup is given with its least bin count, and
+``build/coverage/report.txt`` lists every bin.
 
 ===================== ======================================================= ==========
 Covergroup            Bins                                                    Least hits
 ===================== ======================================================= ==========
-``cg_job``            base graph, Qm, layers, RV, limited buffer, HARQ use,    4
+``cg_job``            base graph, Qm, layers, RV, limited buffer, HARQ use,    9
                       normalization, early termination, base graph by RV, RV
                       by limited buffer
-``cg_block``          base graph by lifting-size set, base graph by C,          1
+``cg_block``          base graph by lifting-size set, base graph by C,          2
                       smallest Zc on each base graph, limited buffer at RV 3
-                      wrapping (4 hits)
-``cg_outcome``        early pass, pass and failure at the limit, by             6
+                      wrapping (19 hits)
+``cg_outcome``        early pass, pass and failure at the limit, by             9
                       normalization, aborted
+``cg_pack_slot``      lane slot 0 to 7 by early stop, limit and abort           1
+``cg_pack_open``      pack of 1, 2, 4 and 8 slots                               242
+``cg_pack_close``     every close reason                                        53
 ``cg_status``         pass and fail by plain, combined and restarted            2
-``cg_error``          every error kind                                          1
-``cg_abort``          found (32 hits) and missed (12 hits)                      12
-``cg_retx_behind_wb`` retransmission read behind a write-back in flight         20
-``cg_abort_invalid``  slot INVALID after an abort in a core                     13
+``cg_error``          every error kind                                          2
+``cg_abort``          found (48 hits) and missed (12 hits)                      12
+``cg_retx_behind_wb`` retransmission read behind a write-back in flight         36
+``cg_abort_invalid``  slot INVALID after an abort in a core                     22
 ``cg_repetition``     one, two and three cycles apart                           296
-``cg_shift_modulo``   Zc = 2, 3 to 7 and above, on each base graph              150
+``cg_shift_modulo``   Zc = 2, 3 to 7 and above, on each base graph              15435
+``cg_harq_store``     first group of a block by format and scale                1
+``cg_harq_straddle``  6-bit group across two beats, by which of them failed    1
+``cg_harq_restart``   restart for a changed format and for a changed scale      2
 ===================== ======================================================= ==========
 
 An earlier run failed on bins that were not hit, each mended as follows.
@@ -238,7 +288,7 @@ Bin                                Reason, and what reaches it now
 ================================== =========================================================
 ``cg_block`` smallest Zc on base   no top-level test sent a base graph 1 job of A = 24,
 graph 1 (Zc = 2)                   the only one that segments to Zc = 2, and
-                                   ``test_bg1_smallest_lifting`` now does (4 hits)
+                                   ``test_bg1_smallest_lifting`` now does
 ``cg_error`` HARQ read             no top-level test answered a HARQ read with an error
                                    (the HARQ unit bench does), and ``test_harq_read_error``
                                    now does
@@ -280,36 +330,10 @@ so its unit ``enc_top`` has no points once its property declaration is excluded.
 Encoder results
 ~~~~~~~~~~~~~~~
 
-The figures below come from one full run of ``make coverage JOBS=2`` over both blocks, with
-every unit bench, the 29 top-level tests of the decoder and the 26 of the encoder. All 185
-bench tests passed and every simulation wrote its data. The run took 57 minutes on two
-workers of a shared machine under a load of about 25. It failed on two problems. The
-default arm of the state case in ``bt_enc_out.sv`` had been excluded, and the top-level
-runs reach it before reset, so that exclusion was removed. The encoder test plan has no
-Cover points section yet. Measured again from the same data after the exclusion was
-removed, they showed only the second problem. Every unit of both blocks is above 90% of
-its lines and of its branches, with 4697 of 4725 lines (99.4%) and 1768 of 1790 branches
-(98.8%) in total, and every one of the 252 cover bins and cover properties was hit. The
-decoder's table under Results is still that of its earlier run.
-
-========== ============== ======== ============== ========
-Unit       Lines          %        Branches       %
-========== ============== ======== ============== ========
-enc_csr    7 of 7         100.0    6 of 6         100.0
-enc_hand   17 of 17       100.0    14 of 14       100.0
-enc_jobq   21 of 21       100.0    10 of 10       100.0
-enc_ldpc   204 of 209     97.6     80 of 82       97.6
-enc_out    134 of 134     100.0    50 of 50       100.0
-enc_rm     315 of 315     100.0    110 of 110     100.0
-enc_seg    231 of 231     100.0    126 of 126     100.0
-enc_top    0 of 0                  0 of 0
-========== ============== ======== ============== ========
-
-The shared units that the encoder compiles stay above their decoder figures in the same
-run: ``ingest`` at 100.0% of lines and branches, ``out`` at 99.4% and 99.2%, ``jobq`` at
-98.8% and 98.1%, ``csr`` at 100.0% and 99.2%, and ``common`` at 100.0% and 98.9%.
-``bt_enc_out.sv`` reached its held flush (line 165, else) only with ``test_flush_held``, a
-unit test in which the write channel stalls in 90% of cycles.
+The encoder's units are given in the table under Results, from the same run, and the shared
+units that it compiles are counted there with the decoder's runs. In an earlier run
+``bt_enc_out.sv`` reached its held flush (now the else arm of line 166) only with
+``test_flush_held``, a unit test in which the write channel stalls in 90% of cycles.
 
 Encoder exclusions
 ~~~~~~~~~~~~~~~~~~
@@ -335,29 +359,15 @@ or after it, and a seed that reaches one fails the run, as for the decoder.
 Encoder uncovered code
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Only ``bt_enc_ldpc.sv`` has lines and branches that no run reached. Both are stalls of the
-step issue, and neither is excluded.
-
-============================ ================ =============================================
-File                         Line (arm)       Case not reached
-============================ ================ =============================================
-``bt_enc_ldpc.sv``           214 (if), lines  a parity step offered while the last core
-                             214 to 216       step is still in the first or second shifter
-                                              stage
-``bt_enc_ldpc.sv``           221 (if), lines  a step that needs a credit offered while the
-                             221 and 222      four-column queue to the packer is full
-============================ ================ =============================================
-
-Neither the LDPC unit bench, which runs every lifting size of both graphs with random
-periods without a free buffer, nor the top-level tests at ``Zc = 384`` reached them. The
-first cannot happen at the built step lists. The solve steps are placed two extension steps
-after the last core step (``SOLVE_GAP``), the issue takes at most one step a cycle and the
-shifter stages advance every cycle, so the last core step has reached the third stage when
-the first solve step is offered. No assertion states this yet. For the second it is not
+Of the encoder's own files only ``bt_enc_ldpc.sv`` has lines and branches that no run
+reached, the arms of lines 215 and 222 listed under Uncovered code. Both are stalls of the
+step issue, and neither is excluded. Neither the LDPC unit bench, which runs every
+lifting size of both graphs with random periods without a free buffer, nor the top-level
+tests at ``Zc = 384`` reached them. The first cannot happen at the built step lists, as
+shown under Uncovered code, and no assertion states this yet. For the second it is not
 known whether the packer can fall four columns behind, so it needs a directed case or an
 assertion that it cannot. ``bt_shift_mod.sv`` (unit ``common``), which the LDPC encoder
-uses, misses the else arm of line 39, a stage step past the last step, which depends on
-the built widths.
+uses, misses the else arm of line 40, which cannot be reached at the built width.
 
 Encoder cover points
 ~~~~~~~~~~~~~~~~~~~~
@@ -383,19 +393,19 @@ run above. The counts are listed below, the lifting sizes by their least count.
 ================================= ======= ==================================== =======
 Cover                             Hits    Cover                                Hits
 ================================= ======= ==================================== =======
-``cg_enc_lifting`` (95 bins)      1 least ``cov_enc_repetition``               36
-``cov_enc_bg1_one_block``         95      ``cov_enc_limited_buffer``           27
-``cov_enc_bg1_blocks``            45      ``cov_enc_qm6``                      37
-``cov_enc_bg2_one_block``         212     ``cov_enc_e_not_bytes``              98
-``cov_enc_bg2_blocks``            10      ``cov_enc_g_not_bytes``              94
-``cov_enc_crc16_largest``         4       ``cov_enc_abort_queued``             2
+``cg_enc_lifting`` (95 bins)      1 least ``cov_enc_repetition``               38
+``cov_enc_bg1_one_block``         98      ``cov_enc_limited_buffer``           27
+``cov_enc_bg1_blocks``            53      ``cov_enc_qm6``                      38
+``cov_enc_bg2_one_block``         219     ``cov_enc_e_not_bytes``              98
+``cov_enc_bg2_blocks``            11      ``cov_enc_g_not_bytes``              94
+``cov_enc_crc16_largest``         5       ``cov_enc_abort_queued``             2
 ``cov_enc_crc24a_smallest``       4       ``cov_enc_abort_seg``                6
 ``cov_enc_bg2_kb6``               31      ``cov_enc_abort_ldpc``               6
-``cov_enc_bg2_kb8``               41      ``cov_enc_abort_rm``                 2
+``cov_enc_bg2_kb8``               42      ``cov_enc_abort_rm``                 2
 ``cov_enc_bg2_kb9``               6       ``cov_enc_abort_out``                5
-``cov_enc_bg2_kb10``              144     ``cov_enc_err_desc_field``           16
-``cov_enc_bg2_short_after_wide``  30      ``cov_enc_err_desc_read``            1
-``cov_enc_rv3_wrap_filler``       32      ``cov_enc_err_tb_read``              5
+``cov_enc_bg2_kb10``              151     ``cov_enc_err_desc_field``           16
+``cov_enc_bg2_short_after_wide``  31      ``cov_enc_err_desc_read``            2
+``cov_enc_rv3_wrap_filler``       33      ``cov_enc_err_tb_read``              5
 ``cov_enc_err_out_write``         1       ``cov_enc_err_header_write``         1
 ``cov_enc_err_head_write``        1       ``cov_enc_err_doorbell``             3
 ``cov_enc_err_apb``               32

@@ -401,9 +401,10 @@ Code-block packing:
   six top-level rows took 18 minutes of the rows' 64 (the first builds the top without help
   from the compiler cache in six minutes, each of the others about two and a half), the 22
   proofs 16 (M32 five minutes, M138 four) and the 13 rows of the decoder bench 9.
-- Coverage leaves 23 lines and 19 branches unreached, each listed with the case that would
-  reach it in the coverage chapter. Two cannot be reached by construction at the built
-  sizes (`bt_dpath` line 485, `bt_jobq_segment` line 325), and no assertion states that yet.
+- Coverage leaves 28 lines and 17 branches unreached, each listed with the case that would
+  reach it in the coverage chapter. Five cannot be reached by construction (`bt_jobq_segment`
+  line 326, `bt_col_unpack` line 202, `bt_out_drain` line 270, and at the built sizes
+  `bt_shift_mod` line 40 and `bt_enc_ldpc` line 215), and no assertion states that yet.
 - The whole top misses 2,500 ps at the slow corner by 4.8 ps on the estimate and by
   78.3 ps by wire loads by fan-out (`make synth-top`), although every signal between units
   now leaves a register. The estimate fails on paths into a core whose own logic after the
