@@ -77,6 +77,25 @@ class DescReads:
         """Consumes a job of the ring at that index from a period before the given one."""
         return any(self.take_job(ring, earlier, index) for earlier in range(period))
 
+    def check_restarts(self, log, failing):
+        """After a run of restarts on ring 0 and one failed read of ring 2 at index failing: the
+        reports balance on every ring and every kind of drop was seen."""
+        reasons = {}
+        for drops in self.drops:
+            for _, _, reason in drops:
+                reasons[reason] = reasons.get(reason, 0) + 1
+        jobs = [len(entries) for entries in self.jobs]
+        earlier = sum(1 for entry in self.jobs[0] if entry[3])
+        log.info("starts %s, jobs %s, drops by reason %s, %d earlier jobs of ring 0 emitted after a restart",
+                 self.starts, jobs, reasons, earlier)
+        for ring in range(RINGS):
+            assert self.starts[ring] == jobs[ring] + len(self.drops[ring]), \
+                f"ring {ring}: {self.starts[ring]} starts, {jobs[ring]} jobs, {len(self.drops[ring])} drops"
+        assert reasons.get("restart", 0) >= 10, f"too few reads in flight at a restart: {reasons}"
+        assert reasons.get("error") == 1 and reasons.get("behind an error", 0) >= 1, f"drops {reasons}"
+        assert [index for _, index, _ in self.drops[2]][0] == failing
+        assert earlier >= 5, f"only {earlier} jobs of ring 0 fetched before a restart were emitted after it"
+
     def check(self):
         left = [(ring, len(reads)) for ring, reads in enumerate(self.reads) if reads]
         if left:

@@ -286,20 +286,5 @@ async def test_read_reports(dut):
     await bench.drain()
     bench.check()
 
-    reads = bench.desc_reads
-    reasons = {}
-    for drops in reads.drops:
-        for _, _, reason in drops:
-            reasons[reason] = reasons.get(reason, 0) + 1
-    jobs = [len(entries) for entries in reads.jobs]
-    earlier = sum(1 for entry in reads.jobs[0] if entry[3])
-    dut._log.info("starts %s, jobs %s, drops by reason %s, %d earlier jobs of ring 0 emitted after a restart",
-                  reads.starts, jobs, reasons, earlier)
-    for ring in range(4):
-        assert reads.starts[ring] == jobs[ring] + len(reads.drops[ring]), \
-            f"ring {ring}: {reads.starts[ring]} starts, {jobs[ring]} jobs, {len(reads.drops[ring])} drops"
-    assert reasons.get("restart", 0) >= 10, f"too few reads in flight at a restart: {reasons}"
-    assert reasons.get("error") == 1 and reasons.get("behind an error", 0) >= 1, f"drops {reasons}"
-    assert [index for _, index, _ in reads.drops[2]][0] == failing
-    assert earlier >= 5, f"only {earlier} jobs of ring 0 fetched before a restart were emitted after it"
+    bench.desc_reads.check_restarts(dut._log, failing)
     assert [entry[2] for entry in bench.emitted if entry[1] == 1] == [index % 16 for index in range(2 * len(delays))]
