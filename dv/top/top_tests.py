@@ -2400,24 +2400,24 @@ async def reenable(tb, ring, control):
     return tb.sys.cycle
 
 
-async def long_jobs(bench, ring, count, iter_limit):
-    """Base graph 1 jobs of A = 400 at QPSK with early termination off, behind one doorbell."""
+async def jobs_behind_doorbell(bench, ring, count, a, bg2, **fields):
+    """count jobs of the same fields at rate 1/2, behind one doorbell."""
     jobs = []
     for _ in range(count):
-        desc, transport = bench.prepare(400, 0, rate=0.5, qm=2, iter_limit=iter_limit, et_en=0)
+        desc, transport = bench.prepare(a, bg2, rate=0.5, **fields)
         jobs.append(await bench.submit(ring, desc, transport, doorbell=False))
     await bench.tb.doorbell(ring)
     return jobs
+
+
+async def long_jobs(bench, ring, count, iter_limit):
+    """Base graph 1 jobs of A = 400 at QPSK with early termination off."""
+    return await jobs_behind_doorbell(bench, ring, count, 400, 0, qm=2, iter_limit=iter_limit, et_en=0)
 
 
 async def short_jobs(bench, ring, count):
-    """Base graph 2 jobs of A = 24 with an iteration limit of 1, behind one doorbell."""
-    jobs = []
-    for _ in range(count):
-        desc, transport = bench.prepare(24, 1, rate=0.5, iter_limit=1)
-        jobs.append(await bench.submit(ring, desc, transport, doorbell=False))
-    await bench.tb.doorbell(ring)
-    return jobs
+    """Base graph 2 jobs of A = 24 with an iteration limit of 1."""
+    return await jobs_behind_doorbell(bench, ring, count, 24, 1, iter_limit=1)
 
 
 @cocotb.test()
