@@ -176,7 +176,9 @@ Abort
 A write to ``ABORT`` names a ring and a descriptor index. A job is complete once its header
 write has been issued, whether or not its response has arrived. An abort of a job that is
 not yet fetched or already complete finds nothing. ``ABORT_STATUS.found`` then reads 0 and
-nothing changes.
+nothing changes. After a ring is enabled again, an abort of that ring names only a job
+fetched since that enable. A job fetched before it is not found by its index and completes
+normally.
 
 Otherwise ``found`` reads 1 and the job's header is written in order with ``aborted`` set.
 A found job whose first block has not started segmentation writes only its header. A job

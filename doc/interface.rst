@@ -256,10 +256,10 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
   same rule.
 * At job end, when the job header is written, a job whose generation is still the slot's
   and whose slot is not INVALID sets the state to DONE if the transport block passed and
-  HELD otherwise. The state shows in ``SLOT_INFO`` 7 cycles after the header's write
-  response when the HARQ unit has no other slot operation waiting, and one cycle later for
-  each write-back result, invalidation or earlier job end that the unit applies first, so
-  it can follow ``RING_HEAD`` by a few cycles.
+  HELD otherwise. Job ends go to the slot table ahead of every other slot operation, and
+  the state shows in ``SLOT_INFO`` 7 cycles after the header's write response, however the
+  write responses of either port are held or bunched, so it can follow ``RING_HEAD`` by a
+  few cycles.
 * INVALID clears the record valid bit and the bitmap. It holds until the next generation.
 * An error response on a HARQ read gives 0 for the stored value of every position with any
   bit in that beat (64 positions in format 0, 128 in format 2, and in format 1 the 86
@@ -299,7 +299,9 @@ Abort
 A write to ``ABORT`` names a ring and a descriptor index. A job is complete once its header
 write has been issued, whether or not its response has arrived. An abort of a job that is
 not yet fetched or already complete finds nothing. ``ABORT_STATUS.found`` then reads 0 and
-nothing changes.
+nothing changes. After a ring is enabled again, an abort of that ring names only a job
+fetched since that enable. A job fetched before it is not found by its index and completes
+normally.
 
 Otherwise ``found`` reads 1 and every block of the job whose result the output unit has not
 yet accepted is reported as aborted. This includes a decoded block that waits at its core
