@@ -25,6 +25,7 @@ bind bt_harq bt_haz_fv haz_fv (
     .i_write_entry(writes.pick),
     .i_write_done(writes.b_retire),
     .i_write_done_entry(writes.bq_head.entry),
-    .i_write_retire(hazards.i_write_retire)
+    .i_write_retire(hazards.i_write_retire),
+    .i_retire_held(jobend_op_valid)
 );
 `default_nettype wire

@@ -230,7 +230,8 @@ module bt_haz_env_fv
       .i_write_entry(u_harq.writes.pick),
       .i_write_done(u_harq.writes.b_retire),
       .i_write_done_entry(u_harq.writes.bq_head.entry),
-      .i_write_retire(u_harq.hazards.i_write_retire)
+      .i_write_retire(u_harq.hazards.i_write_retire),
+      .i_retire_held(u_harq.jobend_op_valid)
   );
 
   // a few reorder and lane slots and narrow ranges: a few units, one to MAX_BEATS beats

@@ -4,7 +4,8 @@ module bt_haz_fv
   import bt_harq_pkg::*;
 #(
     parameter bit          CHECK_BOUND  = 1'b1,
-    // a write-back waits behind at most every other entry in the retire queue
+    // a write-back waits behind at most every other entry in the retire queue, counted in
+    // cycles that no job end takes from the retire queue
     parameter int unsigned RETIRE_BOUND = HAZ_ENTRIES + 2
 ) (
     input logic i_clk,
@@ -41,7 +42,10 @@ module bt_haz_fv
     input haz_t                 i_write_entry,
     input logic                 i_write_done,
     input haz_t                 i_write_done_entry,
-    input logic [HAZ_ENTRIES-1:0] i_write_retire
+    input logic [HAZ_ENTRIES-1:0] i_write_retire,
+
+    // a job end has the slot table ahead of the retire queue
+    input logic i_retire_held
 );
 
   localparam int unsigned WAIT_W = $clog2(RETIRE_BOUND + 1);
@@ -193,7 +197,9 @@ module bt_haz_fv
       if (!i_rst_n || !read_done_r[e] || i_read_retire[e]) read_wait_r[e] <= '0;
       else if (32'(read_wait_r[e]) < RETIRE_BOUND) read_wait_r[e] <= read_wait_r[e] + 1'b1;
       if (!i_rst_n || !write_done_r[e] || i_write_retire[e]) write_wait_r[e] <= '0;
-      else if (32'(write_wait_r[e]) < RETIRE_BOUND) write_wait_r[e] <= write_wait_r[e] + 1'b1;
+      else if (!i_retire_held && 32'(write_wait_r[e]) < RETIRE_BOUND) begin
+        write_wait_r[e] <= write_wait_r[e] + 1'b1;
+      end
     end
   end
 
@@ -286,7 +292,7 @@ module bt_haz_fv
       a_read_retire_bound :
       assert property (read_done_r[e] |-> ##[0:RETIRE_BOUND-1] i_read_retire[e]);
       a_write_retire_bound :
-      assert property (write_done_r[e] |-> ##[0:RETIRE_BOUND-1] i_write_retire[e]);
+      assert property (32'(write_wait_r[e]) < RETIRE_BOUND);
     end
   end
 

@@ -102,7 +102,8 @@ module bt_haz_table_env_fv
       .i_write_entry,
       .i_write_done,
       .i_write_done_entry,
-      .i_write_retire
+      .i_write_retire,
+      .i_retire_held(1'b0)
   );
 
   mask_t ra;

@@ -115,7 +115,6 @@ module bt_harq
   localparam int unsigned BLOCKS_W = $clog2(STAGE_DEPTH + 2);
   localparam int unsigned ROOM_W = $clog2(HAZ_ENTRIES + 1);
   localparam int unsigned BLOCK_IDS = ROB_SLOTS * PACK_SLOTS;
-  localparam int unsigned JOBEND_DEPTH = 4;
   // a clear reaches the software view this many cycles after the slot table takes it
   localparam int unsigned CLEAR_SHOW = 5;
   // bits of a range's start that take the beat count, the rest take only its carry
@@ -225,8 +224,12 @@ module bt_harq
   logic clear_valid;
   slot_t clear_slot;
   logic clear_take;
-  logic jobend_valid;
+  logic jobend_valid_r;
   jobend_t jobend_head;
+  logic jobend_live_r;
+  slot_t jobend_slot_r;
+  gen_t jobend_gen_r;
+  logic jobend_op_valid;
   logic jobend_take;
   logic invalid_valid;
   job_id_t invalid_job;
@@ -253,7 +256,6 @@ module bt_harq
   beats_t read_keep;
   logic clear_room;
   logic [CLEAR_SHOW-1:0] clear_shown_r;
-  logic jobend_room;
   logic land_valid;
   logic land_take;
   logic [HARQ_DATA_W-1:0] land_data;
@@ -648,7 +650,7 @@ module bt_harq
     end
   end
 
-  // slot operations: clear, retire, invalidate, job end, then the read stage
+  // slot operations: job end, retire, invalidate, read stage, then clear
   bt_fifo #(
       .WIDTH(SLOT_W),
       .DEPTH(SLOT_CLEARS)
@@ -667,23 +669,19 @@ module bt_harq
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  bt_fifo #(
-      .WIDTH($bits(jobend_t)),
-      .DEPTH(JOBEND_DEPTH)
-  ) jobend_fifo (
-      .i_clk,
-      .i_rst_n,
-      .i_valid(i_jobend_valid),
-      .o_ready(jobend_room),
-      .i_data (jobend_t'{job: i_jobend_job, pass: i_jobend_pass}),
-      .o_valid(jobend_valid),
-      .i_ready(jobend_take),
-      .o_data (jobend_head),
-      // fill level not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // A job end is looked up as it arrives and taken in the next cycle, ahead of every other
+  // operation, so one register holds it and the select comes from registers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) jobend_valid_r <= 1'b0;
+    else jobend_valid_r <= i_jobend_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    jobend_head <= '{job: i_jobend_job, pass: i_jobend_pass};
+    jobend_live_r <= job_live_r[i_jobend_job];
+    jobend_slot_r <= job_slot_r[i_jobend_job];
+    jobend_gen_r <= job_gen_r[i_jobend_job];
+  end
 
   always_comb begin
     invalid_valid = 1'b0;
@@ -698,32 +696,32 @@ module bt_harq
 
   // A clear goes last, so a decision in the same cycle sees the slot before it. Taken
   // first, a retire, invalidation or job end of the old generation ends as if dropped.
-  assign retire_take = retire_valid && op_ready;
-  assign invalid_take = invalid_valid && op_ready && !retire_valid;
+  assign jobend_take = jobend_valid_r;
   // a job end of a job that never reached the read stage touches no slot
-  assign jobend_take = jobend_valid && (!job_live_r[jobend_head.job]
-      || (op_ready && !retire_valid && !invalid_valid));
-  assign stage_op_take = stage_op_valid && op_ready && !retire_valid && !invalid_valid
-      && !jobend_valid;
-  assign clear_take = clear_valid && op_ready && !retire_valid && !invalid_valid && !jobend_valid
-      && !stage_op_valid;
+  assign jobend_op_valid = jobend_valid_r && jobend_live_r;
+  assign retire_take = retire_valid && op_ready && !jobend_op_valid;
+  assign invalid_take = invalid_valid && op_ready && !jobend_op_valid && !retire_valid;
+  assign stage_op_take = stage_op_valid && op_ready && !jobend_op_valid && !retire_valid
+      && !invalid_valid;
+  assign clear_take = clear_valid && op_ready && !jobend_op_valid && !retire_valid
+      && !invalid_valid && !stage_op_valid;
 
   always_comb begin
     op = '0;
     op_valid = 1'b1;
-    if (retire_valid) begin
+    if (jobend_op_valid) begin
+      op.kind = OP_JOBEND;
+      op.slot = jobend_slot_r;
+      op.gen = jobend_gen_r;
+      op.pass = jobend_head.pass;
+      op.force_invalid = abort_pending_r[jobend_head.job] || invalid_pending_r[jobend_head.job];
+    end else if (retire_valid) begin
       op = retire_op;
     end else if (invalid_valid) begin
       op.kind = OP_INVALID;
       op.slot = job_slot_r[invalid_job];
       op.gen  = job_gen_r[invalid_job];
-    end else if (jobend_valid && job_live_r[jobend_head.job]) begin
-      op.kind = OP_JOBEND;
-      op.slot = job_slot_r[jobend_head.job];
-      op.gen = job_gen_r[jobend_head.job];
-      op.pass = jobend_head.pass;
-      op.force_invalid = abort_pending_r[jobend_head.job] || invalid_pending_r[jobend_head.job];
-    end else if (stage_op_valid && !jobend_valid) begin
+    end else if (stage_op_valid) begin
       op = stage_op_r;
     end else if (clear_valid) begin
       op.kind = OP_SW_CLEAR;
@@ -935,8 +933,19 @@ module bt_harq
   ));
   a_clear_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_clear |-> clear_room);
-  a_jobend_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_jobend_valid |-> jobend_room);
+  // Job ends arrive at most one a cycle and each is taken in the next, because the table
+  // refuses operations only in the sweep after reset, before any block is accepted.
+  a_jobend_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jobend_op_valid |-> op_ready);
+  // A job's identifier is reused only after its job end, so the lookup at arrival still holds
+  // at the take and no new job of the identifier loses its live bit to the old job's end.
+  a_jobend_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_jobend_valid |-> !(accept && blk_cmd.first && blk_cmd.job == i_jobend_job)
+        && !(stage_pop && stage_cmd.first && stage_cmd.job == i_jobend_job));
+  a_jobend_reuse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jobend_valid_r |-> !(accept && blk_cmd.first && blk_cmd.job == jobend_head.job));
   a_stage_op_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_op_valid |-> stage_op_ok && stage_op_r == stage_op);
   a_result_in_wait :
