@@ -603,6 +603,43 @@ class Harness:
         self.mem.write(block.region, raw)
 
 
+class JobEndWatch:
+    """Job ends and write responses at the ports, and the view of the selected slot, in every cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.ends = {}
+        self.responses = []
+        self.sels = {}
+        self.states = {}
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            now = self.cycle
+            if not int(dut.rst_n.value):
+                continue
+            if int(dut.jobend_valid.value):
+                self.ends[int(dut.jobend_job.value)] = now
+            if int(dut.harq_bvalid.value) and int(dut.harq_bready.value):
+                self.responses.append(now)
+            self.sels[now] = int(dut.slot_sel.value)
+            self.states[now] = int(dut.slot_state.value)
+
+    def shown(self, slot, state, since):
+        """First cycle from since on in which the view, on the slot for three cycles, reads state."""
+        for now in sorted(self.states):
+            if now >= since and self.states[now] == state and all(self.sels.get(now - back) == slot
+                                                                   for back in range(3)):
+                return now
+        return None
+
+
 def stored_for(block, prev_h):
     """What the block reads back of the buffer that combined values prev_h were written as."""
     job, ncb = block.job, block.seg.ncb

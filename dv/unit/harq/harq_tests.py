@@ -12,6 +12,7 @@ from harq_bench import (
     STATE_NAMES,
     Harness,
     Job,
+    JobEndWatch,
     check_fill,
     check_flags,
     check_region,
@@ -1006,3 +1007,57 @@ async def clears_in_reset_sweep(dut):
     for slot in sorted(set(order)):
         assert_slot(await harness.slot_info(slot), SLOT_EMPTY, order.count(slot))
     assert_slot(await harness.slot_info(6), SLOT_INVALID, 0)
+
+
+# The state of a job end shows on the view 7 cycles after the header's write response, of
+# which the output unit's response register and the top's register take two on the way here.
+JOBEND_SHOW = 7 - 2
+# write bursts that can wait for their responses
+WRITE_BURSTS = 32
+
+
+@cocotb.test()
+async def jobends_during_retires(dut):
+    """Job ends arrive back to back while held write-backs retire one a cycle: every job end
+    is applied, each shown JOBEND_SHOW cycles after it arrives, and the slot of a passing job
+    reads DONE."""
+    harness = await start(dut, seed=24, stall=0, pack_slots=8)
+    watch = JobEndWatch(dut)
+    seg = seg_of(*UNEVEN[2])
+    base, size = 0x20000, 0x200
+    # jobs 0 to 23 end during the retires, three in four of them passing; every failing job,
+    # 24 to 49 included, is written back in one burst whose response is held, 32 bursts in all
+    jobs = [harness.add_job(new_job(j, 40 + j, seg, base + size * j, passes=[j < 24 and j % 4 != 2]))
+            for j in range(50)]
+    failing = [job for job in jobs if not job.passes[0]]
+    assert len(failing) == WRITE_BURSTS
+    end = base + size * len(jobs)
+    assert jobs[0].blocks[0].beats <= 16 and jobs[0].blocks[0].size <= size
+    harness.mem.b_hold.append((base, end))
+    harness.hold_jobend |= {job.job for job in jobs}
+
+    # every block decoded, the passing ones cancelled and released, the failing ones held at B
+    await harness.run(lambda: harness.mem.held(base, end) == len(failing)
+                      and len(harness.release_log) == len(jobs) - len(failing), limit=100_000)
+    watched = jobs[9]
+    dut.slot_sel.value = watched.slot
+    harness.mem.release(base, end)
+    await harness.run(lambda: len(watch.responses) >= 2)
+    harness.hold_jobend.clear()
+    await harness.finish()
+
+    first, last = watch.responses[0], watch.responses[-1]
+    assert watch.responses == list(range(first, last + 1)), f"write responses in cycles {watch.responses}"
+    ends = [watch.ends[job.job] for job in jobs[:24]]
+    assert ends == list(range(ends[0], ends[0] + 24)), f"job ends in cycles {ends}"
+    assert first < ends[0] and ends[-1] < last, f"job ends {ends[0]} to {ends[-1]}, responses {first} to {last}"
+    arrived = watch.ends[watched.job]
+    shown = watch.shown(watched.slot, SLOT_DONE, arrived)
+    assert shown == arrived + JOBEND_SHOW, f"job end in cycle {arrived} shown in cycle {shown}"
+
+    for job in jobs:
+        block = job.blocks[0]
+        h = check_block(block)
+        if not job.passes[0]:
+            check_region(harness, block, h)
+        assert_slot(await harness.slot_info(job.slot), SLOT_DONE if job.passes[0] else SLOT_HELD, 1, seg)

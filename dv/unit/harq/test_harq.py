@@ -58,6 +58,7 @@ TESTS = (
     "backpressure_formats",
     "slot_clear_answer",
     "clears_in_reset_sweep",
+    "jobends_during_retires",
 )
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
