@@ -258,11 +258,25 @@ Port group                        Dir    Content
 Notes
 -----
 
-The slot table takes one operation per cycle in the order retire, invalidation, job end,
+The slot table takes one operation per cycle in the order job end, retire, invalidation,
 read-stage decision, software clear. A decision in the same cycle as a clear therefore sees
-the slot before the clear, and a retire, invalidation or job end served before a clear of
+the slot before the clear, and a job end, retire or invalidation served before a clear of
 its slot ends as if dropped. A write entry is freed only when the slot table takes its
 retire, so a decision blocked by it always sees the retire's update.
+
+Job ends come from ``bt_out`` without back-pressure, at most one a cycle. Each is held in
+one register, loaded with the job's slot, generation and live bit as it arrives, and the
+slot table takes it in the next cycle. No job is live in the sweep after reset, so the
+table never refuses a job end and no second register is needed. The state shows on
+``o_slot_*`` five cycles after ``i_jobend_valid`` under any traffic, which with the
+response register of ``bt_out`` and the register in ``bt_top`` gives the 7 cycles of the
+interface chapter. Served before a retire or an invalidation, a job end leaves the same
+final state as after it. A job end changes only the state unless it makes the slot INVALID,
+a retire changes only the bitmap unless it makes the slot INVALID, and only a new
+generation leaves INVALID. A job's end follows its decision, and no decision is taken while
+a retire waits, so a retire waits behind at most 64 job ends (``JOB_SLOTS``). The retire
+queue holds one result for each active write entry, so a write response always finds room
+in it.
 
 After reset the slot table is swept for 256 cycles, one slot per cycle. Blocks are refused
 meanwhile, and the software view shows every slot not yet swept as INVALID at generation 0.
@@ -378,6 +392,9 @@ slot_clear_answer                     each clear answered on ``o_slot_clear_done
                                       slots, and in a stream behind two jobs' slot operations
 clears_in_reset_sweep                 clears written in the sweep after reset, at most four
                                       unanswered, all taken in order after its 256 cycles
+jobends_during_retires                50 job ends back to back while 32 held write-backs retire
+                                      one a cycle, each slot DONE or HELD as its job passed,
+                                      the state of one shown five cycles after its job end
 ===================================== ==========================================================
 
 The bench's dispatcher forms packs of consecutive blocks and closes a pack before a block
