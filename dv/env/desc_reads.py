@@ -221,3 +221,38 @@ class DescReads:
             self.reads[ring].append(read)
             self.unissued.append(read)
             self.starts[ring] += 1
+
+
+class JobPeriods:
+    """Ring period of every job, by the read reports: a job belongs to the period in which its read started.
+
+    Fed once per cycle, in cycle order, with the reports seen in that cycle and the ring restarts
+    driven in it. A ring's reads end in the order they started, so a fetched job is its ring's
+    oldest read not yet ended. The fetch never starts a read of a ring in its restart cycle, so
+    the reports of a cycle are taken in before its restarts are counted.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.restarts = [0] * RINGS
+        self.reads = [deque() for _ in range(RINGS)]
+        self.period = {}
+
+    def step(self, read_start, read_drop, fetch_valid, fetch_ring, fetch_job, restart):
+        for ring in range(RINGS):
+            if read_drop >> ring & 1 and self.reads[ring]:
+                self.reads[ring].popleft()
+            if read_start >> ring & 1:
+                self.reads[ring].append(self.restarts[ring])
+        if fetch_valid:
+            reads = self.reads[fetch_ring]
+            self.period[fetch_job] = reads.popleft() if reads else None
+        for ring in range(RINGS):
+            if restart >> ring & 1:
+                self.restarts[ring] += 1
+
+    def current(self, job, ring):
+        """Whether the job was fetched in the ring's present period, restarts counted up to the last step."""
+        return self.period.get(job) == self.restarts[ring]

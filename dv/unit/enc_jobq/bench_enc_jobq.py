@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from btmodel.segment import segment
-from env.desc_reads import DescReads
+from env.desc_reads import DescReads, JobPeriods
 
 RINGS = 4
 ADDR_MASK = (1 << 40) - 1
@@ -110,7 +110,7 @@ class EncJobqBench:
         self.tb_reads = []
         self.expected_reads = deque()
         self.headers = deque()
-        self.in_flight = {}
+        self.fetched = {}
         self.aborts = deque()
         self.answers = []
         self.rd_errors = []
@@ -122,8 +122,9 @@ class EncJobqBench:
         self.found = {}
         self.pending_tb = deque()
         self.pending_abort = None
+        self.flag_due = None
         self.cleared = []
-        self.issuing = None
+        self.periods = JobPeriods()
         dut.rst_n.setimmediatevalue(0)
         for name in ("enable", "ring_enable", "ring_base", "ring_size", "ring_tail",
                      "ring_halted", "ring_restart", "desc_req_ready", "desc_rsp_valid",
@@ -159,7 +160,8 @@ class EncJobqBench:
         ring.tail = (index + 1) % ring.size
         return index
 
-    def abort(self, number, index, found):
+    def abort(self, number, index, found=None):
+        """Looks up a ring and index. `found` is an answer the test expects, checked beside the model's."""
         self.aborts.append((number, index, found))
 
     async def reset(self, cycles=6):
@@ -176,7 +178,9 @@ class EncJobqBench:
         self.reads.clear()
         self.beats.clear()
         self.headers.clear()
-        self.in_flight.clear()
+        self.fetched.clear()
+        self.periods.reset()
+        self.flag_due = None
         self.expected_reads.clear()
         self.aborts.clear()
         self.picks.clear()
@@ -282,7 +286,7 @@ class EncJobqBench:
 
         # an abort answered in cycle a sets the flag from a + 1, which a pick from then sees
         picked = self.picks.pop(got["job"], None)
-        answered = self.found.get((number, index))
+        answered = self.found.get(got["job"])
         aborted = answered is not None and picked is not None and answered + 1 <= picked
         read = int(not want["desc_err"] and not aborted)
         if picked is None:
@@ -340,8 +344,22 @@ class EncJobqBench:
             if aborted >> job_id & 1:
                 self.errors.append(f"aborted flag of job {job_id} still set after its header")
         self.cleared = []
+        if self.flag_due is not None:
+            # the flag of the job named rises in the cycle after the answer, and no other
+            job_id, before = self.flag_due
+            risen = aborted & ~before
+            if not aborted >> job_id & 1 or risen & ~(1 << job_id):
+                self.errors.append(f"aborted flags {aborted:#x} after {before:#x}, expected job "
+                                   f"{job_id} named")
+            self.flag_due = None
+        issued = int(dut.hdr_issue_job.value) if int(dut.hdr_issue_valid.value) else None
         if self.pending_abort is not None and self.pending_abort[3] + 1 == self.cycle:
             number, index, found, _ = self.pending_abort
+            # jobs of that ring and index fetched by the request cycle in the ring's present
+            # period whose header is not issued by the answer cycle, the lowest named
+            live = sorted(job_id for job_id, key in self.fetched.items()
+                          if key == (number, index) and job_id != issued
+                          and self.periods.current(job_id, number))
             if not int(dut.abort_rsp_valid.value):
                 self.errors.append("abort not answered in the cycle after the request")
             else:
@@ -349,16 +367,26 @@ class EncJobqBench:
                 if found is not None and answer != found:
                     self.errors.append(f"abort of ring {number} index {index}: found {answer}, "
                                        f"expected {found}")
-                self.answers.append((number, index, answer))
-                if answer:
-                    self.found[(number, index)] = self.cycle
+                if answer != int(bool(live)):
+                    self.errors.append(f"abort of ring {number} index {index}: found {answer}, "
+                                       f"the model has {live}")
+                self.answers.append((number, index, answer, live[0] if live else None))
+                if live:
+                    self.found[live[0]] = self.cycle
+                    self.flag_due = (live[0], aborted)
             self.pending_abort = None
         elif int(dut.abort_rsp_valid.value):
             self.errors.append("abort answer without a request")
-        if int(dut.hdr_issue_valid.value):
-            number, index = self.issuing
-            self.found.pop((number, index), None)
-            self.cleared.append(int(dut.hdr_issue_job.value))
+        if issued is not None:
+            self.found.pop(issued, None)
+            self.fetched.pop(issued, None)
+            self.cleared.append(issued)
+        if int(dut.fetch_valid.value):
+            self.fetched[int(dut.fetch_job.value)] = (int(dut.fetch_ring.value),
+                                                      int(dut.fetch_index.value))
+        self.periods.step(int(dut.read_start.value), int(dut.read_drop.value),
+                          int(dut.fetch_valid.value), int(dut.fetch_ring.value),
+                          int(dut.fetch_job.value), int(dut.ring_restart.value))
 
     def _drive(self):
         dut = self.dut
@@ -370,7 +398,6 @@ class EncJobqBench:
             _, job_id, number, index = self.headers.popleft()
             dut.hdr_issue_valid.value = 1
             dut.hdr_issue_job.value = job_id
-            self.issuing = (number, index)
         dut.abort_req_valid.value = 0
         if self.aborts and self.pending_abort is None:
             number, index, found = self.aborts.popleft()

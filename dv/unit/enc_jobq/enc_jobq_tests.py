@@ -171,7 +171,7 @@ async def test_abort_random(dut):
         await bench.cycles(rng.randint(0, 120))
     await bench.drain()
     bench.check()
-    found = sum(answer for _, _, answer in bench.answers)
+    found = sum(answer for _, _, answer, _ in bench.answers)
     assert found > 5, f"only {found} aborts found a job"
     unread = sum(1 for entry in bench.emitted if not entry[4])
     assert unread > 0, "no abort reached a job before its pick"

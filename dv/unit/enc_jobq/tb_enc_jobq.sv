@@ -27,6 +27,7 @@ module tb_enc_jobq
     output logic         fetch_valid,
     output logic [  1:0] fetch_ring,
     output logic [ 15:0] fetch_index,
+    output logic [JOB_W-1:0] fetch_job,
 
     // descriptor reads
     output logic         desc_req_valid,
@@ -146,6 +147,7 @@ module tb_enc_jobq
   assign fetch_valid = dut.fetched_valid && dut.fetched_ready;
   assign fetch_ring = dut.fetched.ring;
   assign fetch_index = dut.fetched.index;
+  assign fetch_job = dut.fetched.job;
 
   // job record
   assign job_info = job.queued.job;

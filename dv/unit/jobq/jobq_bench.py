@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiReadBus
 
 from env.desc import Descriptor
-from env.desc_reads import DescReads
+from env.desc_reads import DescReads, JobPeriods
 from jobq_model import SchedulerModel, expected_job, format_error, py3gpp_check
 from latency_ram import LatencyRamRead
 
@@ -85,6 +85,7 @@ class JobqBench:
         self.issued = set()
         self.header_lead = None
         self.timed_aborts = {}
+        self.timed_enables = {}
         self.current = None
         self.emitted = []
         self.completed = []
@@ -105,6 +106,7 @@ class JobqBench:
                                      size=MEM_SIZE, latency=latency, seed=seed)
         self.memory.set_stall(ar_stall, r_stall)
         self.desc_reads = DescReads(dut, [ring.base for ring in self.rings], lambda number: self.rings[number].size)
+        self.periods = JobPeriods()
         for name in ("enable", "ring_enable", "ring_base", "ring_size", "ring_tail",
                      "ring_halted", "ring_restart", "job_free_valid", "job_free_id",
                      "hdr_issue_valid", "hdr_issue_job", "abort_req_valid", "abort_req_ring", "abort_req_index", "task_ready"):
@@ -131,6 +133,8 @@ class JobqBench:
         self.headers.clear()
         self.issued.clear()
         self.timed_aborts.clear()
+        self.timed_enables.clear()
+        self.periods.reset()
         self.current = None
         self.aborts.clear()
         self.pending_answer = None
@@ -161,10 +165,13 @@ class JobqBench:
     def disable_ring(self, number):
         self.rings[number].enable = False
 
-    def post(self, number, desc):
-        """Write a descriptor at the ring's tail and ring the doorbell."""
+    def post(self, number, desc, overrun=False):
+        """Write a descriptor at the ring's tail and ring the doorbell.
+
+        With `overrun` the tail may pass jobs still in flight, against the ring rules.
+        """
         ring = self.rings[number]
-        assert ring.space() > 0, "ring full"
+        assert overrun or ring.space() > 0, "ring full"
         index = ring.tail
         self.memory.write(ring.base + 64 * index, desc.pack())
         job, tasks, seg = expected_job(desc, number, index)
@@ -308,9 +315,11 @@ class JobqBench:
                 number, index, asked = self.pending_answer
                 assert answer, "abort not answered in the cycle after the request"
                 found = int(dut.abort_rsp_found.value)
-                # jobs of that ring and index whose header is not issued, the lowest named
+                # jobs of that ring and index fetched since the ring's last enable whose
+                # header is not issued, the lowest named
                 live = sorted(job_id for job_id, key in self.by_id.items()
-                              if key == (number, index) and job_id not in self.issued)
+                              if key == (number, index) and job_id not in self.issued
+                              and self.periods.current(job_id, number))
                 named = int(dut.abort_job.value)
                 self.abort_answers.append((asked, number, index, found, named if found else None))
                 if live:
@@ -347,6 +356,9 @@ class JobqBench:
             if int(dut.fetch_valid.value):
                 job_id = int(dut.fetch_job.value)
                 self.by_id[job_id] = (int(dut.fetch_ring.value), int(dut.fetch_index.value))
+            self.periods.step(int(dut.read_start.value), int(dut.read_drop.value),
+                              int(dut.fetch_valid.value), int(dut.fetch_ring.value),
+                              int(dut.fetch_job.value), int(dut.ring_restart.value))
             if int(dut.enq_valid.value):
                 job_id = int(dut.enq_job.value)
                 self.sched.enqueue(self.by_id[job_id][0], job_id, self.cycle)
@@ -388,6 +400,8 @@ class JobqBench:
 
             reads = self.reads_in_flight()
             self.max_reads = max(self.max_reads, reads)
+            if self.cycle in self.timed_enables:
+                self.enable_ring(self.timed_enables.pop(self.cycle))
             self._drive_rings()
 
     def reads_in_flight(self):

@@ -681,21 +681,49 @@ async def test_abort_headers(dut):
     assert found > 20 and len(bench.abort_answers) - found > 20
 
 
+async def emitted(bench, tag):
+    """Waits until the job of that tag has left the queue, and gives its identifier."""
+    def done():
+        return any(entry[4]["tag"] == tag for entry in bench.completed)
+    await bench.wait_for(done, 5000, f"job {tag} not emitted")
+    return next(entry[3] for entry in bench.completed if entry[4]["tag"] == tag)
+
+
+async def give_back(bench, job_id):
+    """Returns one identifier a few cycles from now."""
+    number = bench.by_id[job_id][0]
+    kept = [entry for entry in bench.frees if entry[1] != job_id]
+    bench.frees = deque(sorted(kept + [(bench.cycle + 3, job_id, number)]))
+    await bench.wait_for(lambda: job_id not in bench.by_id, 100, f"job {job_id} not returned")
+
+
+async def release(bench):
+    """Issues the headers left, then returns every identifier, and drains."""
+    bench.headers.extend((bench.cycle + 5 + step, job_id)
+                         for step, job_id in enumerate(sorted(set(bench.by_id) - bench.issued)))
+    last = bench.headers[-1][0] if bench.headers else bench.cycle
+    bench.frees = deque((last + 1 + step, job_id, bench.by_id[job_id][0])
+                        for step, job_id in enumerate(sorted(bench.by_id)))
+    await bench.drain()
+
+
 @cocotb.test()
 async def test_abort_duplicates(dut):
-    """Three jobs in flight at one ring index after restarts: the lowest identifier left is named."""
-    bench = JobqBench(dut, seed=1501, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
-                      free_delay=(1 << 30, 1 << 30), sizes=(4, 4, 4, 4))
-    await bench.reset()
+    """Three jobs in flight at one ring index in one period: the lowest identifier left is named.
 
-    async def post_at_zero(tag):
-        bench.disable_ring(0)
-        await bench.cycles(3)
-        bench.enable_ring(0)
-        await bench.cycles(2)
-        bench.post(0, valid_descriptor(tag=tag))
-        await bench.wait_for(lambda: any(entry[4]["tag"] == tag for entry in bench.completed),
-                             5000, f"job {tag} not emitted")
+    Ring 0 has two entries and its tail is moved past jobs still in flight, against the ring
+    rules, so that index 0 holds three jobs at once.
+    """
+    bench = JobqBench(dut, seed=1501, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      free_delay=(1 << 30, 1 << 30), sizes=(2, 4, 4, 4))
+    await bench.reset()
+    bench.enable_ring(0)
+
+    async def post(tag, back=False):
+        bench.post(0, valid_descriptor(tag=tag), overrun=True)
+        job_id = await emitted(bench, tag)
+        if back:
+            await give_back(bench, job_id)
 
     def plan(frees=(), headers=(), abort=None):
         """Returns and headers at cycle offsets, and a lookup whose answer comes at offset 0."""
@@ -708,8 +736,9 @@ async def test_abort_duplicates(dut):
         bench.timed_aborts[start - 1] = abort
         return start
 
-    for tag in range(3):
-        await post_at_zero(tag)
+    # index 0 takes identifiers 0, 1 and 2, those of index 1 being returned in between
+    for tag in range(5):
+        await post(tag, back=tag % 2 == 1)
     ids = sorted(job_id for job_id, key in bench.by_id.items() if key == (0, 0))
     assert ids == [0, 1, 2], f"jobs at ring 0 index 0: {ids}"
 
@@ -723,8 +752,9 @@ async def test_abort_duplicates(dut):
         start = plan(**step)
         await bench.wait_for(lambda: bench.cycle > start + 3, 100, "plan not run")
 
-    # a fourth job takes the returned identifier 0 at the same index
-    await post_at_zero(3)
+    # a fourth job at index 0 takes the returned identifier 0
+    await post(5, back=True)
+    await post(6)
     more = [
         dict(abort=(0, 0)),
         # the lowest has its header issued in the answer cycle
@@ -739,13 +769,7 @@ async def test_abort_duplicates(dut):
     named = [answer[4] for answer in bench.abort_answers]
     dut._log.info("lookups named %s", named)
     assert named == [0, 2, 0, 2, None], f"lookups named {named}"
-
-    # the rest return after their headers
-    bench.headers.extend((bench.cycle + 5 + step, job_id)
-                         for step, job_id in enumerate(sorted(set(bench.by_id) - bench.issued)))
-    last = bench.headers[-1][0] if bench.headers else bench.cycle
-    bench.frees = deque((last + 1 + step, job_id, 0) for step, job_id in enumerate(sorted(bench.by_id)))
-    await bench.drain()
+    await release(bench)
 
 
 @cocotb.test()
