@@ -130,6 +130,7 @@ module bt_jobq
       .i_job_free_id    (i_job_free_id),
       .i_hdr_issue_valid(i_hdr_issue_valid),
       .i_hdr_issue_job  (i_hdr_issue_job),
+      .i_ring_restart   (i_ring_restart),
       .i_abort_req_valid(i_abort_req_valid),
       .i_abort_req_ring (i_abort_req_ring),
       .i_abort_req_index(i_abort_req_index),

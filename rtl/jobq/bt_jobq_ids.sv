@@ -29,6 +29,9 @@ module bt_jobq_ids
     input logic    i_hdr_issue_valid,
     input job_id_t i_hdr_issue_job,
 
+    // ring enabled again
+    input logic [NUM_RINGS-1:0] i_ring_restart,
+
     // abort lookup
     input  logic                 i_abort_req_valid,
     input  ring_t                i_abort_req_ring,
@@ -47,6 +50,10 @@ module bt_jobq_ids
   logic    [JOB_COUNT-1:0]             live_r;
   logic    [JOB_COUNT-1:0]             live_nxt;
   logic    [JOB_COUNT-1:0]             complete_r;
+  logic    [JOB_COUNT-1:0]             current_r;
+  logic    [JOB_COUNT-1:0]             current_nxt;
+  logic    [NUM_RINGS-1:0]             restart_r;
+  logic                                restarting;
   ring_t   [JOB_COUNT-1:0]             ring_r;
   logic    [JOB_COUNT-1:0][RIDX_W-1:0] index_r;
 
@@ -133,6 +140,29 @@ module bt_jobq_ids
     end
   end
 
+  // Ring periods. A take marks its identifier current, and a restart marks every identifier
+  // of its ring earlier. The restart is applied a cycle late from restart_r, so that the port
+  // does not fan out to every identifier. The fetch takes nothing for a ring in its restart
+  // cycle, so a take in the cycle after it still wins.
+  always_comb begin
+    for (int job = 0; job < JOB_COUNT; job++) begin
+      current_nxt[job] = current_r[job] && !restart_r[ring_r[job]];
+    end
+    if (i_take) begin
+      current_nxt[take_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      current_r <= '0;
+      restart_r <= '0;
+    end else begin
+      current_r <= current_nxt;
+      restart_r <= i_ring_restart;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_take) begin
       ring_r[take_id]  <= i_take_ring;
@@ -140,15 +170,19 @@ module bt_jobq_ids
     end
   end
 
-  // Abort lookup. The request is matched against the jobs that will be live and not complete
-  // in the answer cycle, and the matches are registered. The answer cycle finds their three
-  // lowest identifiers. A return and a header issue in that cycle can each remove one of
-  // them, so the lowest one left is named, and the ports of the answer cycle only reach the
-  // last choice.
+  // Abort lookup. The request is matched against the jobs that will be live, not complete
+  // and current in the answer cycle, and the matches are registered. A restart of the ring in
+  // the request cycle or the one before has not reached current_r yet, and every job of the
+  // ring that can be live by then was taken before it. The answer cycle finds the three
+  // lowest matches. A return and a header issue in that cycle can each remove one of them,
+  // so the lowest one left is named, and the ports of the answer cycle only reach the last
+  // choice.
+  assign restarting = i_ring_restart[i_abort_req_ring] || restart_r[i_abort_req_ring];
+
   always_comb begin
     for (int job = 0; job < JOB_COUNT; job++) begin
-      match[job] = i_abort_req_valid && live_nxt[job] && !complete_r[job]
-          && !(i_hdr_issue_valid && issue_id == id_t'(job))
+      match[job] = i_abort_req_valid && live_nxt[job] && current_r[job] && !restarting
+          && !complete_r[job] && !(i_hdr_issue_valid && issue_id == id_t'(job))
           && ring_r[job] == i_abort_req_ring && index_r[job] == i_abort_req_index;
     end
   end
@@ -198,10 +232,13 @@ module bt_jobq_ids
   end
 
   // With three matches one is always left. The identifier counts only with o_abort_valid.
+  // The answer's found bit takes abort_valid_r as well, which changes nothing because
+  // match_r is clear without a request, but gives each output a gate of its own instead
+  // of a buffer behind the other on this port-to-port path.
   assign o_abort_rsp_valid = abort_valid_r;
-  assign o_abort_rsp_found = (found.count != '0 && !removed[0])
+  assign o_abort_valid = (found.count != '0 && !removed[0])
       || (found.count > 2'd1 && !removed[1]) || (found.count == 2'(PICKS));
-  assign o_abort_valid = o_abort_rsp_found;
+  assign o_abort_rsp_found = abort_valid_r && o_abort_valid;
   assign chosen = !removed[0] ? found.pick[0] : !removed[1] ? found.pick[1] : found.pick[2];
   assign o_abort_job = job_id_t'(chosen);
 
@@ -241,6 +278,10 @@ module bt_jobq_ids
       && (!i_job_free_valid || 32'(i_job_free_id) < JOB_COUNT)
       && (!i_hdr_issue_valid || 32'(i_hdr_issue_job) < JOB_COUNT))
   else $error("job identifier beyond the queue's count");
+
+  take_outside_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> !i_ring_restart[i_take_ring])
+  else $error("identifier taken for ring %0d in its restart cycle", i_take_ring);
 
   live_is_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & free_r) == '0)

@@ -1,4 +1,5 @@
 import random
+from collections import deque
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -288,3 +289,80 @@ async def test_read_reports(dut):
 
     bench.desc_reads.check_restarts(dut._log, failing)
     assert [entry[2] for entry in bench.emitted if entry[1] == 1] == [index % 16 for index in range(2 * len(delays))]
+
+
+@cocotb.test()
+async def test_abort_after_enable(dut):
+    """Aborts after a ring is enabled again while a job of the earlier period holds the index.
+
+    Only a job fetched since the last enable is named, whether its identifier is above or
+    below the earlier job's, and an index that only an earlier job holds finds nothing. Jobs
+    keep their identifiers until the end, when their headers are issued.
+    """
+    bench = await start(dut, 30, hdr_delay=(1 << 30, 1 << 30), tb_ready=1.0, job_ready=1.0)
+    rng = random.Random(30)
+    for ring in range(4):
+        bench.enable_ring(ring, size=8)
+    tag = 0
+
+    async def post(ring):
+        nonlocal tag
+        tag += 1
+        index = bench.post(ring, good_descriptor(rng, tag))
+        await bench.wait_for(lambda: any(entry[1:3] == (ring, index) and entry[0] >= since
+                                         for entry in bench.emitted), 5000, f"job {tag} not emitted")
+        return next(entry[3] for entry in reversed(bench.emitted) if entry[1:3] == (ring, index))
+
+    async def enable_again(ring):
+        bench.rings[ring].enable = False
+        await bench.cycles(3)
+        bench.enable_ring(ring, size=8)
+        await bench.cycles(2)
+
+    async def lookup(ring, index, found):
+        count = len(bench.answers)
+        bench.abort(ring, index, found)
+        await bench.wait_for(lambda: len(bench.answers) > count, 50, "lookup not answered")
+        return bench.answers[-1][3]
+
+    async def give_back(job_id):
+        entry = next(entry for entry in bench.headers if entry[1] == job_id)
+        bench.headers.remove(entry)
+        bench.headers = deque(sorted(list(bench.headers) + [(bench.cycle + 3,) + entry[1:]]))
+        await bench.wait_for(lambda: job_id not in bench.fetched, 100, f"job {job_id} not complete")
+
+    since = bench.cycle
+
+    # the earlier job has the lower identifier
+    early = await post(0)
+    await enable_again(0)
+    since = bench.cycle
+    present = await post(0)
+    assert early < present, f"identifiers {early} and {present}"
+    assert await lookup(0, 0, 1) == present
+
+    # the earlier job has the higher one, as identifiers taken by ring 2 come back
+    held = [await post(2), await post(2)]
+    early = await post(1)
+    for job_id in held:
+        await give_back(job_id)
+    await enable_again(1)
+    since = bench.cycle
+    present = await post(1)
+    assert present < early, f"identifiers {present} and {early}"
+    assert await lookup(1, 0, 1) == present
+
+    # an index that only the earlier period holds
+    await post(3)
+    await post(3)
+    await enable_again(3)
+    since = bench.cycle
+    present = await post(3)
+    assert await lookup(3, 1, 0) is None
+    assert await lookup(3, 0, 1) == present
+    dut._log.info("lookups named %s", [answer[3] for answer in bench.answers])
+
+    # the headers of the rest, in order
+    bench.headers = deque((bench.cycle + 5 + step,) + entry[1:] for step, entry in enumerate(bench.headers))
+    await bench.drain()
+    bench.check()

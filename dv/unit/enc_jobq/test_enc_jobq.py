@@ -25,6 +25,7 @@ TESTS = [
     "test_descriptor_read_error",
     "test_reset_mid_traffic",
     "test_read_reports",
+    "test_abort_after_enable",
 ]
 
 

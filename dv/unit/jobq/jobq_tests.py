@@ -773,6 +773,82 @@ async def test_abort_duplicates(dut):
 
 
 @cocotb.test()
+async def test_abort_after_enable(dut):
+    """Aborts after a ring is enabled again while a job of the earlier period holds the index.
+
+    Only a job fetched since the last enable is named, whether its identifier is above or
+    below the earlier job's. An index that only an earlier job holds finds nothing, also for
+    a request in the restart cycle or the one after it, and a lookup answered in the restart
+    cycle still names the job of the period that ends.
+    """
+    bench = JobqBench(dut, seed=1701, latency=20, ar_stall=0.0, r_stall=0.0, ready_rate=1.0,
+                      free_delay=(1 << 30, 1 << 30), sizes=(8, 8, 8, 8))
+    await bench.reset()
+    for number in range(4):
+        bench.enable_ring(number)
+    tag = 0
+
+    async def post(number):
+        nonlocal tag
+        tag += 1
+        bench.post(number, valid_descriptor(tag=tag))
+        return await emitted(bench, tag)
+
+    async def enable_again(number):
+        bench.disable_ring(number)
+        await bench.cycles(3)
+        bench.enable_ring(number)
+        await bench.cycles(2)
+
+    async def lookup(number, index):
+        count = len(bench.abort_answers)
+        bench.abort(number, index)
+        await bench.wait_for(lambda: len(bench.abort_answers) > count, 50, "lookup not answered")
+        return bench.abort_answers[-1][4]
+
+    # the earlier job has the lower identifier
+    early = await post(0)
+    await enable_again(0)
+    present = await post(0)
+    assert early < present, f"identifiers {early} and {present}"
+    assert await lookup(0, 0) == present
+
+    # the earlier job has the higher one, as identifiers taken by ring 2 come back
+    held = [await post(2), await post(2)]
+    early = await post(1)
+    for job_id in held:
+        await give_back(bench, job_id)
+    await enable_again(1)
+    new = await post(1)
+    assert new < early, f"identifiers {new} and {early}"
+    assert await lookup(1, 0) == new
+
+    # an index that only the earlier period holds
+    await post(3)
+    await post(3)
+    await enable_again(3)
+    new = await post(3)
+    assert await lookup(3, 1) is None
+    assert await lookup(3, 0) == new
+
+    # lookups around the restart cycle of ring 0, whose index 0 holds jobs of both periods
+    first = present
+    outcomes = []
+    for offset in (-1, 0, 1):
+        bench.disable_ring(0)
+        enable = bench.cycle + 10
+        bench.timed_enables[enable] = 0
+        bench.timed_aborts[enable + offset] = (0, 0)
+        await bench.wait_for(lambda: bench.cycle > enable + 5, 100, "restart not run")
+        outcomes.append((bench.abort_answers[-1][0] - enable, bench.abort_answers[-1][4]))
+        present = await post(0)
+    dut._log.info("lookups named %s", [answer[4] for answer in bench.abort_answers])
+    assert outcomes == [(-1, first), (0, None), (1, None)], f"lookups around the restart {outcomes}"
+    assert await lookup(0, 0) == present
+    await release(bench)
+
+
+@cocotb.test()
 async def test_read_reports(dut):
     """Read reports of every descriptor read: restarts swept across reads in flight, a read error beside them.
 

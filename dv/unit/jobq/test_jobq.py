@@ -36,6 +36,7 @@ TESTS = [
     "test_format_sweep",
     "test_abort_headers",
     "test_abort_duplicates",
+    "test_abort_after_enable",
     "test_read_reports",
 ]
 
