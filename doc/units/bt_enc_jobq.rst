@@ -63,9 +63,10 @@ An abort is looked up by ``bt_jobq_ids`` as in the decoder and answered in the c
 the request. When it finds a job, the job's bit of ``o_aborted`` is set from the cycle after
 the answer. The header issue of a job (``i_hdr_issue_valid``) returns its identifier to
 ``bt_jobq_ids`` and clears its aborted flag in the same cycle. A job is therefore found when
-its descriptor was handed to the parser before the request cycle and its header has not
-been issued by the end of the answer cycle. ``o_idle`` is high while every identifier is
-free, so no job is in flight anywhere in the encoder.
+its descriptor was handed to the parser before the request cycle, its read started since the
+ring's last restart, and its header has not been issued by the end of the answer cycle. A
+job fetched before its ring was enabled again is no longer found by its index. ``o_idle`` is
+high while every identifier is free, so no job is in flight anywhere in the encoder.
 
 Timing
 ------
@@ -73,19 +74,18 @@ Timing
 A job takes 15 cycles of segmentation without divisions and about 190 cycles with all six.
 The scheduler delivers at most one job every five cycles.
 
-``make synth-enc_jobq`` builds the unit in 23,838 cells, 5,888 of them registers, with the job
-store (16 words of 480 bits) in 8 ``fakeregfile_64x64`` macros. At the slow corner the
-estimate of synthesis leaves 15 ps and the netlist's timing with fan-out wire loads 76 ps,
-and the netlist meets setup at WC by 128 ps. Both figures are set by the abort answer, in
-which a header issue in the answer cycle (``i_hdr_issue_job``, ``i_hdr_issue_valid``) decides
-``o_abort_rsp_found`` through 6 cells, a path from a port straight to an output with 20 % of
-the period. The ring read outputs leave from registers. ``make equiv-run
-EQUIV_UNIT=enc_jobq`` proves the netlist equal to the RTL. ``make pnr-run PNR_UNIT=enc_jobq``
-lays the unit out clean in 29,921 cells on a core of 11,798 µm², with setup slack of 118 ps
-at WC and 276 ps at BC and hold slack of 33 ps and 19 ps, and ``make equiv-routed
-EQUIV_ROUTED_UNITS=enc_jobq`` proves the routed netlist equal to the RTL. After reset from
-unknown state every control output of the netlist is known (``make gate-reset-run
-GATE_UNIT=enc_jobq``).
+``make synth-enc_jobq`` builds the unit in 24,091 cells, 5,904 of them registers, with the
+job store (16 words of 480 bits) in 8 ``fakeregfile_64x64`` macros. At the slow corner the
+estimate of synthesis leaves 30 ps and the netlist's timing with fan-out wire loads 101 ps,
+and the netlist meets setup at WC by 150 ps. Both figures are set by the abort answer, in
+which a header issue in the answer cycle (``i_hdr_issue_job``) decides ``o_abort_rsp_found``
+through 5 cells, a path from a port straight to an output with 20 % of the period. The ring
+read outputs leave from registers. ``make equiv-run EQUIV_UNIT=enc_jobq`` proves the netlist
+equal to the RTL. ``make pnr-run PNR_UNIT=enc_jobq`` lays the unit out clean in 29,921 cells
+on a core of 11,798 µm², with setup slack of 118 ps at WC and 276 ps at BC and hold slack of
+33 ps and 19 ps, and ``make equiv-routed EQUIV_ROUTED_UNITS=enc_jobq`` proves the routed
+netlist equal to the RTL. After reset from unknown state every control output of the netlist
+is known (``make gate-reset-run GATE_UNIT=enc_jobq``).
 
 Ports
 -----
@@ -142,8 +142,11 @@ job order after a random delay. Descriptors carry random data in every reserved 
 Expected jobs come from the project's segmentation model (``dv/btmodel/segment.py``) and the
 interface chapter's alignment rules. Every job is checked field by field, with ``E_r`` of
 every block rebuilt from ``e_lo``, ``e_hi`` and ``r_split``, and every read request against
-the jobs that have a read. The read reports are checked in every test by the model of the
-descriptor reads that the decoder's bench uses as well (``dv/env/desc_reads.py``).
+the jobs that have a read. Every abort answer is checked against the lowest identifier of
+that ring and index among the jobs fetched since the ring's last restart whose header has
+not been issued, and the flag that rises in the next cycle against that identifier. The read
+reports are checked in every test by the model of the descriptor reads that the decoder's
+bench uses as well (``dv/env/desc_reads.py``).
 
 ========================== ==================================================================
 Test                       Checks
@@ -164,4 +167,7 @@ test_reset_mid_traffic     reset with reads, jobs and aborts in flight, outputs 
 test_read_reports          ring 0 restarted 14 times, 0 to 600 cycles after a doorbell, and
                            once with answered reads held, a read error behind others on ring
                            2, every read report against the read model
+test_abort_after_enable    jobs of two periods at one index, the earlier one's identifier
+                           below and above the new one's, and an index held only by an
+                           earlier job
 ========================== ==================================================================

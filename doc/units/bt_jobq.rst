@@ -15,7 +15,8 @@ Submodules
 Module                Function
 ===================== ======================================================================
 ``bt_jobq_fetch``     fetch pointers, ring choice, descriptor reads and their response slots
-``bt_jobq_ids``       free list of job identifiers, ring and index of every job, abort lookup
+``bt_jobq_ids``       free list of job identifiers, ring, index and period of every job, abort
+                      lookup
 ``bt_jobq_parse``     descriptor fields and the checks that need no arithmetic
 ``bt_jobq_segment``   segmentation and the remaining range checks, one shared divider
 ``bt_jobq_sched``     four job queues, the job store and the aging choice
@@ -180,20 +181,27 @@ Abort lookup
 
 ``i_abort_req_valid`` is registered, and the answer follows in the next cycle with
 ``o_abort_rsp_valid``. The job is found when a job of that ring and index was handed to the
-parser by the end of the request cycle and ``bt_out`` has not issued its header by the end
-of the answer cycle (``i_hdr_issue_valid``), so a header issued in the answer cycle means
-not found. A job whose identifier is returned in the answer cycle is not found either. When
-found, ``o_abort_valid`` is raised in the answer cycle with the job in ``o_abort_job``,
-which holds no meaning without it. Should several jobs in flight share a ring and index,
-which software prevents but a ring restart with jobs in flight can cause, the lowest
-identifier left is named.
+parser by the end of the request cycle, its identifier was taken after the last
+``i_ring_restart`` of its ring up to the request cycle, and ``bt_out`` has not issued its
+header by the end of the answer cycle (``i_hdr_issue_valid``). A header issued in the answer
+cycle therefore means not found. A job whose identifier is returned in the answer cycle is
+not found either, and a restart in the answer cycle does not change the answer. When found,
+``o_abort_valid`` is raised in the answer cycle with the job in ``o_abort_job``, which holds
+no meaning without it. Should several jobs of one period share a ring and index, which
+software prevents but a tail moved past jobs in flight can cause, the lowest identifier left
+is named.
 
-In the request cycle the ring and index are compared with those of every job that will be
-live and not complete in the answer cycle, and the matches are registered. The answer cycle
-takes the three lowest matching identifiers from that register. A return and a header issue
-in the answer cycle can each remove one of them, so one of the three is always left when
-there are three. The ports of the answer cycle then pass only the compare with the three
-identifiers and the final choice.
+Every identifier carries a period bit, set when the identifier is taken and cleared for
+every identifier of a ring in the cycle after that ring's restart, from a register of the
+restart pulses. The fetch takes no identifier for a ring in its restart cycle, so every take
+falls in one period. In the request cycle the ring and index are compared with those of
+every job that will be live and not complete in the answer cycle and whose period bit is
+set. A request for a ring restarted in the request cycle or the one before matches nothing,
+because its bits are not cleared yet and every job of it that can be live was taken earlier.
+The matches are registered. The answer cycle takes the three lowest matching identifiers
+from that register. A return and a header issue in the answer cycle can each remove one of
+them, so one of the three is always left when there are three. The ports of the answer cycle
+then pass only the compare with the three identifiers and the final choice.
 
 Ports
 -----
@@ -246,20 +254,21 @@ o_abort_job               out    6            the job found, valid with ``o_abor
 Timing
 ------
 
-``make synth-jobq`` builds the unit in 44,557 cells, 10,451 of them registers, and the job
+``make synth-jobq`` builds the unit in 45,225 cells, 10,515 of them registers, and the job
 store (64 words of 480 bits) in 8 ``fakeregfile_64x64`` macros, 94 % filled. At the slow
-corner the estimate of synthesis leaves 13 ps and the netlist's timing with fan-out wire
-loads 41 ps, both short of the 125 ps margin asked of the unit, and the netlist meets setup
-at WC by 86 ps. Both figures are set by the abort answer, in which a return in the answer
-cycle (``i_job_free_id``) is compared with the lowest matched identifiers to choose the one
-named, a path from a port straight to an output with 20 % of the period. It reaches
-``o_abort_job`` through 8 cells by the estimate and ``o_abort_valid`` through 7 by wire
-loads. The subtraction of the head wait in the scheduler follows, with 48 ps by the estimate
-and 58 ps by wire loads. The abort answer and the head wait hold counts or sums, which
-synthesis builds as small as the time left allows, so their slack stays small. The port
-paths of the answer cycle cannot leave the cycle, because a return or header issue in the
-answer cycle decides the answer. The ring read outputs are registered, and the path from the
-ring tails to their registers keeps 538 ps by wire loads.
+corner the estimate of synthesis leaves 38 ps and the netlist's timing with fan-out wire
+loads 77 ps, both short of the 125 ps margin asked of the unit, and the netlist meets setup
+at WC by 137 ps. The estimate is set by the abort answer, in which a header issue in the
+answer cycle (``i_hdr_issue_job``) is compared with the lowest matched identifiers to decide
+``o_abort_rsp_found``, a path from a port straight to an output with 20 % of the period,
+through 7 cells. By wire loads that path keeps 101 ps, and the figure is set by the
+subtraction of the head wait in the scheduler, which keeps 107 ps by the estimate. The abort
+answer and the head wait hold counts or sums, which synthesis builds as small as the time
+left allows, so their slack stays small. The port paths of the answer cycle cannot leave the
+cycle, because a return or header issue in the answer cycle decides the answer.
+``o_abort_rsp_found`` and ``o_abort_valid`` are driven by gates of their own, so that
+neither port waits behind a buffer of the other. The ring read outputs are registered, and
+the path from the ring tails to their registers keeps 386 ps by wire loads.
 
 ``make equiv-run EQUIV_UNIT=jobq`` proves the netlist equal to the RTL. ``make pnr-run
 PNR_UNIT=jobq`` lays the unit out clean in 51,922 cells on a core of 18,188 µm², with setup
@@ -272,18 +281,18 @@ Verification
 ------------
 
 The testbench ``dv/unit/jobq`` (run by ``make test``) connects ``bt_jobq`` through
-``bt_ingest`` to a cocotbext-axi read memory with a configurable latency and random
-stalls. Every task is compared with the job and block lengths of ``btmodel.segment``, and
-``C``, ``K'``, ``Zc``, ``F``, ``E_r`` and, without limited-buffer rate matching, ``k0`` are
-compared with py3gpp as well. The bench's own model gives each job's format, scale,
-storage beats, groups and buffer size ``S`` by the rules of the interface chapter, and the
-block addresses from ``S``. A model of the queues checks every scheduling choice. The bench
-can issue headers ahead of the returns, and every lookup is checked against the lowest
-identifier of that ring and index whose header has not been issued. In every test a model of
-the descriptor reads (``dv/env/desc_reads.py``) checks ``o_read_start``, ``o_read_job`` and
-``o_read_drop``: a start for each descriptor request, one job or drop for each start in ring
-order, and drops for a failed read, the ring's reads behind it and its reads in flight at a
-restart.
+``bt_ingest`` to a cocotbext-axi read memory with a configurable latency and random stalls.
+Every task is compared with the job and block lengths of ``btmodel.segment``, and ``C``,
+``K'``, ``Zc``, ``F``, ``E_r`` and, without limited-buffer rate matching, ``k0`` are
+compared with py3gpp as well. The bench's own model gives each job's format, scale, storage
+beats, groups and buffer size ``S`` by the rules of the interface chapter, and the block
+addresses from ``S``. A model of the queues checks every scheduling choice. The bench can
+issue headers ahead of the returns, and every lookup is checked against the lowest
+identifier of that ring and index whose header has not been issued, among the jobs whose
+read started since the ring's last restart. In every test a model of the descriptor reads
+(``dv/env/desc_reads.py``) checks ``o_read_start``, ``o_read_job`` and ``o_read_drop``: a
+start for each descriptor request, one job or drop for each start in ring order, and drops
+for a failed read, the ring's reads behind it and its reads in flight at a restart.
 
 ============================== ==============================================================
 Test                           Content
@@ -322,9 +331,13 @@ test_format_sweep              300 seeded descriptors of the sweep's shapes with
                                formats, scales and reserved bits
 test_abort_headers             lookups aimed at header issues, in the answer cycle and one
                                cycle after it
-test_abort_duplicates          three jobs at one ring index after ring restarts, lookups with
-                               a return and a header issue in the answer cycle and a return
-                               in the request cycle
+test_abort_duplicates          three jobs at one ring index in one period, the tail moved past
+                               jobs in flight, lookups with a return and a header issue in the
+                               answer cycle and a return in the request cycle
+test_abort_after_enable        jobs of two periods at one index, the earlier one's identifier
+                               below and above the new one's, an index held only by an
+                               earlier job, and lookups answered in the restart cycle and
+                               requested in it and in the cycle after it
 test_read_reports              ring 0 restarted 16 times, 0 to 700 cycles after a doorbell,
                                and once with answered reads held, a read error behind others
                                on ring 2, every read report against the read model
