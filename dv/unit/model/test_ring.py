@@ -44,3 +44,19 @@ def test_second_enable_and_halt():
     assert ring.complete(third) and ring.head == 1 and ring.head_writes == []
     ring.enable()
     assert not ring.halted and ring.head == 0 and ring.signals == [1]
+
+
+def test_abort_names_current_period():
+    ring = btmodel.RingModel(8)
+    ring.enable()
+    old = [ring.fetch(index) for index in range(2)]
+    assert ring.abort(0) == old[0]
+    ring.enable()
+    assert ring.abort(0) is None and ring.abort(1) is None
+    new = ring.fetch(0)
+    assert ring.abort(0) == new and ring.abort(1) is None
+    ring.complete(old[0])
+    ring.complete(old[1])
+    assert ring.abort(0) == new
+    ring.complete(new)
+    assert ring.abort(0) is None
