@@ -19,7 +19,7 @@ Bench                                Content                                    
                                      py3gpp's tables
 ``dv/unit/model``                    model against py3gpp: segmentation, rate recovery,
                                      CRCs, decoding of encoded blocks, and the ring head
-                                     model across enables
+                                     and abort look-up model across enables
 ``dv/unit/jobq``                     segmentation and range checks against the model,
                                      fetch, priorities, aging, abort look-up
                                      ``test_read_reports`` read reports, restarts swept
@@ -166,13 +166,24 @@ Test                                       Content                              
                                            move ``RING_HEAD``
 ``test_ring_reenable_twice``               a second enable while jobs of two earlier periods still
                                            run
+``test_jobends_behind_writeback_results``  forty one-block HARQ jobs on 1-cycle memories whose
+                                           write responses are held, the system port released first
+                                           and the HARQ port from the cycle after the first header's
+                                           response, three seeds, every slot against the model
+``test_abort_after_reenable``              ``ABORT`` of index 0 after an enable, while an earlier
+                                           job at index 0 still decodes, takes the new job only
+``test_abort_after_reenable_other_ring``   the same after three jobs of another ring
+``test_abort_earlier_period``              ``ABORT`` of indices that only jobs of the earlier
+                                           period hold, before and after a new fetch, finds nothing
 ========================================== ========================================================== ========
 
 The slot clear tests drive the APB pins by hand, so that clears follow one another with no
-idle cycle and every wait state is counted. The ring period tests read ``RING_HEAD`` in
-back-to-back transfers while the jobs run. Each read must show a head that the ring model
-had reached by the read's access phase, and not one that it had left more than 100 cycles
-before the read's setup phase.
+idle cycle and every wait state is counted. ``test_jobends_behind_writeback_results`` does
+the same to read ``SLOT_INFO`` with its access phase exactly 7 cycles after a passing job's
+header response, for every such response that finds the APB free. The ring period tests
+read ``RING_HEAD`` in back-to-back transfers while the jobs run. Each read must show a head
+that the ring model had reached by the read's access phase, and not one that it had left
+more than 100 cycles before the read's setup phase.
 
 The two cases planned from the HARQ ordering models run in
 ``test_harq_abort_writeback_after_header`` and ``test_harq_clear_before_read_stage``. The

@@ -125,6 +125,16 @@ class SlowAxiRam(Memory):
         """Write bursts that touch [start, end) whose responses are held."""
         return sum(1 for entry in self._write_queue if entry[0] is None and entry[2] < end and entry[2] + entry[5] > start)
 
+    def offered(self):
+        """Address of the write burst whose response BVALID offers in this cycle, or None.
+
+        Call it in the read-only phase after a clock edge, and only while BREADY is high, which
+        makes the oldest response not yet taken the one on the bus.
+        """
+        if not high(self.b.bus.bvalid) or not self._b_pending:
+            return None
+        return self._b_pending[0][2]
+
     def idle(self):
         return not (self.reads_open or self.writes_open or self._read_queue or self._write_queue)
 

@@ -49,6 +49,10 @@ TESTS = [
     "test_ring_reenable_while_decoding",
     "test_ring_halt_recovery",
     "test_ring_reenable_twice",
+    "test_jobends_behind_writeback_results",
+    "test_abort_after_reenable",
+    "test_abort_after_reenable_other_ring",
+    "test_abort_earlier_period",
 ]
 
 # code-block packing, in a module of their own

@@ -74,9 +74,13 @@ class Bench:
 
     def predict_alone(self, desc):
         """Model outcome of one job on a scratch copy of the model, to check a test's premise."""
+        return self.predict_in_order([desc])[0]
+
+    def predict_in_order(self, descs):
+        """Model outcomes of jobs run one after another on a scratch copy of the model."""
         model = btmodel.SystemModel(self.tb.sys, copy.deepcopy(self.sb.harq_model))
         model.slots = copy.deepcopy(self.sb.model.slots)
-        return model.run_job(btmodel.Job(desc=desc))
+        return [model.run_job(btmodel.Job(desc=desc)) for desc in descs]
 
 
 async def bring_up(dut, seed=1, packing=True, **kwargs):
@@ -2593,3 +2597,251 @@ async def test_slot_clears_with_jobs(dut):
     await sb.check(jobs, slots=list(slots) + [cleared])
     assert all(block.status["combined"] for job in jobs[4:] for block in job.expected["prediction"].blocks), \
         "a retransmission did not combine"
+
+
+JOBEND_JOBS = 40
+# cycles from a header's write response to SLOT_INFO showing the job's end state
+SLOT_END_LAG = 7
+
+
+def writeback_or_pass_job(bench, index):
+    """A one-block base graph 2 HARQ job on slot `index`, failing and written back if even, passing if odd."""
+    a = 8 * int(bench.rng.integers(3, 7))
+    if index % 2:
+        fields = dict(iter_limit=4, et_en=1, amplitude=20, corrupt=noisy_blocks(bench.rng, [0], 2.0))
+    else:
+        fields = dict(iter_limit=1, et_en=0, amplitude=1, corrupt=noisy_blocks(bench.rng, [0], 40.0))
+    return bench.prepare(a, 1, qm=2, layers=1, rv=0, harq_en=1, new_data=1, harq_slot=index, harq_fmt=0, **fields)
+
+
+def slot_end_view(prediction):
+    slot = prediction.slot
+    return {"state": slot.state, "generation": slot.generation, "record_valid": int(slot.record_valid)}
+
+
+async def release_harq_after_header(tb, headers):
+    """Lets the HARQ port answer from the cycle after the first header's write response, and returns its cycle.
+
+    The port is released while the header's response is still offered, so that its first BVALID
+    follows the header's handshake by exactly one cycle.
+    """
+    while True:
+        await RisingEdge(tb.dut.clk)
+        await ReadOnly()
+        if tb.sys.offered() in headers:
+            tb.harq.hold("b", False)
+            return tb.sys.cycle + 1
+
+
+async def sample_end_states(tb, jobs, wanted, samples):
+    """Reads SLOT_INFO SLOT_END_LAG cycles after a passing job's header response, whenever the APB is free.
+
+    Each sample is (ring index, response cycle, wait states, view). It runs until every header is answered.
+    """
+    dut = tb.dut
+    headers = {job.desc.status_addr: job for job in jobs if wanted[job.index]["state"] == regs.SLOT_DONE}
+    await tb.apb.wait()
+    while any(header_response(tb, job) is None for job in jobs):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        response = tb.sys.cycle
+        answered = [headers[entry[2]] for entry in tb.sys.b_log[-2:] if entry[0] == response and entry[2] in headers]
+        if not answered:
+            continue
+        job = answered[0]
+
+        # SLOT_SEL in cycles n + 2 and n + 3, SLOT_INFO's access phase in cycle n + SLOT_END_LAG
+        await RisingEdge(dut.clk)
+        await select_slot(dut, job.desc.harq_slot)
+        await ClockCycles(dut.clk, SLOT_END_LAG - 5)
+        waits, info = await read_view(dut)
+        await ReadOnly()
+        assert tb.sys.cycle == response + SLOT_END_LAG + waits, \
+            f"SLOT_INFO sampled in cycle {tb.sys.cycle}, the header was answered in cycle {response}"
+        samples.append((job.index, response, waits, slot_view(info)))
+        if slot_view(info) != wanted[job.index]:
+            LOG.error("slot %d: SLOT_INFO %s %d cycles after the header's response, expected %s", job.desc.harq_slot,
+                      slot_view(info), SLOT_END_LAG + waits, wanted[job.index])
+
+
+async def jobends_behind_writeback_results(bench):
+    """One run of forty jobs from reset, the system port answering first and the HARQ port after the first header."""
+    tb, sb = bench.tb, bench.sb
+    dut = tb.dut
+    await tb.start_ring(0, size=64, wb=False, irq_count=1)
+    for memory in tb.memories:
+        memory.hold("b", True)
+    logged = len(tb.sys.aw_log), len(tb.harq.aw_log), len(tb.harq.b_log)
+    jobs = []
+    for index in range(JOBEND_JOBS):
+        desc, transport = writeback_or_pass_job(bench, index)
+        jobs.append(await bench.submit(0, desc, transport, doorbell=False))
+    predictions = bench.predict_in_order([job.desc for job in jobs])
+    passed = [prediction.header["tb_pass"] for prediction in predictions]
+    assert passed == [index % 2 for index in range(JOBEND_JOBS)], f"transport blocks passed in the model: {passed}"
+    wanted = {job.index: slot_end_view(prediction) for job, prediction in zip(jobs, predictions)}
+    await tb.doorbell(0)
+
+    # system port answers first, the HARQ port from the cycle after the first header's response
+    await ClockCycles(dut.clk, int(bench.rng.integers(2500, 3001)))
+    LOG.info("system port released with %d writes and the HARQ port holding %d", len(tb.sys.aw_log) - logged[0],
+             len(tb.harq.aw_log) - logged[1])
+    headers = {job.desc.status_addr for job in jobs}
+    harq_release = cocotb.start_soon(release_harq_after_header(tb, headers))
+    samples = []
+    sampler = cocotb.start_soon(sample_end_states(tb, jobs, wanted, samples))
+    tb.sys.hold("b", False)
+    first = await harq_release
+    await sampler
+    results = [entry[0] for entry in tb.harq.b_log[logged[2]:]]
+    assert results and results[0] == first + 1, \
+        f"first HARQ write response in cycle {results[0] if results else None}, header in {first}"
+
+    responses = sorted(header_response(tb, job) for job in jobs)
+    meeting = [cycle for cycle in responses if results[0] <= cycle <= results[-1]]
+    LOG.info("%d write-back results in cycles %d to %d, %d header responses among them; SLOT_INFO samples "
+             "(index, response cycle, wait states, view): %s", len(results), results[0], results[-1], len(meeting),
+             samples)
+    await sb.check(jobs)
+    wrong = [sample + (wanted[sample[0]],) for sample in samples if sample[3] != wanted[sample[0]]]
+    assert not wrong, f"SLOT_INFO {SLOT_END_LAG} cycles after the header's response (index, response cycle, " \
+                      f"wait states, view, expected): {wrong}"
+    assert len(samples) >= 3, f"only {len(samples)} end states sampled"
+
+
+@cocotb.test()
+async def test_jobends_behind_writeback_results(dut):
+    """Header responses of forty small HARQ jobs arrive while write-back results take the slot table, three seeds."""
+    seed = run_seed(401)
+    bench = await bring_up(dut, seed=seed, watchdog=200_000, latency=1, stall=0.0)
+    tb = bench.tb
+    for run in range(3):
+        if run:
+            await tb.reset()
+            bench.sb.reset()
+            tb.ring_sequence = [0] * 4
+            bench.rng = np.random.default_rng(seed + run)
+        await jobends_behind_writeback_results(bench)
+
+
+async def earlier_period(bench, ring, before_enable=None):
+    """Two jobs at indices 0 and 1 of a ring of 8 with head write-back, the ring enabled again while the first decodes.
+
+    Index 0 is base graph 1 with A = 8000 (one block, Zc = 384) and index 1 A = 400, both with 20
+    iterations and no early termination. The enable follows 200 cycles after the first soft-bit
+    read of index 0, and after before_enable() when given. Returns the ring model, the tokens of the
+    jobs by sequence, and the two jobs.
+    """
+    tb = bench.tb
+    model = btmodel.RingModel(8, write_back=True)
+    await tb.start_ring(ring, size=8, wb=True)
+    model.enable()
+    earlier = []
+    for a in (8000, 400):
+        desc, transport = bench.prepare(a, 0, rate=0.5, qm=2, layers=1, iter_limit=20, et_en=0)
+        earlier.append(await bench.submit(ring, desc, transport, doorbell=False))
+    await tb.doorbell(ring)
+    tokens = {job.sequence: model.fetch(job.index) for job in earlier}
+
+    await wait_until(tb, lambda: first_read(tb.sys, *soft_range(earlier[0].desc), ident=1) is not None,
+                     "the soft-bit read of index 0")
+    await ClockCycles(tb.dut.clk, 200)
+    if before_enable is not None:
+        await before_enable()
+    assert all(header_response(tb, job) is None for job in earlier), "an earlier job completed before the enable"
+    await reenable(tb, ring, 3)
+    model.enable()
+    return model, tokens, earlier
+
+
+async def abort_by_model(tb, ring, index, model, tokens, jobs):
+    """An ABORT whose found bit must match the ring model, returning the job the model names, left to the scoreboard."""
+    target = model.abort(index)
+    named = next((job for job in jobs if tokens[job.sequence] == target), None)
+    if named is None:
+        found = await abort(tb, ring, index)
+    else:
+        found = await abort_job(tb, named)
+    assert found == (named is not None), \
+        f"ABORT of ring {ring} index {index}: found {int(found)}, the model names {target} as (period, index)"
+    return named
+
+
+async def new_job_aborted(bench, ring, model, tokens, earlier):
+    """A new job at index 0 after the enable, aborted while its soft bits are read and the earlier index 0 decodes."""
+    tb = bench.tb
+    desc, transport = bench.prepare(400, 0, rate=0.5, qm=2, layers=1, iter_limit=6, et_en=0)
+    new = await bench.submit(ring, desc, transport)
+    tokens[new.sequence] = model.fetch(new.index)
+    await wait_until(tb, lambda: first_read(tb.sys, *soft_range(new.desc), ident=1) is not None,
+                     "the new job's soft-bit read")
+    assert header_response(tb, earlier[0]) is None, "the earlier job at index 0 completed before the ABORT"
+
+    named = await abort_by_model(tb, ring, 0, model, tokens, earlier + [new])
+    assert named is new, f"the ring model names the job of sequence {named.sequence if named else None}"
+    jobs = earlier + [new]
+    await wait_until(tb, lambda: all(header_response(tb, job) is not None for job in jobs), "every header",
+                     limit=200_000, step=50)
+    aborted = [tb.header(job)["aborted"] for job in jobs]
+    assert aborted == [0, 0, 1], \
+        f"header aborted bits of the earlier jobs at indices 0 and 1 and the new job at index 0: {aborted}"
+    assert tb.block_status(new, 0)["aborted"] == 1, "the new job's block is not reported aborted"
+    return jobs
+
+
+@cocotb.test()
+async def test_abort_after_reenable(dut):
+    """An ABORT of index 0 after an enable takes the new job at index 0, not the earlier one that still decodes."""
+    bench = await bring_up(dut, seed=411, watchdog=400_000)
+    ring = 1
+    model, tokens, earlier = await earlier_period(bench, ring)
+    jobs = await new_job_aborted(bench, ring, model, tokens, earlier)
+    await bench.sb.check(jobs)
+
+
+@cocotb.test()
+async def test_abort_after_reenable_other_ring(dut):
+    """As test_abort_after_reenable, with three jobs of another ring fetched first and complete before the enable."""
+    bench = await bring_up(dut, seed=421, watchdog=400_000)
+    tb, sb = bench.tb, bench.sb
+    ring, other = 1, 2
+    data_log = []
+    cocotb.start_soon(watch_descriptor_data(tb, data_log))
+    await tb.start_ring(other)
+    since = tb.sys.cycle
+    first = await jobs_behind_doorbell(bench, other, 3, 400, 0, qm=2, iter_limit=4)
+    await wait_descriptors_read(tb, other, 3, data_log, since)
+
+    async def other_ring_done():
+        await wait_until(tb, lambda: all(header_response(tb, job) is not None for job in first),
+                         "the other ring's jobs", step=10)
+
+    model, tokens, earlier = await earlier_period(bench, ring, before_enable=other_ring_done)
+    jobs = await new_job_aborted(bench, ring, model, tokens, earlier)
+    await sb.check(first + jobs)
+
+
+@cocotb.test()
+async def test_abort_earlier_period(dut):
+    """ABORTs after an enable that name only jobs of the earlier period find nothing, before and after a new fetch."""
+    bench = await bring_up(dut, seed=431, watchdog=400_000)
+    tb, sb = bench.tb, bench.sb
+    ring = 3
+    model, tokens, earlier = await earlier_period(bench, ring)
+    for index in (0, 1):
+        assert await abort_by_model(tb, ring, index, model, tokens, earlier) is None
+
+    # a new job at index 0 leaves index 1 to the earlier period alone
+    desc, transport = bench.prepare(400, 0, rate=0.5, qm=2, layers=1, iter_limit=6, et_en=0)
+    new = await bench.submit(ring, desc, transport)
+    tokens[new.sequence] = model.fetch(new.index)
+    await wait_until(tb, lambda: first_read(tb.sys, *soft_range(new.desc), ident=1) is not None,
+                     "the new job's soft-bit read")
+    jobs = earlier + [new]
+    assert all(header_response(tb, job) is None for job in earlier), "an earlier job completed before the ABORT"
+    assert await abort_by_model(tb, ring, 1, model, tokens, jobs) is None
+    await wait_until(tb, lambda: all(header_response(tb, job) is not None for job in jobs), "every header",
+                     limit=200_000, step=50)
+    aborted = [tb.header(job)["aborted"] for job in jobs]
+    assert aborted == [0, 0, 0], f"header aborted bits of the earlier jobs and the new job: {aborted}"
+    await sb.check(jobs)
