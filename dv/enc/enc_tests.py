@@ -619,6 +619,86 @@ def head_writes(bench, ring):
     return writes
 
 
+async def read_heads(bench, ring, jobs, limit=300_000):
+    """RING_HEAD in every transfer until every job's header is answered, as (cycle before, cycle after, value)."""
+    reads = []
+    start = bench.cycles
+    while any(header_response(bench, job) is None for job in jobs):
+        before = bench.sys.cycle
+        value = await bench.read(regs.ring(ring, regs.RING_HEAD))
+        reads.append((before, bench.sys.cycle, value))
+        assert bench.cycles - start < limit, "jobs did not complete"
+    return reads
+
+
+def model_heads(bench, model, tokens, jobs):
+    """The ring model's head after each completion that moves it, as (header response cycle, head).
+
+    tokens maps a job's ring sequence to the model's token from its fetch.
+    """
+    timeline = []
+    for job in sorted(jobs, key=lambda job: header_response(bench, job)):
+        if model.complete(tokens[job.sequence]):
+            timeline.append((header_response(bench, job), model.head))
+    return timeline
+
+
+def head_at(timeline, cycle):
+    heads = [head for moved, head in timeline if moved <= cycle]
+    return heads[-1] if heads else 0
+
+
+def check_head_reads(bench, ring, reads, timeline):
+    """Each read shows a head the model had reached by its access, and none it had left HEAD_SLACK cycles before."""
+    for before, after, value in reads:
+        most = head_at(timeline, after)
+        least = head_at(timeline, before - HEAD_SLACK - 1)
+        if not least <= value <= most:
+            bench.fail(f"ring {ring}: RING_HEAD read {value} in cycles {before} to {after}, expected {least} to {most} "
+                       f"with the model's heads (header response cycle, head) {timeline}")
+            break
+    values = [value for _, _, value in reads]
+    if values != sorted(values):
+        bench.fail(f"ring {ring}: RING_HEAD went back, reads {sorted(set(values))}")
+    first_moved = next((after for _, after, value in reads if value >= 1), None)
+    LOG.info("first RING_HEAD read above 0 in cycle %s", first_moved)
+
+
+def check_head_writes(bench, ring, model, timeline):
+    """Head write-backs carry a rising run of the model's heads, each after the completion that reached it."""
+    writes = head_writes(bench, ring)
+    written = [value for _, _, value in writes]
+    expected = model.head_writes
+    LOG.info("head write-back values %s", written)
+    rising = written == sorted(set(written)) and set(written) <= set(expected)
+    if not written or written[-1] != expected[-1] or not rising:
+        bench.fail(f"ring {ring}: head write-back values {written}, expected a rising run of {expected} "
+                   f"ending at {expected[-1]}")
+    reached = dict((head, cycle) for cycle, head in reversed(timeline))
+    for issued, _, value in writes:
+        if value in reached and issued < reached[value]:
+            bench.fail(f"ring {ring}: head {value} written in cycle {issued}, before the header response in cycle "
+                       f"{reached[value]} that reached it")
+    return writes
+
+
+async def check_interrupt(bench, ring, model, timeline, writes, since):
+    """The interrupt rises after the response of the head write that covers the model's first signal."""
+    signal = model.signals[0]
+    reached = dict((head, cycle) for cycle, head in reversed(timeline))
+    covering = next((response for _, response, value in writes if value == signal), None)
+    offset = bench.cycles - bench.sys.cycle
+    rises = [cycle - offset for cycle, level in bench.irq_log if level and cycle > since]
+    if not rises or rises[0] < reached[signal] or covering is None or not covering <= rises[0] <= covering + HEAD_SLACK:
+        bench.fail(f"ring {ring}: interrupt rises in cycles {rises}, expected the first after the header response in "
+                   f"cycle {reached[signal]} that took the head to {signal} and its head write's response in cycle "
+                   f"{covering}")
+    irq_status = await bench.read(regs.IRQ_STATUS)
+    if irq_status != 1 << ring:
+        bench.fail(f"IRQ_STATUS {irq_status:#x}, expected {1 << ring:#x}")
+    await bench.write(regs.IRQ_STATUS, 1 << ring)
+
+
 async def reenable_in_flight(dut, seed, ring, halt):
     bench = await bring_up(dut, seed=seed, watchdog=2_000_000)
     out_of_reset = bench.cycles
@@ -629,6 +709,8 @@ async def reenable_in_flight(dut, seed, ring, halt):
     bench.sys.watch.append((wb_address, wb_address + 4))
     fetched = []
     cocotb.start_soon(count_descriptor_reads(bench, fetched))
+    model = btmodel.RingModel(8, write_back=True, irq_count=2)
+    model.enable()
 
     # four six-block jobs under one doorbell, the last lost to a descriptor read error when halting
     old = []
@@ -641,6 +723,7 @@ async def reenable_in_flight(dut, seed, ring, halt):
         bench.jobs.remove(lost)
         address = bench.ring_base(ring) + 64 * lost.index
         bench.sys.read_errors.append((address, address + 64))
+    tokens = {job.sequence: model.fetch(job.index) for job in old}
     await bench.doorbell(ring)
     await wait_for(bench, lambda: fetched[3] if len(fetched) >= 4 else None, limit=20_000)
     await ClockCycles(dut.clk, FETCH_MARGIN)
@@ -655,6 +738,7 @@ async def reenable_in_flight(dut, seed, ring, halt):
     await bench.write(regs.ring(ring, regs.RING_CTRL), 0)
     await bench.write(regs.ring(ring, regs.RING_CTRL), 3)
     bench.ring_tail[ring] = 0
+    model.enable()
     if halt:
         await bench.write(regs.ring(ring, regs.RING_STATUS), 0xE)
         await bench.write(regs.IRQ_STATUS, 0x10 << ring)
@@ -669,15 +753,9 @@ async def reenable_in_flight(dut, seed, ring, halt):
         new.append(await bench.submit(ring, desc, data, doorbell=False))
     await bench.doorbell(ring)
     assert [job.index for job in new] == [0, 1]
+    tokens.update({job.sequence: model.fetch(job.index) for job in new})
 
-    # RING_HEAD in every transfer until every job is complete
-    reads = []
-    start = bench.cycles
-    while any(header_response(bench, job) is None for job in old + new):
-        before = bench.sys.cycle
-        value = await bench.read(regs.ring(ring, regs.RING_HEAD))
-        reads.append((before, bench.sys.cycle, value))
-        assert bench.cycles - start < 300_000, "jobs did not complete"
+    reads = await read_heads(bench, ring, old + new)
     await bench.quiesce()
 
     old_done = [header_response(bench, job) for job in old]
@@ -687,42 +765,11 @@ async def reenable_in_flight(dut, seed, ring, halt):
     assert any(min(old_done) < before and after < done[0] for before, after, _ in reads), \
         "no head read between a first-period completion and the first new one"
 
-    # RING_HEAD follows only the new jobs
-    for before, after, value in reads:
-        most = sum(cycle <= after for cycle in done)
-        least = sum(cycle + HEAD_SLACK < before for cycle in done)
-        if not least <= value <= most:
-            bench.fail(f"ring {ring}: RING_HEAD read {value} in cycles {before} to {after}, expected {least} to {most} "
-                       f"with the new jobs' headers answered in cycles {done}")
-            break
-    values = [value for _, _, value in reads]
-    if values != sorted(values):
-        bench.fail(f"ring {ring}: RING_HEAD went back, reads {sorted(set(values))}")
-    first_one = next((after for _, after, value in reads if value >= 1), None)
-    LOG.info("first RING_HEAD read above 0 in cycle %s", first_one)
-
-    # head write-back of the new jobs only
-    writes = head_writes(bench, ring)
-    written = [value for _, _, value in writes]
-    LOG.info("head write-back values %s", written)
-    if not written or written[-1] != 2 or written != sorted(set(written)) or not set(written) <= {1, 2}:
-        bench.fail(f"ring {ring}: head write-back values {written}, expected a rising run of 1 and 2 ending at 2")
-    for issued, _, value in writes:
-        if value in (1, 2) and issued < done[value - 1]:
-            bench.fail(f"ring {ring}: head {value} written in cycle {issued}, before the header response of "
-                       f"new job {value - 1} in cycle {done[value - 1]}")
-
-    # the interrupt counts the two new completions
-    covering = next((response for _, response, value in writes if value == 2), None)
-    offset = bench.cycles - bench.sys.cycle
-    rises = [cycle - offset for cycle, level in bench.irq_log if level and cycle > out_of_reset]
-    if not rises or rises[0] < done[1] or covering is None or not covering <= rises[0] <= covering + HEAD_SLACK:
-        bench.fail(f"ring {ring}: interrupt rises in cycles {rises}, expected the first after the second new "
-                   f"header's response in cycle {done[1]} and its head write's response in cycle {covering}")
-    irq_status = await bench.read(regs.IRQ_STATUS)
-    if irq_status != 1 << ring:
-        bench.fail(f"IRQ_STATUS {irq_status:#x}, expected {1 << ring:#x}")
-    await bench.write(regs.IRQ_STATUS, 1 << ring)
+    # head, write-back and interrupt follow the new jobs only
+    timeline = model_heads(bench, model, tokens, old + new)
+    check_head_reads(bench, ring, reads, timeline)
+    writes = check_head_writes(bench, ring, model, timeline)
+    await check_interrupt(bench, ring, model, timeline, writes, out_of_reset)
 
     # JOBS counts the jobs of both periods
     jobs_count = await bench.read(JOBS)
