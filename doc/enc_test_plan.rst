@@ -151,6 +151,15 @@ Test                                Content
                                     ``JOBS`` counts all six
 ``test_reenable_after_halt``        the same after a descriptor read error halts the ring behind
                                     three six-block jobs, with ``RING_STATUS`` cleared by 0xE
+``test_abort_after_reenable``       two jobs held at AWREADY, the ring enabled again and a new job
+                                    at index 0, then an ``ABORT`` of index 0: the new job is
+                                    aborted, the earlier ones complete as the model gives, and
+                                    ``RING_HEAD``, head write-back and interrupt follow the new job
+``test_abort_reenable_other_ring``  the same after three ring 3 jobs, fetched first, have their
+                                    headers issued, with the earlier jobs held by their output
+                                    write responses
+``test_abort_reenable_old_index``   the same with an ``ABORT`` of index 1, which only an earlier
+                                    job holds: nothing is found and every job completes normally
 ``test_doorbell_and_apb_errors``    a tail equal to ``RING_SIZE``, PSLVERR at 16 unmapped offsets
                                     including the decoder's HARQ registers
 ``test_abort_stages``               aborts that find nothing, an abort of a queued job whose read

@@ -619,6 +619,15 @@ def head_writes(bench, ring):
     return writes
 
 
+def header_issue(bench, job):
+    """Cycle in which the job's header write address was accepted."""
+    status = job.desc.status_addr & ~31
+    for cycle, ident, address, beats in bench.sys.aw_log:
+        if status <= address < status + 32:
+            return cycle
+    return None
+
+
 async def read_heads(bench, ring, jobs, limit=300_000):
     """RING_HEAD in every transfer until every job's header is answered, as (cycle before, cycle after, value)."""
     reads = []
@@ -798,6 +807,125 @@ async def test_reenable_in_flight(dut):
 async def test_reenable_after_halt(dut):
     """The same after a descriptor read error halts the ring behind three large jobs."""
     await reenable_in_flight(dut, 241, 1, halt=True)
+
+
+# cycles from the first transport-block read to the disable, and from the new job's read to the abort
+ABORT_SETTLE = 200
+ABORT_DELAY = 50
+
+
+async def abort_after_reenable(dut, seed, ring, named, other_ring=None):
+    """Two jobs stalled at the write port, an enable, a new job at index 0, then an ABORT of index named.
+
+    With other_ring, three jobs of that higher ring take job identifiers before the two and have
+    their headers issued before the enable, so the new job takes a lower identifier than the
+    earlier jobs. Nothing at the ports shows the identifiers, and the outcome must not depend on them.
+    """
+    bench = await bring_up(dut, seed=seed, watchdog=400_000)
+    out_of_reset = bench.cycles
+    await bench.write(regs.CTRL, 1)
+    await bench.start_ring(ring, size=8, enable=False)
+    await bench.write(regs.IRQ_ENABLE, 1 << ring)
+    wb_address = bench.ring_wb_address(ring)
+    bench.sys.watch.append((wb_address, wb_address + 4))
+    fetched = []
+    cocotb.start_soon(count_descriptor_reads(bench, fetched))
+    model = btmodel.RingModel(8)
+    model.enable()
+    bench.sys.hold("aw", True)
+
+    # jobs of a higher ring, fetched first
+    early = []
+    if other_ring is not None:
+        await bench.start_ring(other_ring, size=8, wb=False, irq_count=255)
+        for _ in range(3):
+            desc, data = bench.prepare(1000, 1, 3000, qm=2)
+            early.append(await bench.submit(other_ring, desc, data, doorbell=False))
+        await bench.doorbell(other_ring)
+        await wait_for(bench, lambda: fetched[2] if len(fetched) >= 3 else None, limit=20_000)
+
+    old = []
+    for _ in range(2):
+        desc, data = bench.prepare(1000, 1, 3000, qm=2)
+        old.append(await bench.submit(ring, desc, data, doorbell=False))
+    tokens = {job.sequence: model.fetch(job.index) for job in old}
+    await bench.doorbell(ring)
+    count = len(early) + len(old)
+    await wait_for(bench, lambda: fetched[count - 1] if len(fetched) >= count else None, limit=20_000)
+
+    # the higher ring's jobs complete while the earlier jobs' output responses are held
+    held = (old[0].desc.out_addr, old[0].desc.out_addr + old[0].out_length)
+    if early:
+        await ClockCycles(dut.clk, FETCH_MARGIN)
+        bench.sys.b_hold.append(held)
+        bench.sys.hold("aw", False)
+        await wait_for(bench, lambda: None if any(header_issue(bench, job) is None for job in early) else bench.cycles,
+                       limit=40_000)
+    await wait_for(bench, lambda: first_read_cycle(bench, old[0]), limit=20_000)
+    await ClockCycles(dut.clk, ABORT_SETTLE)
+    issued = [job.index for job in old if header_issue(bench, job) is not None]
+    assert not issued, f"headers of earlier jobs {issued} issued before the enable"
+
+    # new period with one job at index 0
+    await bench.write(regs.ring(ring, regs.RING_CTRL), 0)
+    await bench.write(regs.ring(ring, regs.RING_CTRL), 3)
+    bench.ring_tail[ring] = 0
+    model.enable()
+    enabled = bench.sys.cycle
+    desc, data = bench.prepare(1000, 1, 3000, qm=2)
+    new = await bench.submit(ring, desc, data)
+    tokens[new.sequence] = model.fetch(new.index)
+    assert new.index == 0
+    read = await wait_for(bench, lambda: first_read_cycle(bench, new), limit=20_000)
+    await ClockCycles(dut.clk, ABORT_DELAY)
+
+    # the abort may find only the new period's job
+    found = await bench.abort(ring, named)
+    new.abort_found = named == new.index
+    if found != new.abort_found:
+        bench.fail(f"ABORT of ring {ring} index {named}: found {int(found)}, expected {int(new.abort_found)}")
+    if early:
+        bench.sys.release(*held)
+    else:
+        bench.sys.hold("aw", False)
+
+    jobs = early + old + [new]
+    reads = await read_heads(bench, ring, jobs)
+    await bench.quiesce()
+    LOG.info("enable in cycle %d, new job read in cycle %d, abort of index %d found %d; headers answered: earlier %s, "
+             "new %d, higher ring %s", enabled, read, named, found, [header_response(bench, job) for job in old],
+             header_response(bench, new), [header_response(bench, job) for job in early])
+
+    # head, write-back and interrupt follow the new job only
+    timeline = model_heads(bench, model, tokens, old + [new])
+    check_head_reads(bench, ring, reads, timeline)
+    writes = check_head_writes(bench, ring, model, timeline)
+    await check_interrupt(bench, ring, model, timeline, writes, out_of_reset)
+    await bench.check(jobs, quiesce=False)
+
+    # every job counts, a dropped block does not
+    blocks = sum(job.checked.get("dropped_from", job.checked["prediction"].seg.c) for job in jobs)
+    jobs_count = await bench.read(JOBS)
+    assert jobs_count == len(jobs) and await bench.read(BLOCKS) == blocks, \
+        f"JOBS {jobs_count} and BLOCKS {await bench.read(BLOCKS)}, expected {len(jobs)} and {blocks}"
+
+
+@cocotb.test()
+async def test_abort_after_reenable(dut):
+    """ABORT of index 0 after an enable: the new job at index 0 is aborted, the earlier one completes."""
+    await abort_after_reenable(dut, 251, 2, 0)
+
+
+@cocotb.test()
+async def test_abort_reenable_other_ring(dut):
+    """The same after three jobs of ring 3, fetched before the earlier jobs, have their headers issued."""
+    await abort_after_reenable(dut, 253, 1, 0, other_ring=3)
+
+
+@cocotb.test()
+async def test_abort_reenable_old_index(dut):
+    """ABORT of index 1 after an enable, which only an earlier job holds: nothing is found."""
+    await abort_after_reenable(dut, 257, 0, 1)
 
 
 @cocotb.test()
