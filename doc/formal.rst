@@ -293,11 +293,13 @@ write_retire_order  a write that took effect (not dropped) retires only when no 
                     dispatch order
 read_retire_bound   a read entry retires within ``RETIRE_BOUND`` cycles of its last beat
 write_retire_bound  a write entry retires within ``RETIRE_BOUND`` cycles of its last write
-                    response, cancel or drop
+                    response, cancel or drop, not counting cycles in which a job end takes
+                    the slot table
 =================== ========================================================================
 
 ``RETIRE_BOUND`` is 66 cycles (``HAZ_ENTRIES + 2``), because the retire queue serves one
-entry per cycle and holds each entry once at most. Note that the table does not order a
+entry per cycle and holds each entry once at most. A job end takes the slot table ahead of
+the retire queue, so the write bound counts only the cycles that job ends leave free. Note that the table does not order a
 block's write-back after the block's own read. The data path does: the core finishes the
 block only after its last combined beat, so its write-back request follows the read's last
 beat. The harnesses make this an assumption and ``write_order`` checks it. An aborted

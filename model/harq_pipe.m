@@ -597,7 +597,7 @@ ruleset cd: bufx_t; pass: boolean; sv: boolean do
       endswitch;
     endif;
 
-    -- slot table arbiter: retire, invalidation, job end, decision, clear
+    -- slot table arbiter: job end, retire, invalidation, decision, clear
     grant := false;
     undefine g_op;
     undefine g_blk;
@@ -605,7 +605,11 @@ ruleset cd: bufx_t; pass: boolean; sv: boolean do
     undefine g_kind;
     head := rs_head();
     inv_job := NJOB;
-    if rq_n > 0 then
+    if je_v then
+      grant := true;
+      g_op := OP_JOBEND;
+      g_job := je_job;
+    elsif rq_n > 0 then
       grant := true;
       g_op := OP_RETIRE;
       g_blk := rq[0].blk;
@@ -626,10 +630,6 @@ ruleset cd: bufx_t; pass: boolean; sv: boolean do
       endif;
       undefine g_blk;
       g_job := inv_job;
-    elsif je_v then
-      grant := true;
-      g_op := OP_JOBEND;
-      g_job := je_job;
     elsif head != 2*NJOB & rs_st = RS_IDLE & needs_decide(head) & can_decide(head) then
       grant := true;
       g_op := OP_DECIDE;
