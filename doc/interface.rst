@@ -257,9 +257,9 @@ every dispatched block of a HARQ-enabled job passes in dispatch order.
 * At job end, when the job header is written, a job whose generation is still the slot's
   and whose slot is not INVALID sets the state to DONE if the transport block passed and
   HELD otherwise. Job ends go to the slot table ahead of every other slot operation, and
-  the state shows in ``SLOT_INFO`` 7 cycles after the header's write response, however the
-  write responses of either port are held or bunched, so it can follow ``RING_HEAD`` by a
-  few cycles.
+  a ``SLOT_INFO`` read whose access phase ends 7 cycles after the cycle in which the
+  header's write response is taken shows the new state, however the write responses of
+  either port are held or bunched, so it can follow ``RING_HEAD`` by a few cycles.
 * INVALID clears the record valid bit and the bitmap. It holds until the next generation.
 * An error response on a HARQ read gives 0 for the stored value of every position with any
   bit in that beat (64 positions in format 0, 128 in format 2, and in format 1 the 86
