@@ -103,6 +103,9 @@ hold_margin_out = 0
 # they feed, and the estimate before routing put the macros' clock 65 ps later than the routed
 # tree has it, so these paths lost 35 ps after the repair with 20 ps.
 hold_margin_load = 50
+# In bt_harq a slot-table macro's write address missed hold by 2 ps at the fast corner after
+# the repair with 20 ps.
+hold_margin_harq = 40
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(BT_UNIT)),20)
 
 # A unit whose routing has not converged by this pass is reported with its violations, so that

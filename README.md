@@ -235,8 +235,8 @@ decoder arithmetic chapter recommends (1 for 6 bits, 2 for 4 bits).
 
 ### Register ports
 
-The figures below were measured on the present RTL, where slot clears are never lost and a
-ring enabled again counts only the jobs fetched since.
+The figures below were measured on the present RTL, where slot clears and job ends are never
+lost, and a ring enabled again counts and aborts only the jobs fetched since.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -244,6 +244,8 @@ ring enabled again counts only the jobs fetched since.
 | Wait of a `SLOT_INFO` or `SLOT_RECORD` read right after a clear, no job in flight | 6 cycles (interface chapter, Registers) | 6 in every case | `make test` (`test_slot_clear_read_wait`) |
 | Bursts of eight clears while HARQ jobs of other slots run | every clear applied, jobs as the model | all applied, jobs and slots as the model; 0 or 1 wait state after the set-up | `make test` (`test_slot_clears_with_jobs`) |
 | `RING_HEAD`, head write-back and interrupt after an enable while earlier jobs run | only jobs fetched since the enable (interface chapter, Registers) | decoder: 0 until a new job completes, head writes 1 and 2 only, one interrupt, the earlier jobs' outputs and headers as the model, also after a halt and across a second enable; encoder: the same with and without a halt, `JOBS` counting all six jobs | `make test` (`test_ring_reenable_while_decoding`, `test_ring_halt_recovery`, `test_ring_reenable_twice`, `test_reenable_in_flight`, `test_reenable_after_halt`) |
+| Job ends of 40 one-block HARQ jobs whose header responses arrive back to back while the HARQ port's held write responses are released one a cycle | every job end applied, `SLOT_INFO` DONE or HELD as the block passed (interface chapter, HARQ soft buffer) | all applied as the model gives in three runs, no assertion failed, and every `SLOT_INFO` read placed 7 cycles after a passing job's header response (7 to 10 a run, where the bus was free) showed DONE | `make test` (`test_jobends_behind_writeback_results`, and `jobends_during_retires` of `dv/unit/harq`) |
+| `ABORT` of an index held by a job fetched before the ring's last enable and by one fetched after it, either holding the lower identifier, and of an index held only by an earlier job | the new job aborted, the earlier one complete and unaborted, and found 0 for an earlier job alone (interface chapters, Abort) | as given in the decoder and the encoder, outputs and headers as the model | `make test` (`test_abort_after_reenable`, `test_abort_after_reenable_other_ring`, `test_abort_earlier_period`, `test_abort_reenable_other_ring`, `test_abort_reenable_old_index`, `test_abort_after_enable` of `dv/unit/jobq` and `dv/unit/enc_jobq`) |
 | Layouts of the changed units, present RTL | clean, timing met at both corners | `bt_harq`, `bt_jobq`, `bt_csr`, `bt_enc_jobq` and `bt_enc_csr` clean, WC setup +121, +68, +296, +118 and +438 ps, BC hold +8, +16, +22, +19 and +20 ps | `make pnr-run PNR_UNIT=<unit>` |
 | Sign-off of the changed units, present RTL | netlists equal to the RTL, every control output known after reset | synthesized and routed netlists of all five proved equal; no control output unknown after reset from unknown state | `make equiv-run`, `make equiv-routed`, `make gate-reset-run GATE_UNIT=<unit>` |
 
@@ -280,18 +282,19 @@ Register ports:
   free, and none in the 256 cycles after reset, so the wait states of a `SLOT_CMD` write or
   a slot view read have no fixed bound while jobs run. The tests saw 0 or 1 wait state with
   jobs in flight and up to 262 cycles after a reset.
-- The HARQ unit's queue of job ends (four entries) takes each job end from the output unit
-  without back-pressure, as the clear queue did, and serves it after write-back results and
-  invalidations. Only an assertion (`a_jobend_room`) guards it. No test has filled it, and no
-  bound shows that it cannot overflow under a burst of small HARQ jobs.
-- An `ABORT` names a ring and an index. After a ring is enabled again while jobs of an
-  earlier period still run, one index can name an earlier job and a new one, and the abort
-  then takes the job with the lower identifier. The interface chapter does not say which.
 - The 7 cycles from a header's write response to `SLOT_INFO` showing the job's end state
-  (interface chapter, HARQ soft buffer) were measured in one run with no other slot
-  operation waiting, and no test checks them. The interface chapters give no time from a
-  header's write response to `RING_HEAD`, so the decoder's ring tests accept a read up to
-  100 cycles behind the model and the encoder's 200 cycles, and saw 2.
+  (interface chapter, HARQ soft buffer) are checked for passing jobs only, because a
+  failing job's HELD looks like the state before its end. The interface chapters give no
+  time from a header's write response to `RING_HEAD`, so the decoder's ring tests accept a
+  read up to 100 cycles behind the model and the encoder's 200 cycles, and saw 2.
+- The HARQ unit reads a job's slot, generation and live bit as its job end arrives and
+  applies it in the next cycle. That the job's identifier is not reused in between, and
+  that a write-back result waits behind at most 64 job ends, rest on reasoning and on
+  assertions in simulation, not on a proof.
+- The abort lookup applies a ring's restart to its jobs a cycle late, which relies on no
+  job of the new period becoming live within two cycles of the enable. The encoder's job
+  queue bench does not try lookups around the restart cycle, and the decoder's does, on
+  the same shared module.
 - A write error of a job fetched before the ring's last enable is checked in the register
   benches only (`test_earlier_write_error` of `dv/unit/csr` and `dv/unit/enc_csr`), not at
   the top level.
