@@ -81,9 +81,9 @@ and the netlist meets setup at WC by 150 ps. Both figures are set by the abort a
 which a header issue in the answer cycle (``i_hdr_issue_job``) decides ``o_abort_rsp_found``
 through 5 cells, a path from a port straight to an output with 20 % of the period. The ring
 read outputs leave from registers. ``make equiv-run EQUIV_UNIT=enc_jobq`` proves the netlist
-equal to the RTL. ``make pnr-run PNR_UNIT=enc_jobq`` lays the unit out clean in 29,921 cells
-on a core of 11,798 µm², with setup slack of 118 ps at WC and 276 ps at BC and hold slack of
-33 ps and 19 ps, and ``make equiv-routed EQUIV_ROUTED_UNITS=enc_jobq`` proves the routed
+equal to the RTL. ``make pnr-run PNR_UNIT=enc_jobq`` lays the unit out clean in 30,272 cells
+on a core of 11,851 µm², with setup slack of 144 ps at WC and 285 ps at BC and hold slack of
+26 ps and 19 ps, and ``make equiv-routed EQUIV_ROUTED_UNITS=enc_jobq`` proves the routed
 netlist equal to the RTL. After reset from unknown state every control output of the netlist
 is known (``make gate-reset-run GATE_UNIT=enc_jobq``).
 

@@ -299,23 +299,23 @@ models), and each counterexample of the models is a directed test of the unit's 
 Timing
 ------
 
-``make synth-harq`` builds the unit in 155,812 cells, 36,285 of them registers, with its three
+``make synth-harq`` builds the unit in 160,384 cells, 36,274 of them registers, with its three
 arrays in 44 ``fakeregfile_128x64`` macros and without the buffer trees of synthesis
 (Implementation, section Synthesis). At the slow corner the estimate of synthesis leaves
-15 ps and the netlist's timing with fan-out wire loads -166 ps, short of the 125 ps margin
-asked of the unit, and the netlist meets setup at WC by 258 ps. Both figures are set by the
+3 ps and the netlist's timing with fan-out wire loads -140 ps, short of the 125 ps margin
+asked of the unit, and the netlist meets setup at WC by 276 ps. Both figures are set by the
 search for the two lowest free hazard entries. The entries that an allocation takes are
 decoded and cleared from the 64 free bits, and the next two are found by borrow chains and
-encoded back into ``first_entry_r`` and ``second_entry_r`` in the same cycle, 38 cells deep
-with wire loads. The port path from ``i_blk`` to ``o_blk_ready`` leaves 18 ps by the
-estimate.
+encoded back into ``first_entry_r`` and ``second_entry_r`` in the same cycle, 48 cells deep
+with wire loads. The job-end register's paths into the slot table keep 360 ps or more.
 
 ``make equiv-run EQUIV_UNIT=harq`` proves the netlist equal to the RTL from reset, with an
 unknown of the RTL taken as any value (Implementation, section Equivalence). ``make pnr-run
-PNR_UNIT=harq`` lays the unit out clean in 193,084 cells on a core of 77,234 µm², with 6 µm
-beside the macros' pins, setup slack of 121 ps at WC and 284 ps at BC and hold slack of 20 ps
-and 8 ps. With 4 µm, global routing overflowed by three M8 tracks over the pin edge of one
-``reads.land_ram`` macro. ``make equiv-routed EQUIV_ROUTED_UNITS=harq`` proves the routed
+PNR_UNIT=harq`` lays the unit out clean in 228,172 cells on a core of 77,836 µm², with 6 µm
+beside the macros' pins and hold repaired to 40 ps beyond the check, setup slack of 158 ps at
+WC and 293 ps at BC and hold slack of 43 ps and 4 ps. With 4 µm, global routing overflowed by
+three M8 tracks over the pin edge of one ``reads.land_ram`` macro, and with a hold margin of
+20 ps a slot-table macro's write address missed hold by 2 ps at BC. ``make equiv-routed EQUIV_ROUTED_UNITS=harq`` proves the routed
 netlist under the same rule. After reset from unknown state every control output of the
 netlist is known, ``o_slot_clear_done`` included (``make gate-reset-run GATE_UNIT=harq``).
 

@@ -271,8 +271,8 @@ neither port waits behind a buffer of the other. The ring read outputs are regis
 the path from the ring tails to their registers keeps 386 ps by wire loads.
 
 ``make equiv-run EQUIV_UNIT=jobq`` proves the netlist equal to the RTL. ``make pnr-run
-PNR_UNIT=jobq`` lays the unit out clean in 51,922 cells on a core of 18,188 µm², with setup
-slack of 68 ps at WC and 254 ps at BC and hold slack of 33 ps and 16 ps, and ``make
+PNR_UNIT=jobq`` lays the unit out clean in 52,336 cells on a core of 18,320 µm², with setup
+slack of 87 ps at WC and 263 ps at BC and hold slack of 24 ps and 19 ps, and ``make
 equiv-routed EQUIV_ROUTED_UNITS=jobq`` proves the routed netlist equal to the RTL. After
 reset from unknown state every control output of the netlist is known (``make
 gate-reset-run GATE_UNIT=jobq``).

@@ -230,7 +230,7 @@ decoder arithmetic chapter recommends (1 for 6 bits, 2 for 4 bits).
 | Cores busy, sustained-throughput run, each format | 90% or more | 95.5% in formats 0, 1 and 2 (40,463, 40,478 and 40,472 cycles) | `make perf` (`test_throughput`, `test_harq_fmt_throughput_6bit`, `_4bit`) |
 | Accuracy, 6-bit against 8-bit storage at combined BLER 10% | 0.1 dB or less | +0.036 dB (BG1 R = 2/3, K = 8,448), +0.036 dB (BG2 R = 1/2) | `make accuracy` |
 | Accuracy, 4-bit against 8-bit storage at combined BLER 10% | 0.5 dB or less | +0.089 dB (BG1 R = 2/3), +0.086 dB (BG2 R = 1/2) | `make accuracy` |
-| Slack at 2,500 ps, slow corner, estimate and wire loads by fan-out, present RTL | 125 ps or more | `bt_csr` +277 and +243 ps; `bt_jobq` +13 and +41 ps; `bt_harq` +15 and -166 ps (WC setup +258 ps); missed in `bt_jobq` and `bt_harq` (known issues) | `make synth-csr`, `make synth-jobq`, `make synth-harq` |
+| Slack at 2,500 ps, slow corner, estimate and wire loads by fan-out, present RTL | 125 ps or more | `bt_csr` +277 and +243 ps; `bt_jobq` +38 and +77 ps (WC setup +137 ps); `bt_harq` +3 and -140 ps (WC setup +276 ps); missed in `bt_jobq` and `bt_harq` (known issues) | `make synth-csr`, `make synth-jobq`, `make synth-harq` |
 | Netlists proved equal to their RTL, present RTL | every changed unit | `bt_csr` and `bt_jobq` under the normal rule, synthesized and routed; `bt_harq` from reset with an unknown of the RTL standing for any value, as before, synthesized and routed | `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed EQUIV_ROUTED_UNITS=<unit>` |
 
 ### Register ports
@@ -246,8 +246,8 @@ lost, and a ring enabled again counts and aborts only the jobs fetched since.
 | `RING_HEAD`, head write-back and interrupt after an enable while earlier jobs run | only jobs fetched since the enable (interface chapter, Registers) | decoder: 0 until a new job completes, head writes 1 and 2 only, one interrupt, the earlier jobs' outputs and headers as the model, also after a halt and across a second enable; encoder: the same with and without a halt, `JOBS` counting all six jobs | `make test` (`test_ring_reenable_while_decoding`, `test_ring_halt_recovery`, `test_ring_reenable_twice`, `test_reenable_in_flight`, `test_reenable_after_halt`) |
 | Job ends of 40 one-block HARQ jobs whose header responses arrive back to back while the HARQ port's held write responses are released one a cycle | every job end applied, `SLOT_INFO` DONE or HELD as the block passed (interface chapter, HARQ soft buffer) | all applied as the model gives in three runs, no assertion failed, and every `SLOT_INFO` read placed 7 cycles after a passing job's header response (7 to 10 a run, where the bus was free) showed DONE | `make test` (`test_jobends_behind_writeback_results`, and `jobends_during_retires` of `dv/unit/harq`) |
 | `ABORT` of an index held by a job fetched before the ring's last enable and by one fetched after it, either holding the lower identifier, and of an index held only by an earlier job | the new job aborted, the earlier one complete and unaborted, and found 0 for an earlier job alone (interface chapters, Abort) | as given in the decoder and the encoder, outputs and headers as the model | `make test` (`test_abort_after_reenable`, `test_abort_after_reenable_other_ring`, `test_abort_earlier_period`, `test_abort_reenable_other_ring`, `test_abort_reenable_old_index`, `test_abort_after_enable` of `dv/unit/jobq` and `dv/unit/enc_jobq`) |
-| Layouts of the changed units, present RTL | clean, timing met at both corners | `bt_harq`, `bt_jobq`, `bt_csr`, `bt_enc_jobq` and `bt_enc_csr` clean, WC setup +121, +68, +296, +118 and +438 ps, BC hold +8, +16, +22, +19 and +20 ps | `make pnr-run PNR_UNIT=<unit>` |
-| Sign-off of the changed units, present RTL | netlists equal to the RTL, every control output known after reset | synthesized and routed netlists of all five proved equal; no control output unknown after reset from unknown state | `make equiv-run`, `make equiv-routed`, `make gate-reset-run GATE_UNIT=<unit>` |
+| Layouts of the changed units, present RTL | clean, timing met at both corners | `bt_harq`, `bt_jobq`, `bt_csr`, `bt_enc_jobq` and `bt_enc_csr` clean, WC setup +158, +87, +296, +144 and +438 ps, BC hold +4, +19, +22, +19 and +20 ps; `bt_harq` with a hold margin of 40 ps after a first layout missed hold by 2 ps at BC with 20 ps (`syn/config.mk`); `bt_csr` and `bt_enc_csr` are those of the RTL before the job-end and abort mends, which did not change them | `make pnr-run PNR_UNIT=<unit>` |
+| Sign-off of the changed units, present RTL | netlists equal to the RTL, every control output known after reset | synthesized and routed netlists of all five proved equal, and no control output unknown after reset from unknown state, `bt_harq`, `bt_jobq` and `bt_enc_jobq` on the present RTL, `bt_csr` and `bt_enc_csr` on the same RTL before the job-end and abort mends; no ECO or metal-change script exists for any unit | `make equiv-run`, `make equiv-routed`, `make gate-reset-run GATE_UNIT=<unit>` |
 
 ### Encoder
 
@@ -295,6 +295,9 @@ Register ports:
   job of the new period becoming live within two cycles of the enable. The encoder's job
   queue bench does not try lookups around the restart cycle, and the decoder's does, on
   the same shared module.
+- Mutant M208 (the read-stage operation's take without the slot table's ready) survives
+  every test. The ready is low only in the sweep after reset, when the read stage is empty,
+  so the row is equivalent in every reachable state by reasoning, which no proof checks.
 - A write error of a job fetched before the ring's last enable is checked in the register
   benches only (`test_earlier_write_error` of `dv/unit/csr` and `dv/unit/enc_csr`), not at
   the top level.
@@ -310,12 +313,14 @@ Compressed soft-buffer storage:
   this state was not measured, so the half-hour aim rests on the last eight-core run (32.8
   minutes on `ae0cb26`, under load), which missed it.
 - Synthesis misses the 125 ps of slack that the units changed for compressed storage must
-  keep, after two attempts each. On the present RTL `bt_jobq` has +13 ps on the estimate and
-  +41 ps with wire loads by fan-out, on the abort answer's lowest-identifier search from
-  `i_job_free_id` to `o_abort_job` and `o_abort_valid`, a port-to-output path, and the
-  head-wait subtraction. `bt_harq` has +15 ps and -166 ps, on the search for the next two
-  free hazard entries (`first_entry_r` and `second_entry_r`); a parallel-prefix search for
-  the free entries and a job table entered a cycle after acceptance were not tried. Between
+  keep, after two attempts each and a third on the abort answer. On the present RTL
+  `bt_jobq` has +38 ps on the estimate, on the abort answer from `i_hdr_issue_job` to
+  `o_abort_rsp_found` (a port-to-output path through 7 cells), and +77 ps with wire loads by
+  fan-out, on the head-wait subtraction of the scheduler. Equivalent forms of the abort
+  answer gave +2 to +61 ps on the estimate. `bt_harq` has +3 ps and -140 ps, on the search
+  for the next two free hazard entries (`first_entry_r` and `second_entry_r`); a
+  parallel-prefix search for the free entries and a job table entered a cycle after
+  acceptance were not tried. Between
   runs of one RTL the figures move by about 20 ps on the estimate and 60 ps with wire loads
   (`make synth-jobq`, `make synth-harq`). `bt_csr` keeps it (+277 and +243 ps).
 - A write-back takes a few cycles more per block than in release 1.0 (the entry's counts
