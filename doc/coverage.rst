@@ -207,7 +207,7 @@ File                         Line (arm)       Case not reached
                                               stage, unreachable at the built step lists
 ``bt_enc_ldpc.sv``           222 (if), lines  a step that needs a credit offered while the
                              222 and 223      four-column queue to the packer is full
-``bt_harq.sv``               491 (else)       the pass stage held without a pop
+``bt_harq.sv``               493 (else)       the pass stage held without a pop
 ``bt_harq_slot.sv``          151              an operation kind outside the eight named
                                               ones, which no sender gives, so only the
                                               operation register's initial value before
