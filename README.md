@@ -192,7 +192,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` passed with its own checks on the shipped `bt_core` netlist in core 0 (1,354 s, 9.2 GiB, commit `08341b4`); also replayed on an earlier core netlist with no output bit different from the RTL run (`test_smoke`, `test_bg1_smallest_lifting`, `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-smoke GATE_UNIT=core`, `make gate-replay GATE_UNIT=core` |
 | Random regression, `test_random_jobs` and `test_random_mixed` | every seed passes | seeds 1 to 20 pass, each test logging the seed it ran with | `make regress SEEDS=20` |
-| Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 14 proved equivalent, 2 waived, none surviving on `c89931c`; with code-block packing 100 killed, 11 proved equivalent, 2 waived, 1 survivor (M41) on `ae0cb26`; with the review fixes and compressed storage all 152 rows as their status says, 132 killed, 18 proved equivalent (M41 included), 2 waived, no survivor and no failure, 14.2 minutes and 87 CPU-minutes on eight cores (`9ffcdbe`); with the register and ring fixes all 158 rows as their status says, 138 killed, 18 proved equivalent, 2 waived, no survivor and no failure, 32.8 minutes and 65 CPU-minutes on two cores in CI (`b3273cc`) | `make mutants` |
+| Mutants killed or proved equivalent | every row but two waived | 114 decoder rows: 98 killed, 14 proved equivalent, 2 waived, none surviving on `c89931c`; with code-block packing 100 killed, 11 proved equivalent, 2 waived, 1 survivor (M41) on `ae0cb26`; with the review fixes and compressed storage all 152 rows as their status says, 132 killed, 18 proved equivalent (M41 included), 2 waived, no survivor and no failure, 14.2 minutes and 87 CPU-minutes on eight cores (`9ffcdbe`); with the register and ring fixes all 158 rows as their status says, 138 killed, 18 proved equivalent, 2 waived, no survivor and no failure, 32.8 minutes and 65 CPU-minutes on two cores in CI (`b3273cc`); with the job-end and abort mends all 162 rows as their status says, 141 killed, 18 proved equivalent, 2 waived, 1 known survivor (M208) and no failure, 40.5 minutes and 80.5 CPU-minutes on two cores in CI (`97a4d94`) | `make mutants` |
 | CI run (`.ci/run`) on eight cores | 20 minutes or less (the release's aim), half an hour once every unit runs at the top level | 35 minutes on a clean clone of the release on an idle machine (`make test` 11, `make test-sim2` about 19, `make formal` about 7); 70 minutes and 340 CPU-minutes on `b3e1137` with both blocks and the whole mutant table, beside a core layout; with coverage added and the repeated work removed, 32.0 minutes on `c89931c` and 28.6 minutes and 150 CPU-minutes on `e31ec2b`, each sharing five of the cores with other runs (known issues) | `.ci/run` |
 | CI run (`.ci/run`) on two cores | CI's limit of 120 minutes, with 100 minutes or less required | 60 minutes and 116 CPU-minutes on `c89931c` and 65.5 minutes and 121 CPU-minutes on `e31ec2b`, with coverage and the whole mutant table, other runs on the other six cores; with code-block packing (`ae0cb26`) not run on two cores, 156 CPU-minutes on eight; with packing, compressed storage and the register and ring fixes 78.7 minutes and 152 CPU-minutes on `b3273cc` (`make test` 30.6 minutes, `make mutants` 32.8) | `.ci/run` under `taskset -c 0,1` |
 
@@ -304,14 +304,16 @@ Register ports:
 
 Compressed soft-buffer storage:
 
-- CI time. `.ci/run` passed on a clean clone of `b3273cc` with an empty HOME on two cores
-  (`taskset -c 0,1`) in 78.7 minutes and 152 CPU-minutes, within the 100 minutes that a
-  two-core machine allows, while `make mutants` ran on the other six cores for the first 14
-  minutes of `make test`: `make lint` 0.7 minutes, `make test` 588 tests in 30.6 minutes,
-  `make elab` and `make coverage` under 5 s each, `make test-sim2-checkers` 3.4, `make
-  formal` 10.9 and `make mutants` 32.8 minutes and 65 CPU-minutes. The eight-core time of
-  this state was not measured, so the half-hour aim rests on the last eight-core run (32.8
-  minutes on `ae0cb26`, under load), which missed it.
+- CI time. `.ci/run` passed on a clean clone of `97a4d94` with an empty HOME on two cores
+  (`taskset -c 0,1`) in 97.9 minutes and about 188 CPU-minutes, within the 100 minutes that
+  a two-core machine allows by only 2 minutes, while layouts ran on the other six cores for
+  its first 3 minutes: `make lint` 0.8 minutes, `make test` 598 tests in 36.3 minutes,
+  `make elab` and `make coverage` under 7 s each, `make test-sim2-checkers` 5.6, `make
+  formal` 14.5 (`haz_order` and `haz_bound` 7.7 and 7.4 minutes side by side) and `make
+  mutants` 40.5 minutes and 80.5 CPU-minutes. The same targets took 78.7 minutes on
+  `b3273cc`, so part of the rise is the machine's. Later commits change documents only. The
+  eight-core time of this state was not measured, so the half-hour aim rests on the last
+  eight-core run (32.8 minutes on `ae0cb26`, under load), which missed it.
 - Synthesis misses the 125 ps of slack that the units changed for compressed storage must
   keep, after two attempts each and a third on the abort answer. On the present RTL
   `bt_jobq` has +38 ps on the estimate, on the abort answer from `i_hdr_issue_job` to
