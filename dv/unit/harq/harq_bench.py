@@ -603,16 +603,14 @@ class Harness:
         self.mem.write(block.region, raw)
 
 
-class JobEndWatch:
-    """Job ends and write responses at the ports, and the view of the selected slot, in every cycle."""
+class ViewWatch:
+    """Cycle count and the slot view in every cycle out of reset, with a hook for each cycle and each reset."""
 
     def __init__(self, dut):
         self.dut = dut
         self.cycle = 0
-        self.ends = {}
-        self.responses = []
         self.sels = {}
-        self.states = {}
+        self.views = {}
         cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -623,19 +621,43 @@ class JobEndWatch:
             self.cycle += 1
             now = self.cycle
             if not int(dut.rst_n.value):
+                self.in_reset()
                 continue
-            if int(dut.jobend_valid.value):
-                self.ends[int(dut.jobend_job.value)] = now
-            if int(dut.harq_bvalid.value) and int(dut.harq_bready.value):
-                self.responses.append(now)
             self.sels[now] = int(dut.slot_sel.value)
-            self.states[now] = int(dut.slot_state.value)
+            self.views[now] = (int(dut.slot_state.value), int(dut.slot_gen.value), int(dut.slot_rec_valid.value),
+                               int(dut.slot_rec_c.value), int(dut.slot_rec_ncb.value))
+            self.sample(now)
+
+    def in_reset(self):
+        pass
+
+    def sample(self, now):
+        pass
+
+    def viewing(self, slot, now):
+        """The view of cycle now is of the slot, selected there for the last three cycles."""
+        return now in self.views and all(self.sels.get(now - back) == slot for back in range(3))
+
+
+class JobEndWatch(ViewWatch):
+    """Job ends and write responses at the ports, besides the view."""
+
+    def __init__(self, dut):
+        self.ends = {}
+        self.responses = []
+        super().__init__(dut)
+
+    def sample(self, now):
+        dut = self.dut
+        if int(dut.jobend_valid.value):
+            self.ends[int(dut.jobend_job.value)] = now
+        if int(dut.harq_bvalid.value) and int(dut.harq_bready.value):
+            self.responses.append(now)
 
     def shown(self, slot, state, since):
         """First cycle from since on in which the view, on the slot for three cycles, reads state."""
-        for now in sorted(self.states):
-            if now >= since and self.states[now] == state and all(self.sels.get(now - back) == slot
-                                                                   for back in range(3)):
+        for now in sorted(self.views):
+            if now >= since and self.views[now][0] == state and self.viewing(slot, now):
                 return now
         return None
 

@@ -13,6 +13,7 @@ from harq_bench import (
     Harness,
     Job,
     JobEndWatch,
+    ViewWatch,
     check_fill,
     check_flags,
     check_region,
@@ -848,8 +849,8 @@ SWEEP = 256
 GEN_MASK = 0x7F
 
 
-class ClearWatch:
-    """Clears issued, taken by the slot table and answered, and the slot view in every cycle.
+class ClearWatch(ViewWatch):
+    """Clears issued, taken by the slot table and answered, besides the view.
 
     The take is read inside the unit (``clear_take``), since the answer is defined from it. At
     each answer the view of a slot selected for the last three cycles must be EMPTY at a
@@ -858,41 +859,29 @@ class ClearWatch:
     """
 
     def __init__(self, dut):
-        self.dut = dut
-        self.cycle = 0
         self.released = None
         self.issued = []
         self.takes = []
         self.dones = []
-        self.sels = {}
-        self.views = {}
         self.gens = {}
-        cocotb.start_soon(self._run())
+        super().__init__(dut)
 
     def unanswered(self):
         return len(self.issued) - len(self.dones)
 
-    async def _run(self):
+    def in_reset(self):
+        self.released = None
+
+    def sample(self, now):
         dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            self.cycle += 1
-            now = self.cycle
-            if not int(dut.rst_n.value):
-                self.released = None
-                continue
-            if self.released is None:
-                self.released = now
-            self.sels[now] = int(dut.slot_sel.value)
-            self.views[now] = (int(dut.slot_state.value), int(dut.slot_gen.value), int(dut.slot_rec_valid.value),
-                               int(dut.slot_rec_c.value), int(dut.slot_rec_ncb.value))
-            if int(dut.slot_clear.value):
-                self.issued.append((now, int(dut.slot_clear_slot.value)))
-            if int(dut.dut.clear_take.value):
-                self.takes.append((now, int(dut.dut.clear_slot.value)))
-            if int(dut.slot_clear_done.value):
-                self.dones.append(now)
+        if self.released is None:
+            self.released = now
+        if int(dut.slot_clear.value):
+            self.issued.append((now, int(dut.slot_clear_slot.value)))
+        if int(dut.dut.clear_take.value):
+            self.takes.append((now, int(dut.dut.clear_slot.value)))
+        if int(dut.slot_clear_done.value):
+            self.dones.append(now)
 
     def check(self, start_gens=None):
         """Every issued clear taken in order and answered CLEAR_SHOW cycles later, the view holding it."""
@@ -906,7 +895,7 @@ class ClearWatch:
         for number, (take, slot) in enumerate(self.takes):
             gens[slot] = gens.get(slot, 0) + 1
             done = take + CLEAR_SHOW
-            if done not in self.views or any(self.sels.get(done - back) != slot for back in range(3)):
+            if not self.viewing(slot, done):
                 continue
             latest = gens[slot] + sum(1 for cycle, other in self.takes[number + 1:] if other == slot and cycle < done)
             state, gen, valid, c, ncb = self.views[done]
