@@ -880,10 +880,11 @@ async def abort_after_reenable(dut, seed, ring, named, other_ring=None):
     await ClockCycles(dut.clk, ABORT_DELAY)
 
     # the abort may find only the new period's job
+    target = model.abort(named)
     found = await bench.abort(ring, named)
-    new.abort_found = named == new.index
-    if found != new.abort_found:
-        bench.fail(f"ABORT of ring {ring} index {named}: found {int(found)}, expected {int(new.abort_found)}")
+    new.abort_found = target == tokens[new.sequence]
+    if found != (target is not None):
+        bench.fail(f"ABORT of ring {ring} index {named}: found {int(found)}, expected {int(target is not None)}")
     if early:
         bench.sys.release(*held)
     else:
