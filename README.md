@@ -311,9 +311,10 @@ Compressed soft-buffer storage:
   `make elab` and `make coverage` under 7 s each, `make test-sim2-checkers` 5.6, `make
   formal` 14.5 (`haz_order` and `haz_bound` 7.7 and 7.4 minutes side by side) and `make
   mutants` 40.5 minutes and 80.5 CPU-minutes. The same targets took 78.7 minutes on
-  `b3273cc`. Later commits change documents only. The eight-core time of this state was
-  not measured, so the half-hour aim rests on the last eight-core run (32.8 minutes on
-  `ae0cb26`, under load), which missed it.
+  `b3273cc`. Later commits change documents and test code only (the HARQ bench's slot-view
+  monitor and the encoder's expected ABORT outcome), and the affected tests passed again. The
+  eight-core time of this state was not measured, so the half-hour aim rests on the last
+  eight-core run (32.8 minutes on `ae0cb26`, under load), which missed it.
 - Synthesis misses the 125 ps of slack that the units changed for compressed storage must
   keep, after two attempts each and a third on the abort answer. On the present RTL
   `bt_jobq` has +38 ps on the estimate, on the abort answer from `i_hdr_issue_job` to
