@@ -64,7 +64,8 @@ serves head writes first, then job headers, then data bursts.
 Job header and completion
 -------------------------
 
-The job's record enters a 16-entry header queue when its last block ends. A header is
+The job's record enters the header queue when its last block ends. The queue holds an
+entry for every job identifier, in a RAM behind the wrapper. A header is
 issued when the write response of the burst holding the job's last beat has arrived, or at
 once for a job that wrote no data. Because responses return in order, every data write of
 the job is then acknowledged. The header image is fixed in the cycle the write engine

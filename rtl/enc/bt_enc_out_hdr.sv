@@ -66,7 +66,7 @@ module bt_enc_out_hdr
   assign resp_header = i_resp_valid && i_resp_tag.kind == WR_HEADER;
 
   // jobs in completion order
-  bt_fifo #(
+  bt_fifo_ram #(
       .WIDTH($bits(enc_job_rec_t)),
       .DEPTH(JOB_SLOTS)
   ) rec_fifo (
@@ -153,7 +153,7 @@ module bt_enc_out_hdr
   assign done_error = wait_head.error || i_resp_err;
   assign o_job_done.error = done_error;
   assign o_job_done.tb_pass = !done_error;
-  assign o_pending = rec_valid || wait_valid;
+  assign o_pending = (rec_count != '0) || wait_valid;
 
 `ifndef SYNTHESIS
   a_rec_room :
