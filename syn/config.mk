@@ -37,6 +37,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan; bt_disp has 1,303 ports on 1,300 cells, so its die is sized by its pins
 utilization_disp = 10
 utilization_core = 35
+# bt_out's 1,024 reorder-data pins come in on one edge beside its reorder-buffer macros, and
+# global routing overflowed there by 17 tracks at 45 %
+utilization_out = 35
+# bt_rrec's slice channels (syn/macros_rrec.tcl) overflowed at a column's pin edge with 22 um;
+# they are 26 um wide, and the larger die keeps the middle channel's width
+utilization_rrec = 40
+# bt_load overflowed in its band and at the pin edges of its columns at 45 %
+utilization_load = 40
 export CORE_UTILIZATION = $(or $(utilization_$(BT_UNIT)),45)
 # bt_load is taller than wide, so that the band between its two rows of lane groups has room
 # for the fill assembly and the lane-group shifts (syn/macros_load.tcl)
@@ -51,6 +59,13 @@ place_density_core = 0.45
 # its unpacker and CRC, which the placer packed at the density of the other units
 place_density_chk = 0.50
 export PLACE_DENSITY = $(or $(place_density_$(BT_UNIT)),0.60)
+
+# bt_dec's global placement stopped swelling its cyclic shifts once its own estimate of the
+# routes stood at the target (1.0), and global routing then overflowed by 7,400 tracks around
+# them, so its cells swell until the estimate is down to 0.8, on a larger die
+utilization_dec = 35
+gpl_args_dec = -routability_target_rc_metric 0.8 -routability_max_inflation_ratio 5
+export GLOBAL_PLACEMENT_ARGS = $(gpl_args_$(BT_UNIT))
 
 # Units with fakeregfile_128x64 columns keep more room to the left and right of each macro, where
 # its pins are, because global routing overflowed next to those pins with 2 um.
@@ -84,14 +99,23 @@ export BT_MACRO_HALO = $(MACRO_PLACE_HALO)
 # With them spread, its one track of overflow stayed among those gates until the cells were
 # also placed at a lower density (place_density_chk).
 place_pins_args_chk = -min_distance 4 -min_distance_in_tracks
+# bt_load's read data leave in 384-bit groups at the ends of its tiles, two tracks apart
+place_pins_args_load = -min_distance 2 -min_distance_in_tracks
 export PLACE_PINS_ARGS = $(place_pins_args_$(BT_UNIT))
 
 # The macros block M1 to M4, so only M6 runs horizontally over them, and global routing
 # overflowed on M6 over and beside the macros of bt_harq and bt_load. Such units also route on
 # M8.
 routing_top_harq = M8
-routing_top_load = M8
 routing_top_core = M8
+# bt_rrec and bt_out kept one track of overflow at a column's pin edge, where M6 was the only
+# horizontal layer over the macros. bt_load and bt_dec also route on M9, because M8 alone left
+# Min Step violations on M8 where it was full in bt_load, and most of bt_dec's overflow was
+# vertical.
+routing_top_rrec = M8
+routing_top_out = M8
+routing_top_load = M9
+routing_top_dec = M9
 export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
 
 # Hold is repaired to 20 ps beyond the check, in the clock tree stage on the placement's wires
@@ -99,18 +123,20 @@ export MAX_ROUTING_LAYER = $(or $(routing_top_$(BT_UNIT)),M7)
 # that much from a path that the repair left at zero. bt_out keeps the settings of its best
 # layout, which was made without the margin.
 hold_margin_out = 0
-# In bt_load the tree reaches the macros about 230 ps before the decoder read registers that
-# they feed, and the estimate before routing put the macros' clock 65 ps later than the routed
-# tree has it, so these paths lost 35 ps after the repair with 20 ps.
-hold_margin_load = 50
+# In bt_load the hold of the paths from the macros to the decoder read registers moves with the
+# routed tree, so it keeps 40 ps.
+hold_margin_load = 40
 # In bt_harq a slot-table macro's write address missed hold by 2 ps at the fast corner after
 # the repair with 20 ps.
 hold_margin_harq = 40
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(BT_UNIT)),20)
 
-# A unit whose routing has not converged by this pass is reported with its violations, so that
-# one unit cannot hold the run for an hour.
-export DETAILED_ROUTE_END_ITERATION = 20
+# Global routing still gained in its last rounds at the flow's 30 in bt_rrec, bt_out and
+# bt_load, so it may take up to 100.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 100 -congestion_report_iter_step 5 -verbose
+# Detailed routing takes the router's own limit of passes. With 20, bt_load ended with two
+# violations on M8 that its last passes had cleared and its final clean-up brought back.
+export DETAILED_ROUTE_END_ITERATION = 64
 
 # the fake macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*

@@ -8,7 +8,7 @@ source [file join [file dirname [info script]] floorplan.tcl]
 # their own between them instead of crossing the columns on M6.
 lassign [core_box] x_low y_low x_high y_high
 set slices 6
-set channel 22.0
+set channel 26.0
 set width [macro_width [lindex [find_macros {u_macro$}] 0]]
 set middle [expr {$x_high - $x_low - $slices * (2 * $width + $channel)}]
 
