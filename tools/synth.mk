@@ -34,7 +34,7 @@ SYNTH_TIE_LOW = TIELOx1_ASAP7_75t_R L
 SYNTH_COMMON := rtl/pkg/bt_pkg.sv rtl/pkg/bt_bg_pkg.sv rtl/pkg/bt_order_pkg.sv -f rtl/common/common.f
 SYNTH_CORE_FILES := -f rtl/dec/dec.f -f rtl/core/core.f
 SYNTH_ENC_UNITS := enc_csr enc_jobq enc_seg enc_ldpc enc_rm enc_out
-SYNTH_UNITS := csr jobq disp ingest rrec harq out load chk dec core $(SYNTH_ENC_UNITS)
+SYNTH_UNITS := csr jobq disp ingest rrec harq out load chk dec core core_pack bg_rom $(SYNTH_ENC_UNITS)
 
 csr_TOP := bt_csr
 csr_FILES := -f rtl/csr/csr.f
@@ -61,6 +61,10 @@ dec_TOP := bt_dec
 dec_FILES := -f rtl/dec/dec.f
 core_TOP := bt_core
 core_FILES := $(SYNTH_CORE_FILES)
+core_pack_TOP := bt_core_pack
+core_pack_FILES := $(SYNTH_CORE_FILES)
+bg_rom_TOP := bt_bg_rom
+bg_rom_FILES := -f rtl/dec/bg_rom.f
 
 # encoder units, each on the packages and shared modules of the encoder's list
 SYNTH_ENC_COMMON := $(shell sed -e '/^-f rtl\/enc\//d' -e '/^-f rtl\/ingest\//d' -e '/bt_enc_top\.sv$$/d' rtl/bt_enc_top.f)
@@ -162,7 +166,8 @@ synth-summary:
 # layout of one unit by the stock flow on laypnr, from its netlist with its macros
 LAYOUT_TOOL ?= laypnr
 PNR_UNIT ?= csr
-PNR_UNITS ?= csr disp jobq ingest rrec harq out load chk
+# every unit of both blocks; bt_core is laid out as its four units (core_pack, load, dec and chk)
+PNR_UNITS ?= csr disp jobq ingest rrec harq out load chk dec core_pack bg_rom $(SYNTH_ENC_UNITS)
 PNR_OUT ?= build/syn/pnr
 PNR_CORES ?= 4
 PNR_SYNTH ?= 1
@@ -173,6 +178,9 @@ PNR_FIXED_MACROS = $(shell sed -n 's/^BT_FIXED_MACROS = //p' syn/config.mk)
 # every macro model, copied with its clock pins early (syn/config.mk, syn/macro_lib.py)
 PNR_MACROS = $(shell sed -n '/^BT_MACROS = /,/[^\\]$$/p' syn/config.mk | sed -e 's/^BT_MACROS = //' -e 's/\\//')
 PNR_MACRO_CLOCK_EARLY = $(shell sed -n 's/^BT_MACRO_CLOCK_EARLY = //p' syn/config.mk)
+# laypnr's tree builder spends skew on timing unless -max_skew bounds it. In bt_load it spent up
+# to 200 ps, clocking the macros early, and the paths from the macros missed hold after routing.
+pnr_cts_args_load = -max_skew 50
 pnr_dir = $(PNR_OUT)/$(PNR_UNIT)
 pnr_netlist = $(SYNTH_OUT)/$(PNR_UNIT)/bt_$(PNR_UNIT).v
 
@@ -195,7 +203,7 @@ pnr-run:
 	@echo "pnr-run: bt_$(PNR_UNIT) in $(pnr_dir)"
 	@$(MAKE) --no-print-directory -C $(pnr_dir) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  BT_ROOT=$(CURDIR) BT_UNIT=$(PNR_UNIT) BT_NETLIST=$(abspath $(pnr_netlist)) BT_LEF_DIR=$(abspath $(pnr_dir)/lef) \
-	  BT_LIB_DIR=$(abspath $(pnr_dir)/lib) \
+	  BT_LIB_DIR=$(abspath $(pnr_dir)/lib) $(if $(pnr_cts_args_$(PNR_UNIT)),CTS_ARGS="$(pnr_cts_args_$(PNR_UNIT))") \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
 	  $(if $(PNR_BUDGET),PNR_DEADLINE=$$(( $$(date +%s) + $(PNR_BUDGET) ))) > $(pnr_dir)/flow.log 2>&1 \
 	  || { tail -30 $(pnr_dir)/flow.log; echo "pnr-run: layout of bt_$(PNR_UNIT) failed"; exit 1; }
