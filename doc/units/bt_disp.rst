@@ -5,8 +5,8 @@ bt_disp
 task order, groups consecutive blocks into packs, and routes every block completion to
 ``bt_out`` and ``bt_harq``. It holds no block data. Its state is the reorder-slot count,
 the record of the open pack, one pending close, the pack state and work of each input
-buffer, the work each core reports, a table of two bits per lane slot of each buffer, the
-write regions of the open pack and the mask of aborted jobs.
+buffer, the work each core reports, a block table per lane slot of each buffer, the write
+regions of the open pack and the mask of aborted jobs.
 
 Submodules
 ----------
@@ -49,8 +49,8 @@ Register                             Width                 Content
 (per lane slot)                                            in 64-byte beats
 ``head_known_r``, ``overlap_r``      1, 1                  head task not taken in the last cycle,
                                                            and its overlap with those regions
-``harq_en_r``, ``single_r``          4 x 2 x 8 each        block table, by core, buffer and
-                                                           lane slot
+``harq_en_r``, ``single_r``,         4 x 2 x 8 x           block table, by core, buffer and
+``job_r``, ``aborted_r``             (1 + 1 + 6 + 1)       lane slot
 ==================================== ===================== =====================================
 
 Dispatch
@@ -175,9 +175,23 @@ lane slot (``blkid_t``). The status carries the core's iteration count, pass, CR
 syndrome, check-pass and aborted bits. The write-back request is cancelled when the job
 has one block and the block passed without being aborted. It is marked aborted when the
 core reports the block aborted or the job is in the abort mask, an abort arriving in that
-cycle included. The block table holds the job's HARQ enable and whether ``C = 1`` for each
-lane slot of each buffer. It is written at dispatch and read with the core, buffer and
-lane slot of the done, which the block's pack holds until then.
+cycle included.
+
+The block table holds, for each lane slot of each buffer, the job's HARQ enable, whether
+``C = 1``, the job identifier and the job's bit of the abort mask. It is written at
+dispatch and read with the core, buffer and lane slot of the done, which the block's pack
+holds until then. The abort bit is written with the mask's next value for the job and then
+takes every abort broadcast and identifier return of that job, as the mask does, so it
+always equals the mask's entry for the slot's job. A done therefore reads 16 entries of its
+own core rather than the 64-bit mask by its job, which is too deep for the paths from
+``i_done`` to ``o_wb_cancel`` and ``o_wb_aborted``. Only the abort broadcast of the done's
+own cycle is compared with the done's job. The slots compare the broadcast and the returned
+identifier through a decode of each pair of bits, which keeps the load of 64 compares off
+``i_abort_job``.
+
+Every core's done is looked up in parallel, and the arbiter only selects the results. The
+HARQ enables of the cores without the grant are cleared before the lookup, so that the
+selection adds no level after it on the path to ``o_status_valid``.
 
 Descriptor errors and aborts
 ----------------------------
