@@ -245,8 +245,10 @@ the name rule counts them as data, and they were known after reset.
 Layout
 ------
 
-Each unit is laid out by ``make pnr-run PNR_UNIT=<unit> PNR_SYNTH=0`` from its netlist of
-``make synth-<unit>``, with ``syn/config.mk`` and ``syn/bt_top.sdc`` as for the decoder
+``make pnr`` lays out the encoder's units with the decoder's (implementation chapter, section
+Layout). With the present settings and RTL all six are clean, and the figures of each are in
+the layout table of that chapter. The rows below are of earlier layouts. Each unit is laid out
+by ``make pnr-run PNR_UNIT=<unit> PNR_SYNTH=0`` from its netlist of ``make synth-<unit>``, with ``syn/config.mk`` and ``syn/bt_top.sdc`` as for the decoder
 (``CORNERS`` WC and BC, a core utilization of 45 %, a macro halo of 2 µm unless a row says
 otherwise). A layout is clean when every signal net with two or more pins is routed, detailed
 routing reports no DRC violation, global routing ends with no overflow and no edge over
@@ -352,9 +354,10 @@ store of ``bt_enc_jobq``. The whole encoder has no clean layout after three atte
 Not run
 -------
 
-- ``make synth``, ``make equiv`` and ``make gate-reset`` have not run through the decoder's
-  units and the encoder's together. ``make pnr-enc`` has not run in one go, and the layout
-  figures come from ``make pnr-run`` of each unit.
+- ``make equiv`` and ``make gate-reset`` have not run through the decoder's units and the
+  encoder's together, and ``make synth`` has (implementation chapter, section Results).
+  ``make pnr`` has not run in one go, and the layout figures come from ``make pnr-run`` of
+  each unit.
 - ``make elab`` has run on the encoder only with the build given on the command line (see
   Synthesis lint).
 - ``make gate-smoke`` and ``make gate-replay`` have not run on any encoder netlist. Both are

@@ -120,55 +120,53 @@ only.
 Results
 -------
 
-The rows of every unit but ``bt_ingest`` and ``bt_rrec`` were measured by
-``make synth-<unit>``, one unit at a time. Those of ``bt_load``, ``bt_chk``, ``bt_dec`` and
-``bt_core`` are of commit ``8f0cc14``, where every read of these units stays inside its
-array. That of ``bt_jobq`` is of commit ``cc11c2f``, where the job queue registers its ring
-read outputs, and that of ``bt_csr`` of commit ``43cf6af``, where a ring adds a completion
-without head write-back to its interrupt count a cycle after it. That of ``bt_harq`` is of commit ``f03f8e1``, and its RTL has not changed since. The
-others are of commit ``42581f9``. The RTL of ``bt_ingest`` and ``bt_rrec`` did not change
-with code-block packing, and their rows are those of ``make synth`` before it. Cells and area
-include the macros. Slacks are in picoseconds and areas in square micrometres.
+``make synth`` ran through every unit of both blocks in one go on a clean checkout of the
+present RTL, one unit at a time, and every unit met its target. The table gives its figures.
+Cells and area include the macros. Slacks are in picoseconds and areas in square
+micrometres.
 
-========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
-Unit      Cells   Registers Area    Macros Macro    Estimate Unrepaired WC setup BC setup WC hold BC hold Target
-                                           area
-========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
-bt_csr    9,448   1,882     1,318   0      0        277      243        357      394      29      16      met
-bt_jobq   44,557  10,451    8,172   8      1,835    13       41         86       263      6       -4      met
-bt_disp   5,731   932       726     0      0        -39      -136       19       228      32      17      missed
-bt_ingest 15,828  4,340     6,836   16     4,403    220      105        444      1,082    6       12      met
-bt_rrec   66,784  16,814    36,273  96     26,418   140      -14        524      1,110    36      19      met
-bt_harq   155,812 36,285    34,548  44     12,108   15       -166       258      343      -6      -15     met
-bt_out    55,906  14,454    16,854  32     8,439    3        97         178      302      28      -5      met
-bt_load   87,803  18,488    45,840  96     33,023   93       348        355      392      9       14      met
-bt_chk    79,887  21,304    11,824  0      0        37       -191       133      350      34      15      met
-bt_dec    531,675 111,355   132,428 227    55,588   16       126        590      1,046    22      -5      met
-bt_core   711,172 153,815   191,855 323    88,611   0        131        575      1,079    32      -5      met
-========= ======= ========= ======= ====== ======== ======== ========== ======== ======== ======= ======= ======
+============ ======= ========= ======= ====== ====== ======== ========== ======== ======== ======= ======= ======
+Unit         Cells   Registers Area    Macros Macro  Estimate Unrepaired WC setup BC setup WC hold BC hold Target
+                                              area
+============ ======= ========= ======= ====== ====== ======== ========== ======== ======== ======= ======= ======
+bt_csr       9,448   1,882     1,318   0      0      277      243        357      394      29      16      met
+bt_jobq      45,225  10,515    8,227   8      1,835  38       77         137      288      6       -4      met
+bt_disp      8,903   1,467     1,158   0      0      11       -119       61       254      34      17      met
+bt_ingest    15,839  4,340     6,838   16     4,403  203      122        435      1,140    6       12      met
+bt_rrec      66,835  16,814    36,279  96     26,418 332      85         543      1,106    36      19      met
+bt_harq      160,384 36,274    34,810  44     12,108 3        -140       276      352      -6      -15     met
+bt_out       55,952  14,454    16,856  32     8,439  1        112        147      286      28      -5      met
+bt_load      87,515  18,488    45,837  96     33,023 15       355        361      395      8       13      met
+bt_chk       79,887  21,304    11,824  0      0      37       -191       133      350      34      15      met
+bt_dec       531,675 111,355   132,428 227    55,588 16       126        590      1,046    22      -5      met
+bt_core      708,777 153,815   191,752 323    88,611 14       118        571      1,094    32      -5      met
+bt_core_pack 10,436  2,667     1,462   0      0      2        51         114      281      33      16      met
+bt_bg_rom    3,876   90        404     0      0      55       99         142      289      36      16      met
+bt_enc_csr   7,218   1,437     987     0      0      336      259        397      924      32      16      met
+bt_enc_jobq  24,091  5,904     5,306   8      1,835  30       101        150      291      6       -4      met
+bt_enc_seg   28,716  3,903     3,844   0      0      18       316        364      906      33      16      met
+bt_enc_ldpc  49,008  8,678     8,180   6      1,376  83       -23        255      822      7       -4      met
+bt_enc_rm    26,284  6,622     6,046   8      2,202  23       81         128      282      7       9       met
+bt_enc_out   31,161  8,637     6,272   7      1,605  30       109        159      298      28      -4      met
+============ ======= ========= ======= ====== ====== ======== ========== ======== ======== ======= ======= ======
 
-``bt_core`` holds one ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` = 384. The
-register counts include the wrappers' own registers, most of them the registered write and
-the forwarding word of each ``bt_ram_1r1w``. The growth of ``bt_jobq``, ``bt_harq`` and
-``bt_chk`` follows from the 64 job slots and the 64 hazard entries, and from the check
-unit's hard-decision banks, which are now eight arrays of 2,112 bits each and so are built
-of flops (section Memories).
+``bt_core`` holds one ``bt_core_pack``, ``bt_load``, ``bt_dec`` and ``bt_chk``, at ``LANES`` =
+384. The register counts include the wrappers' own registers, most of them the registered
+write and the forwarding word of each ``bt_ram_1r1w``. The growth of ``bt_jobq``, ``bt_harq``
+and ``bt_chk`` follows from the 64 job slots and the 64 hazard entries, and from the check
+unit's hard-decision banks, which are eight arrays of 2,112 bits each and so are built of
+flops (section Memories).
 
-One unit misses its target. The RTL was not changed for these figures beyond the bounded
-reads of ``bt_chk``, ``bt_load`` and ``bt_dec`` (section Equivalence), except that the
-``bt_out`` row was measured on commit ``dd2c73a``, whose header unit keeps its job records
-in a RAM-backed queue. With 64 job slots the records hold 8,256 bits, and synthesis refuses
-a flop array above 4,096 bits, so the flop queue of the commit above did not synthesize.
-
-``bt_disp`` misses its estimate by 39 ps on two paths from the head task to outputs. From
-the job identifier (``i_task.job.job``) the path selects the job's abort bit among 64 and
-reaches ``o_task_ready`` through 9 cells. From the HARQ address the path compares the head's
-region with the write regions of the open pack and reaches ``o_core_blk_valid`` through 11
-cells. Both paths run from a port straight to an output, which has 20 % of the period
-(section Constraints). By wire loads by fan-out (the unrepaired figure), ``bt_disp``,
-``bt_harq`` and ``bt_chk`` fall below zero, and ``bt_rrec`` did before. The unit target does
-not include that figure (section Timing figures), so ``bt_harq`` and ``bt_chk`` are counted
-as met.
+``bt_disp`` keeps, for every lane slot of each core's two buffers, its block's job and that
+job's bit of the abort mask, so that a core's done reads 16 entries of its own core and no
+longer looks up the 64-bit mask by job on its way to ``o_wb_cancel``. That path had fallen to
+-2 ps by the estimate, and the unit now meets it by 11 ps. It costs 448 registers. Its
+unrepaired figure is set by the overlap test of the head task's HARQ region
+(``regions.overlap_r``). ``bt_enc_out`` keeps its header records in a RAM-backed queue,
+because its 5,824 bits of flops had stopped synthesis at the memory limit of 4,096 bits. By
+wire loads by fan-out (the unrepaired figure), ``bt_disp``, ``bt_harq``, ``bt_chk`` and
+``bt_enc_ldpc`` fall below zero. The unit target does not include that figure (section
+Timing figures).
 
 Of the three units changed for compressed storage only ``bt_csr`` keeps the 125 ps that they
 must (section Timing figures). ``bt_jobq`` and ``bt_harq`` miss it on both figures, as the
@@ -178,8 +176,8 @@ table gives from ``make synth-<unit>``. No constraint was relaxed to reach it.
 Unit      Estimate Unrepaired 125 ps
 ========= ======== ========== ========
 bt_csr    277      243        met
-bt_jobq   13       41         missed
-bt_harq   15       -166       missed
+bt_jobq   38       77         missed
+bt_harq   3        -140       missed
 ========= ======== ========== ========
 
 In ``bt_csr`` the estimate is set by the slot view from ``bt_harq`` on its way to PRDATA
@@ -187,26 +185,26 @@ In ``bt_csr`` the estimate is set by the slot view from ``bt_harq`` on its way t
 (``i_hwb_done_valid``) on its way to a ring's completion count (``counted_r``), 20 cells
 deep. A new completion reaches the count only through a register. In
 ``bt_jobq`` the ring read outputs leave from registers, and the path from the ring tails to
-them keeps 538 ps by wire loads. Both figures are set by the abort answer, in which the returned
+them keeps 538 ps by wire loads. The estimate is set by the abort answer, in which the returned
 identifier (``i_job_free_id``) is compared with the lowest matched identifiers to choose the
-one named. It reaches ``o_abort_job`` through 8 cells by the estimate and ``o_abort_valid``
-through 7 by wire loads, a path from a port straight to an output. The subtraction of the
-head wait in the scheduler follows with 48 ps by the estimate and 58 ps by wire loads. In
+one named, a path from ``i_hdr_issue_job`` to ``o_abort_rsp_found`` straight from a port
+to an output. The unrepaired figure is set by the subtraction of the head wait in the
+scheduler. In
 ``bt_harq`` both figures are set by the search for the two lowest free hazard entries, which
 the allocation of the entries just found feeds back into (section Worst paths).
 
-``bt_core`` meets its estimate by 0.04 ps, on a path of the decoder from the packing
-control's pack register to the contexts of a check node unit, which the bounded reads do
-not touch. Its estimate was 25 ps on commit ``42581f9``.
+``bt_out`` meets its estimate by 1 ps, ``bt_core_pack`` by 2 ps and ``bt_harq`` by 3 ps.
+Synthesis gives the same netlist for the same inputs, so these figures repeat run to run,
+but any change of a unit's source draws its gates anew and can move them by 20 ps.
 
 Worst paths
 -----------
 
 The first table gives the worst endpoint of the leading blocks by the unrepaired figure, as
 listed in ``build/syn/<unit>/paths.rpt`` by ``make synth-<unit>``. Depth counts the cells
-after the launching register or port. The row of ``bt_rrec`` is that of the run before
-code-block packing, and those of ``bt_csr``, ``bt_jobq`` and ``bt_harq`` are of the commits
-of the results table.
+after the launching register or port. The rows are of earlier runs than the results table,
+whose figures are those of the present RTL, and ``bt_disp``'s done lookup and ``bt_jobq``'s
+abort answer have changed since.
 
 ========= ======================================================== ================================================ ===== =====
 Unit      Start                                                    End                                              Depth Slack
@@ -225,8 +223,8 @@ bt_core   ``u_dec.u_dsched.u_ctrl.g_slot[0].u_slot.o_remaining``   ``u_dec.u_dsc
 bt_load   ``i_done_ready``                                         ``o_blk_ready``                                  1     348
 ========= ======================================================== ================================================ ===== =====
 
-The second table gives the paths that miss the estimate, from
-``build/syn/<unit>/estimate.rpt``. Cells count the logic after the port's driver.
+The second table gives the paths that missed the estimate in those runs, from
+``build/syn/<unit>/estimate.rpt``. None misses it on the present RTL. Cells count the logic after the port's driver.
 
 ========= ============================== ====================== ===== =====
 Unit      Start                          End                    Cells Slack
@@ -609,33 +607,48 @@ GATE_UNIT=top``, which ``make gate-reset`` leaves out because it needs the top r
 Layout
 ------
 
-``make pnr`` lays out every unit that fits whole (``bt_csr``, ``bt_disp``, ``bt_jobq``,
-``bt_ingest``, ``bt_rrec``, ``bt_harq``, ``bt_out``, ``bt_load`` and ``bt_chk``) with the
-stock OpenROAD flow scripts, one at a time, from its netlist of ``make synth``.
-``make pnr-run PNR_UNIT=<unit>`` lays out one, and ``PNR_UNIT=core`` lays out one
-``bt_core`` with its macros. Every unit takes ``syn/config.mk`` and ``syn/bt_top.sdc``
-(``CORNERS`` WC and BC, a core utilization of 45 %, 10 % for ``bt_disp``, whose die is sized
-by its 1,303 ports, and 35 % for ``bt_core``). The die is square, but that of ``bt_load``
-is 1.25 times as tall as wide. The macros of ``bt_rrec`` and ``bt_load`` are placed by scripts
-of their own, and their pins are kept to the ends of their channels (section Floorplans).
-The macros of the other units are placed by the flow's macro placer with a halo of 2 µm.
-``bt_ingest``, ``bt_rrec``, ``bt_load`` and ``bt_core`` keep 4 µm to the left and right of
-each macro, where the pins are, ``bt_harq`` 6 µm and ``bt_out`` 8 µm (``macro_halo_<unit>``).
-Signals route on M2 to M7, and ``bt_harq``, ``bt_load`` and ``bt_core`` also on M8
-(``routing_top_<unit>``), because only M6 runs horizontally over the macros. Cells are placed at a density of 0.60, those of ``bt_chk`` at 0.50 and those of
-``bt_core`` at 0.45 (``place_density_<unit>``). The pins of ``bt_chk`` stand at least four
-tracks apart (``place_pins_args_chk``).
+``make pnr`` lays out every unit of both blocks with the stock OpenROAD flow scripts, one at
+a time, each from its netlist of ``make synth``, and fails if any layout is not clean. The
+decoder's units are ``bt_csr``, ``bt_jobq``, ``bt_disp``, ``bt_ingest``, ``bt_rrec``,
+``bt_harq``, ``bt_out`` and the base-graph ROM ``bt_bg_rom``, and each core is laid out as
+its four units, ``bt_core_pack``, ``bt_load``, ``bt_dec`` and ``bt_chk``, because a whole core
+(about 710,000 cells from synthesis) is past the 40,000 cells up to which the requirements
+ask for a block laid out whole. The encoder's units are ``bt_enc_csr``, ``bt_enc_jobq``,
+``bt_enc_seg``, ``bt_enc_ldpc``, ``bt_enc_rm`` and ``bt_enc_out``. Every unit is laid out at
+its full size. The encoder's ``bt_ingest`` is the decoder's module with a smaller buffer and no
+LLR mapping, so the decoder's layout of it stands for both. The logic of the two tops
+themselves, their register slices and the encoder's two buffer hand-overs
+(``bt_enc_hand``), is laid out in no unit.
+``make pnr-run PNR_UNIT=<unit>`` lays out one unit, and ``PNR_UNIT=core`` one whole
+``bt_core``.
+
+Every unit takes ``syn/config.mk`` and ``syn/bt_top.sdc`` (``CORNERS`` WC and BC). The core
+utilization is 45 %, with these exceptions: 10 % for ``bt_disp``, whose die is sized by its
+1,303 ports, 35 % for ``bt_out``, ``bt_dec`` and ``bt_core``, and 40 % for ``bt_rrec`` and
+``bt_load``. The die is square, but that of ``bt_load`` is 1.25 times as tall as wide. The
+macros of ``bt_rrec`` and ``bt_load`` are placed by scripts of their own, and their pins are
+kept to the ends of their channels (section Floorplans). The macros of the other units are
+placed by the flow's macro placer with a halo of 2 µm. ``bt_ingest``, ``bt_rrec``,
+``bt_load`` and ``bt_core`` keep 4 µm to the left and right of each macro, where the pins
+are, ``bt_harq`` 6 µm and ``bt_out`` 8 µm (``macro_halo_<unit>``). Signals route on M2 to
+M7. ``bt_harq``, ``bt_rrec``, ``bt_out`` and ``bt_core`` also route on M8, because only M6
+runs horizontally over the macros, and ``bt_load`` and ``bt_dec`` on M8 and M9
+(``routing_top_<unit>``). Cells are placed at a density of 0.60, those of ``bt_chk`` at 0.50
+and those of ``bt_core`` at 0.45 (``place_density_<unit>``). The placement of ``bt_dec``
+swells its cells until its estimate of the routes is at 0.8 of capacity
+(``gpl_args_dec``). The pins of ``bt_chk`` stand at least four tracks apart and those of
+``bt_load`` two (``place_pins_args_<unit>``). The clock tree of ``bt_load`` keeps its skew
+within 50 ps (``tools/synth.mk``).
 ``fakeregfile_128x64`` is read from a corrected copy of its abstract, described below, and
 the macros' Liberty models are the platform's (section Macro clock pins). The port delays
 follow the clock tree from clock tree synthesis on (section Constraints). Hold is repaired
 to 20 ps above its check (``HOLD_SLACK_MARGIN``), in the clock tree stage on the placement's
 wires and after global routing on their estimate, because the routed tree and wires take up
 to that much from a path that the repair left at zero (17 ps in the fifth core layout,
-below). ``bt_load`` keeps 50 ps (``hold_margin_<unit>``, section Floorplans), and ``bt_out``
-is repaired to zero, as in its best layout. Detailed routing
-stops after 20 passes, and a unit that has not converged by then is
-reported with its violations. ``PNR_BUDGET`` (seconds) ends the long steps of a run early,
-and the run then fails.
+below). ``bt_harq`` and ``bt_load`` keep 40 ps (``hold_margin_<unit>``), and ``bt_out`` is
+repaired to zero, as in its best layout. Global routing may take 100 rounds to remove
+overflow, and detailed routing 64 passes. ``PNR_BUDGET`` (seconds) ends the long steps of a
+run early, and the run then fails.
 
 The routed design is then timed at both corners with the extracted parasitics
 (``syn/layout_check.tcl``), and ``syn/layout_report.py`` reads the flow's reports. A
@@ -649,57 +662,89 @@ with the parasitics of global routing or, before it, of the placement
 (``syn/stage_check.tcl``). Its figures are the best the run reached, and such a layout is
 never counted as clean.
 
-The rows of ``bt_disp``, ``bt_ingest``, ``bt_out``, ``bt_load``, ``bt_chk`` and ``bt_rrec``
-were laid out from the netlists of the present RTL, with the settings that ``syn/config.mk`` and
-``syn/bt_top.sdc`` now hold (``make pnr-run PNR_UNIT=<unit>``). The rows of ``bt_csr``,
-``bt_jobq`` and ``bt_harq`` were laid out in the same way from the netlists of the results
-table (commit ``43cf6af`` for ``bt_csr``, ``cc11c2f`` for ``bt_jobq`` and ``f03f8e1`` for
-``bt_harq``), on four cores. ``make pnr-run`` synthesizes the unit again first, and each netlist it laid out is
-byte for byte the one that ``make equiv-run`` proved.
-The row of ``bt_core`` is its layout on the present RTL with the settings of
-``syn/config.mk``, which stopped in detailed routing, and the row of ``bt_dec`` is its layout
-on the present RTL with those settings (section Core).
-
-========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
-Unit      Cells   Macros Core area Overflow        Router DRC WC setup BC setup WC hold BC hold Stage reached    Attempts Measured by
-                         (µm²)     (edges)
-========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
-bt_csr    10,854  0      2,904     0 (0)           0          296      362      34      22      finished, clean  6        pnr-run
-bt_disp   8,714   0      8,348     0 (0)           0          28       228      40      18      finished, clean  4        pnr-run
-bt_jobq   51,922  8      18,188    0 (0)           0          68       254      33      16      finished, clean  5        pnr-run
-bt_ingest 23,802  16     15,372    0 (0)           0          642      1,126    23      13      finished, clean  7        pnr-run
-bt_out    72,804  32     37,749    1 (1)           0          106      269      38      12      finished         9        pnr-run
-bt_chk    89,334  0      26,200    0 (0)           0          196      310      32      19      finished, clean  8        pnr-run
-bt_rrec   100,791 96     81,694    4 (4)           0          665      1,092    34      15      finished         9        pnr-run
-bt_harq   193,084 44     77,234    0 (0)           0          121      284      20      8       finished, clean  8        pnr-run
-bt_load   139,580 96     105,404   5 (1)           4          259      346      39      24      finished         10       pnr-run
-bt_core   981,299 323    555,887   10,603 (8,729)  379        268      773      34      20      global routing   10       pnr-stage
-bt_dec    703,603 227    296,666   1,869 (1,415)   0          362      927      34      11      finished         4        pnr-run
-========= ======= ====== ========= =============== ========== ======== ======== ======= ======= ================ ======== ===========
+============ ======= ====== ========= ============= ========== ======== ======== ======= ======= =========
+Unit         Cells   Macros Core area Overflow      Router DRC WC setup BC setup WC hold BC hold Result
+                            (µm²)     (edges)
+============ ======= ====== ========= ============= ========== ======== ======== ======= ======= =========
+bt_csr       10,854  0      2,904     0 (0)         0          296      362      34      22      clean
+bt_jobq      52,336  8      18,320    0 (0)         0          87       263      24      19      clean
+bt_disp      11,620  0      11,559    0 (0)         0          52       240      38      17      clean
+bt_ingest    23,802  16     15,372    0 (0)         0          642      1,126    23      13      clean
+bt_rrec      101,025 96     91,985    0 (0)         0          648      1,084    36      13      clean
+bt_harq      228,172 44     77,836    0 (0)         0          158      293      43      4       clean
+bt_out       74,849  32     48,588    0 (0)         0          174      295      28      7       clean
+bt_bg_rom    4,424   0      887       0 (0)         0          158      297      44      20      clean
+bt_core_pack 12,848  0      3,227     0 (0)         0          128      286      54      26      clean
+bt_load      129,456 96     118,613   0 (0)         0          261      341      66      29      clean
+bt_dec       711,469 227    381,427   5,317 (4,222) 0          133      816      16      -8      not clean
+bt_chk       89,334  0      26,200    0 (0)         0          196      310      32      19      clean
+bt_enc_csr   8,338   0      2,172     0 (0)         0          438      941      40      20      clean
+bt_enc_jobq  30,272  8      11,851    0 (0)         0          144      285      26      19      clean
+bt_enc_seg   32,895  0      8,502     0 (0)         0          279      352      35      21      clean
+bt_enc_ldpc  57,429  6      18,188    0 (0)         0          711      1,062    31      16      clean
+bt_enc_rm    33,027  8      13,498    0 (0)         0          49       238      29      19      clean
+bt_enc_out   36,355  7      13,960    0 (0)         0          100      263      37      20      clean
+============ ======= ====== ========= ============= ========== ======== ======== ======= ======= =========
 
 Cells are the standard cells, buffers and taps included, without fill. Slacks are in
 picoseconds. Overflow is in tracks at the end of global routing, and the edges still over
 capacity after repair are in parentheses. Those edges are counted in the router's
-congestion report, which lists fewer than its log states where there are many (for the
-release layout of ``bt_load`` 5,000 against 5,897). Rows measured by ``pnr-stage`` give the
-timing after the repair of the last finished stage. Attempts count every layout of the unit,
-those from older netlists and those stopped by hand included, and each row gives the attempt
-whose settings ``syn/config.mk`` holds.
+congestion report, which lists fewer than its log states where there are many.
 
-Detailed routing ended with no violation in every layout that routes up to M7 and in that
-of ``bt_harq``, which routes up to M8. ``bt_load`` and ``bt_core``, which also route up to M8,
-kept ``Min Step`` violations on M8. After synthesis the flow took from 21 s (``bt_disp``) to
-260 s (``bt_load``) on two or three cores, on a machine shared with other jobs. On four cores
-``make pnr-run`` took about 40 s for ``bt_csr``, 81 s for ``bt_jobq`` and 177 s for ``bt_harq``,
-with synthesis and the timing of the routed design, and the flow of ``bt_harq`` used at most
-3.1 GB. The layouts of ``bt_csr`` and ``bt_jobq`` were clean at the first attempt on their
-present RTL.
+Every row was laid out from the netlist of the present RTL with the settings that
+``syn/config.mk``, ``syn/bt_top.sdc`` and ``tools/synth.mk`` now hold, one unit at a time by
+``make pnr-run PNR_UNIT=<unit>``, which is the step that ``make pnr`` runs for each unit.
+The rows of ``bt_csr``, ``bt_jobq``, ``bt_ingest``, ``bt_harq`` and ``bt_chk`` are of a run of
+``make pnr`` on the same netlists before global routing took 100 rounds and detailed routing
+64 passes. Both limits act only while overflow or violations are left, and these five units
+had none. ``make pnr`` has not run through all its units in one go on the present commit.
 
-The port delays taken from a register removed the padding of the input paths from every unit
-(section Constraints), which cleared the timing misses of ``bt_harq`` and cut its overflow
-from 644 to 6 tracks. Every row of the table meets timing at both corners. In ``bt_out``,
-``bt_rrec`` and ``bt_load`` the overflow that is left lies over and beside the macros, where M1 to M4 are blocked, and in ``bt_dec`` and ``bt_core`` among the decoder's
-lane logic.
+``bt_dec`` is the one unit that is not clean. Detailed routing ends with no violation and
+setup is met at both corners, but global routing leaves 5,317 tracks of overflow on 4,222
+edges, each about one track over the capacity that global routing keeps for itself, and hold
+misses by 8 ps at BC at macro write-data pins. Four layouts were made from the netlist of the
+present RTL, and the table gives the last, whose settings ``syn/config.mk`` holds.
+
+============================================== ================ ========== ======== ========
+``bt_dec`` layout                              Overflow (edges) Router DRC WC setup BC hold
+============================================== ================ ========== ======== ========
+M8, 45 %                                       7,390 (6,462)    -          -        -
+M8, 40 %, route estimate 0.8                   5,897 (4,712)    22         131      -15
+M9, 35 %, estimate 0.8, swelling 5, hold 40 ps 5,534            0          -        -
+M9, 35 %, estimate 0.8, swelling 5, hold 20 ps 5,317 (4,222)    0          133      -8
+============================================== ================ ========== ======== ========
+
+The first run was stopped after global routing. The third ended in detailed routing with no
+violation but could not write its result for want of disk space, so it has no timing. It
+added 93,799 hold buffers in the clock tree stage, against 15,833 with a margin of 20 ps,
+because every one of the 227 macros needs 50 ps of hold at each input pin, which a register
+alone does not give. The overflow lies among the two segmented shifters of the datapath,
+each a downward and an upward shifter of 384 lanes of 8 bits, whose widest stages cross half
+the lane array. A lower density, a larger die and the swelling of cells only spread it, and
+about 5,000 edges stay one track over. A floorplan of its own for the datapath's lanes, or
+shifters whose wide stages cross fewer lanes, would be the next step, and neither was tried.
+
+The layouts that cleared the other units changed only settings:
+
+- ``bt_rrec`` overflowed by 3 tracks at a column's pin edge in a slice channel of 22 µm. Its
+  channels are now 26 µm on a die at 40 % and it routes on M8. With the channels and die alone
+  it still overflowed by 2 tracks.
+- ``bt_out`` overflowed by 17 tracks at the left edge, where the macro placer puts
+  reorder-buffer macros beside the 1,024 pins of ``i_rob_data``. At 35 % one track was left,
+  at the same place, and routing on M8 cleared it.
+- ``bt_load`` overflowed by 20 tracks with 4 ``Min Step`` violations on M8. Routing on M9
+  cut it to 4 tracks, and bounding the clock tree's skew to 50 ps removed the hold misses on
+  the paths from the macros to the decoder read registers, where the tree had clocked the
+  macros 200 ps early. Its die at 40 %, its read pins two tracks apart and a hold margin of
+  40 ps cleared the rest. Variants at 38 % and 42 %, with other hold margins or with the pins
+  packed left one or two ``Min Step`` violations on M8 or up to 6 tracks of overflow.
+
+Global routing now takes up to 100 rounds, where the flow's 30 ended while it still gained,
+and it still ends by its own rule once the overflow left lies on edges that keep free tracks
+(``tools/README.rst``). Detailed routing takes the router's 64 passes, where 20 ended ``bt_load`` with
+violations that its last passes had cleared.
+
+The layouts below were made before these settings, and they are kept for what they showed.
 
 ``bt_chk`` was laid out twice more with the port delays taken from a register, from the
 netlists before code-block packing: at 45 % utilization with 3 tracks of overflow and at 40 %
@@ -1161,23 +1206,23 @@ Not run
   proof of its routed netlist are of the current RTL (section Layout).
 - The gate-level runs other than those three reset runs, and ``make synth-top``, are of the
   netlists before code-block packing and were not repeated on commit ``42581f9`` or later.
-- ``make synth`` and ``make equiv`` have not run through all their units in one go on
-  commit ``42581f9``, ``8f0cc14`` or the later commits of ``bt_csr``, ``bt_jobq`` and
-  ``bt_harq``. Each changed unit ran alone, by ``make synth-<unit>`` and ``make equiv
-  EQUIV_UNITS=<unit>`` or ``make equiv-run``. Of the encoder's units only ``bt_enc_csr`` and
-  ``bt_enc_jobq`` were run again (Encoder implementation).
+- ``make equiv`` has not run through all its units in one go on the present RTL. Each
+  changed unit ran alone (``make equiv-run``). ``make synth`` ran through all its units.
 - ``test_smoke`` has not run with its own checks on the netlist of the whole top or of a
   core. Only ``bt_chk`` ran as gates inside the RTL top, and the core's netlist was replayed
   (section Gate-level runs). A Verilator build of the top with the core's netlist (606,767
   cells) was not tried, because the machine's memory was taken by the layouts and by other
   simulations at the time.
 - ``make pnr`` has not run through all its units in one go. The figures in the layout
-  table come from ``make pnr-run`` and ``make pnr-stage`` of each unit.
+  table come from ``make pnr-run`` of each unit, with the settings of the present commit.
 - The routed netlists of ``bt_chk`` and ``bt_load`` are of their RTL before code-block
   packing, and have not been checked under the normal rule.
-- ``make equiv-routed`` has not run through all its units in one go. It ran on the routed
-  netlist of every unit in the layout table, each as ``make equiv-routed
-  EQUIV_ROUTED_UNITS=<unit>`` (section Equivalence), and not on ``bt_dec`` or ``bt_core``.
+- ``make equiv-routed`` has not run through all its units in one go. The routed netlists of
+  ``bt_csr``, ``bt_jobq``, ``bt_ingest`` and ``bt_harq`` were proved on layouts of the same
+  netlists (section Equivalence). Those of ``bt_chk``'s present layout and of the layouts
+  made with the present settings (``bt_rrec``, ``bt_out``, ``bt_load``, ``bt_disp``,
+  ``bt_core_pack``, ``bt_bg_rom``, ``bt_dec`` and the encoder's units) have not been
+  checked.
 - A hierarchical core flow was not tried.
 - The RTL top does not build in the team's Verilator test flow on this branch, because
   ``rtl/bt_top.f`` does not list the macro wrappers (``bt_ram_macro_1rw``,

@@ -112,11 +112,11 @@ run outside CI and the cases that CI runs shorter.
 | `make accuracy` | bit-true model against a floating-point decoder in NumPy |
 | `make model` | the HARQ ordering models (Murphi) |
 | `make mutants` | every planted one-line fault of `dv/mutants/mutants.csv` (deliberate test bugs applied to a copy of `rtl/`) judged against its status, with counts per block; `MUTANT_JOBS` sets the rows judged at once, one a core by default |
-| `make synth`, `make synth-top` | every unit, and the whole top, synthesized with its macros and timed at both corners |
+| `make synth`, `make synth-top` | every unit of both blocks (`make synth`), and the whole decoder top (`make synth-top`), synthesized with its macros and timed at both corners; `make synth` fails if a unit misses its target |
 | `make synth-enc_top`, `make pnr-enc` | the whole encoder synthesized flat and timed, and the encoder's units laid out one by one (`make synth` and `make equiv` include the encoder's units) |
 | `make equiv`, `make equiv-routed` | each synthesized or routed unit netlist proved equal to its RTL |
 | `make gate-smoke`, `make gate-replay`, `make gate-reset` | `test_smoke` with a unit's netlist in place of its RTL, the same test recorded on the RTL and replayed on the netlist, and every netlist through reset from unknown state |
-| `make pnr` | layout of every unit small enough to lay out whole, with `syn/config.mk` and `syn/bt_top.sdc`; `make pnr-run PNR_UNIT=core` lays out one core, and `make pnr-stage` times a stopped layout at its last finished stage |
+| `make pnr` | layout of every unit of both blocks, `bt_core` as its four units, with `syn/config.mk` and `syn/bt_top.sdc`; it fails if any layout is not clean; `make pnr-run PNR_UNIT=<unit>` lays out one, and `make pnr-stage` times a stopped layout at its last finished stage |
 
 CI runs `lint`, `test`, `elab`, `coverage`, `test-sim2-checkers`, `formal` and `mutants`,
 for both blocks. `make test-sim2`, the second simulator's run of every top-level test,
@@ -129,18 +129,19 @@ gate-level runs before a release. The team tools used for synthesis, layout, the
 simulator and equivalence are named only in `tools/`, whose README gives their versions and
 which step each runs.
 
-The block is laid out unit by unit, from one config and one SDC, whose port budgets follow
-the clock tree from clock tree synthesis on. The units with many macros are placed by
+Both blocks are laid out unit by unit, from one config and one SDC, whose port budgets follow
+the clock tree from clock tree synthesis on. `make pnr` lays out every unit of the decoder and
+the encoder at full size, each core as its four units (`bt_core_pack`, `bt_load`, `bt_dec` and
+`bt_chk`), and fails if any layout is not clean. The units with many macros are placed by
 floorplan scripts (`syn/floorplan.tcl`, `syn/macros_<unit>.tcl`, `syn/pins_<unit>.tcl`),
-and hold is repaired with a margin for the skew that routing adds. On the RTL with code-block
-packing and its review fixes, `bt_ingest`, `bt_chk` and `bt_disp` are laid out clean,
-`bt_rrec`, `bt_out` and `bt_load` meet timing at both corners and miss by 4, 1 and 5 tracks
-of overflow (`bt_load` also by 4 DRC violations), `bt_dec` overflows by 1,869 tracks and one
-core stops in detailed routing. `bt_harq`, `bt_jobq` and `bt_csr` are laid out clean from the
-present RTL, and the whole top's synthesis is of the RTL before packing. The whole top
-(about 2.7 million cells and 1,157 macros) is synthesized and timed but not laid out. The
-encoder's six units are laid out clean from the same config and SDC, and the whole encoder
-(about 210,000 cells and 30 macros after placement) routes with one track of overflow.
+and hold is repaired with a margin for the skew that routing adds. On the present RTL 17 of
+the 18 units are laid out clean. `bt_dec` routes with no DRC violation and meets setup, but
+global routing overflows by 5,317 tracks among its cyclic shifters and hold misses by 8 ps at
+BC, so `make pnr` fails (known issues). The implementation chapter (section Layout) lists
+every unit and the logic of the two tops that no unit holds. The whole decoder top (about
+2.7 million cells and 1,157 macros) is synthesized and timed but not laid out, and the whole
+encoder (about 210,000 cells and 30 macros after placement) routes with one track of
+overflow.
 
 ## Measured results
 
@@ -184,10 +185,10 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
 | Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
 | Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.8% over all units of both blocks; every unit 97.6% or more; all 252 cover bins and cover properties hit; 189 bench tests passed (commit `c89931c`, in CI) | `make coverage` on the data of `make test` |
-| Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | 0 ps or more (bt_disp 0 ps, bt_jobq 2 ps, bt_harq 7 ps) | `make synth` |
-| Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 11 units, 82 ps or more | `make synth` |
+| Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | met in all 19 units of both blocks, on a clean checkout of the present RTL in one run (`bt_out` 1 ps, `bt_core_pack` 2 ps, `bt_harq` 3 ps, `bt_disp` 11 ps) | `make synth` |
+| Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 19 units, 61 ps or more (`bt_disp`) | `make synth` |
 | Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run; missed after two attempts (known issues) | `make synth-top` |
-| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners), RTL with packing and its review fixes | every unit | clean: bt_ingest (23,802 cells), bt_chk (89,334) and bt_disp (8,714), WC and BC setup and hold met; bt_rrec 4 tracks of overflow, bt_out 1, bt_load 5 and 4 `Min Step` violations on M8, each meeting timing at both corners; bt_dec 1,869 tracks, timing met; bt_core stopped in detailed routing after 10,603 tracks of overflow in global routing (379 violations, one net unrouted); on the present RTL bt_harq (193,084 cells), bt_jobq (51,922) and bt_csr (10,854) clean; routed netlists of the nine routed units other than bt_dec proved equal (`make equiv-routed`); the encoder's units other than `bt_enc_out` clean again with the hold margin, `bt_enc_jobq` and `bt_enc_csr` on the present RTL | `make pnr-run PNR_UNIT=<unit>`, `make pnr-stage` |
+| Unit layouts clean (routed, no DRC, no overflow, timing met at both corners), present RTL | every unit of both blocks | 17 of 18 units clean (implementation chapter, section Layout); `bt_dec` routes with no DRC violation and meets setup (+133 ps at WC) but overflows by 5,317 tracks and misses hold by 8 ps at BC, after four attempts (known issues) | `make pnr` (as `make pnr-run PNR_UNIT=<unit>` for each unit) |
 | Unit layouts, RTL before packing | every unit | bt_csr, bt_disp, bt_jobq, bt_ingest and bt_out; every unit laid out whole meets timing at both corners; bt_chk overflows by 3 tracks, bt_rrec by 18, bt_harq by 6 with 4 DRC violations and bt_load by 310 with 6 DRC violations (the violations are `Min Step` on M8); bt_core routes every net, overflows by 329 tracks (243 edges), has 2 `Min Step` violations on M8 and misses hold by 17 ps at BC, setup and WC hold met (known issues); bt_dec routes with no DRC but overflows by 1,003 tracks and misses hold by 5 ps (BC, release settings) | `make pnr`, `make pnr-stage` |
 | Unit netlists proved equal to their RTL | every unit | 11 of 11 synthesized units (`bt_harq` and `bt_rrec` from reset, with an unknown of the RTL standing for any value; `bt_dec` in 1,556 s, `bt_core` in 1,450 s); routed netlists of all nine units laid out whole proved equal, the four that miss included | `make equiv`, `make equiv-run EQUIV_UNIT=<unit>`, `make equiv-routed` |
 | Top-level test on a synthesized netlist from unknown state | one test on the whole top's netlist, or on one `bt_core` netlist in the RTL top | `test_smoke` passed with its own checks on the shipped `bt_core` netlist in core 0 (1,354 s, 9.2 GiB, commit `08341b4`); also replayed on an earlier core netlist with no output bit different from the RTL run (`test_smoke`, `test_bg1_smallest_lifting`, `test_harq_multiblock`); the whole top did not fit in 7 GiB | `make gate-smoke GATE_UNIT=core`, `make gate-replay GATE_UNIT=core` |
@@ -346,9 +347,10 @@ Code-block packing:
   before the next pack starts. That reasoning is not proved. A pack whose blocks are all
   aborted before it starts counts as waiting until its buffer is free, so its core's work is
   overcounted until then.
-- Synthesis: `bt_disp` meets 2,500 ps on the estimate by 0 ps and misses by 116 ps with
-  wire loads by fan-out (WC setup +57 ps) after its overlap test and abort-mask lookup were
-  registered (`make synth-disp`, from -39 and -136 ps). By wire loads by fan-out `bt_chk`
+- Synthesis: `bt_disp` meets 2,500 ps on the estimate by 11 ps and misses by 119 ps with
+  wire loads by fan-out (WC setup +61 ps), since each lane slot keeps its job's abort bit
+  (`make synth-disp`, from -2 and -94 ps). Its estimate had fallen to -2 ps on the path from a
+  core's done to `o_wb_cancel`, which failed `make synth`. By wire loads by fan-out `bt_chk`
   falls below zero (-191 ps); `bt_jobq` and `bt_harq` are given under compressed storage.
   The whole top was not synthesized again.
 - Equivalence of the changed units' netlists holds under the normal rule for `bt_csr`,
@@ -437,20 +439,22 @@ Code-block packing:
   met neither figure reliably, added a cycle to the cores' aborts and to the HARQ read
   ports, and would have made the unit layouts and their proofs stale, so it was not kept.
   Meeting the target needs more margin than the spread between runs on many paths.
-- Layout on the RTL with packing and its review fixes, two floorplan attempts per unit after
-  the cause (one for `bt_dec`), best figures in the table above and in the implementation
-  chapter (section Floorplans): `bt_rrec` overflows by 4 tracks on M6 in a 22 um channel
-  beside a pin edge of its buffer columns; `bt_out` by one M6 edge at a reorder-buffer
-  macro between the 1,024 reorder-data pins and their logic; `bt_load` by 5 tracks with 4
-  `Min Step` violations on M8; `bt_dec` by 1,869 tracks of logic congestion in its cyclic
-  shifters (a lower density made it worse); `bt_core` by 10,603 tracks in global routing,
-  because the logic that spans every lane group must reach the middle of the die, and both
-  tile floorplans tried were worse (35,019 and 141,254 tracks). No smaller macro shape fits
-  the arrays that fill their macros poorly (66, 68 and 38 words). `bt_enc_out` no longer
-  passes the layout flow's synthesis, whose memory limit of 4,096 bits its header record
-  queue (5,824 bits of flops) exceeds; the other encoder units are clean again with the
-  hold margin. `bt_harq`, `bt_jobq` and `bt_csr` are clean on the present RTL, `bt_harq`
-  with 6 um beside its macros' pins after 3 tracks of overflow with 4 um. The layout folders of `bt_dec` and `bt_core` take about 26 GB.
+- Layout: `make pnr` fails, because `bt_dec` is not clean after four attempts on the present
+  RTL. Its best layout routes every net with no DRC violation and meets setup at both
+  corners (+133 ps at WC), but global routing leaves 5,317 tracks of overflow on 4,222 edges
+  among the datapath's two segmented shifters, and hold misses by 8 ps at BC at macro
+  write-data pins (`make pnr-run PNR_UNIT=dec`). A larger die, M9 and a placement that swells
+  the cells until the route estimate is at 0.8 of capacity cut the overflow from 7,390
+  tracks, and a floorplan of the datapath's lanes or shifters whose wide stages cross fewer
+  lanes were not tried (implementation chapter, section Layout). The other 17 units are laid
+  out clean. Whole `bt_core` layouts were not made again. The layout folders of `bt_dec` take
+  about 18 GB.
+- The routed netlists of the units laid out in this form (`bt_rrec`, `bt_out`, `bt_load`,
+  `bt_disp`, `bt_core_pack`, `bt_bg_rom`, `bt_dec` and the encoder's six units) and of
+  `bt_chk`'s present layout have not been proved
+  equal to their RTL, and `make pnr` does not run the equivalence checker; `make
+  equiv-routed` does. Of their synthesized netlists `bt_disp` and `bt_enc_out` were proved
+  again (`make equiv-run`).
 - Before the floorplans, layout (`make pnr`) was clean for `bt_csr`, `bt_disp`, `bt_jobq`,
   `bt_ingest` and `bt_out` on the RTL before packing. The other four units had two attempts each after the causes were found, and each meets
   timing at both corners. The port delays used to count from the ideal clock edge after the
@@ -609,11 +613,11 @@ Encoder:
   that run stand, and its layout runs from the kept netlist (`PNR_SYNTH=0`).
 - The whole encoder is not laid out clean after three attempts (1 track of overflow at a
   macro of `u_ldpc`, and hold -1.6 ps at BC at a macro pin of `u_jobq` in the third). Every
-  unit is clean, which the requirement accepts in place of the whole block. The two
-  `bt_enc_hand` instances and the encoder's `bt_ingest` are laid out only inside the whole
-  encoder.
-- `bt_enc_rm` meets its estimate by 0.4 ps and `bt_enc_out` by 1 ps, on paths from an input
-  straight to an output, which have 20 % of the period in the unit constraints.
+  unit is clean, which the requirement accepts in place of the whole block. The encoder's
+  `bt_ingest` is laid out only as the decoder's, which has the larger buffer and the LLR
+  mapping, and its two `bt_enc_hand` instances only inside the whole encoder.
+- `bt_enc_out` meets its estimate by 30 ps since its header queue moved into a RAM, where its
+  5,824 bits of flops had stopped synthesis at its memory limit and failed `make synth`.
 - Coverage: in `bt_enc_ldpc` the stall of the solve behind the last core step (lines 214 to
   216) is not reached. The sby proof of mutant M138 shows that no core step is in the
   shifter's first two stages while a parity step is offered, so the stall cannot be taken,
