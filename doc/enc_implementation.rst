@@ -45,6 +45,12 @@ bt_enc_rm   26,177 6,606     6,030 8      2,202 0        59         100      270
 bt_enc_out  29,739 8,291     5,607 5      1,147 1        86         132      284      24      -4      met
 =========== ====== ========= ===== ====== ===== ======== ========== ======== ======== ======= ======= ======
 
+The table is of earlier commits of each unit. The figures of the present RTL are in the
+results table of the implementation chapter, from one run of ``make synth``, where every
+encoder unit meets its target with an estimate of 18 ps or more. ``bt_enc_out`` now keeps its
+header records in a RAM-backed queue, because its 5,824 bits of flops exceeded synthesis's
+memory limit of 4,096 bits.
+
 Every unit meets its target. An earlier ``bt_enc_seg`` missed the estimate by 14 ps on the
 path from ``i_aborted`` to ``o_info_push``, because the push of a dropped record followed the
 abort flag of the job in the same cycle. The unit now pushes dropped records from a state of

@@ -264,7 +264,7 @@ other runs, as the last column gives.
 | High rate: the same blocks at Qm = 8, E = 9,392 | 20,320 cycles or fewer | 13,755 | `make test` (`dv/enc`, `test_throughput_high_rate`) |
 | Small jobs: 64 jobs of BG2, A = 1,000, Qm = 2, G = 3,000 | 16,800 cycles or fewer | 12,322 | `make test` (`dv/enc`, `test_throughput_small`) |
 | Line and branch coverage, every encoder unit | 90% each | every encoder unit 97.6% or more of lines and branches (`bt_enc_ldpc` 97.6%, the others 100%), all 31 cover properties and the lifting-size covergroup hit | `make coverage` (data of one full run, reported again with the final exclusions) |
-| Slack at 2,500 ps, slow corner, every encoder unit, estimate and WC setup | 0 ps or more | met in all six units: estimate +0.4 ps (`bt_enc_rm`) to +155 ps, WC setup +100 ps or more | `make synth` (`synth-enc_<unit>`) |
+| Slack at 2,500 ps, slow corner, every encoder unit, estimate and WC setup | 0 ps or more | met in all six units on the present RTL: estimate +18 ps (`bt_enc_seg`) to +336 ps, WC setup +128 ps or more | `make synth` (`synth-enc_<unit>`) |
 | Whole encoder at 2,500 ps, estimate and WC setup | 0 ps or more | estimate +33 ps, WC setup +421 ps, 173,627 cells and 30 macros; the target exits with an error in its macro check (known issues) | `make synth-enc_top` |
 | Encoder unit layouts clean (routed, no DRC, no overflow, timing met at both corners) | every unit, or the whole encoder | all six units clean with the current port timing | `make pnr-enc` (as `make pnr-run PNR_UNIT=enc_<unit>`) |
 | Whole encoder laid out clean | no target beyond the units | not clean after three attempts: every net routed, no DRC violation, 1 track of overflow, hold -1.6 ps at BC | `make pnr-run PNR_UNIT=enc_top PNR_SYNTH=0` |
