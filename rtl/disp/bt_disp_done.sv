@@ -55,7 +55,7 @@ module bt_disp_done
   logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] aborted_r;
   logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] aborted_nxt;
   logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] cancel_ok;
-  logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] harq_en_granted;
+  logic [NUM_CORES-1:0] harq_en_granted;
   logic [JOB_PAIRS-1:0][3:0] abort_pair;
   logic [JOB_PAIRS-1:0][3:0] free_pair;
   logic buffer_aborted;
@@ -137,11 +137,12 @@ module bt_disp_done
   // single-block jobs not aborted so far
   assign cancel_ok = single_r & ~aborted_r;
 
-  // The grant clears the HARQ enables of the other cores before the lookup, which saves the
-  // selection after it on the path to o_status_valid.
+  // The grant gates each core's HARQ enable after the lookup, so that the unknown lane slot of
+  // an idle core's done reaches no valid in a four-state simulation.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      harq_en_granted[core] = grant[core] ? harq_en_r[core] : '0;
+      harq_en_granted[core] = grant[core]
+          && harq_en_r[core][i_done[core].buffer][i_done[core].lane_slot];
     end
   end
 
@@ -150,7 +151,7 @@ module bt_disp_done
   // bt_out and bt_harq, which must stay combinational.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      granted_harq[core] = harq_en_granted[core][i_done[core].buffer][i_done[core].lane_slot];
+      granted_harq[core] = harq_en_granted[core];
       core_abort_now[core] = i_abort_valid && i_abort_job == i_done[core].job;
       core_aborted[core] = i_done[core].aborted
           || aborted_r[core][i_done[core].buffer][i_done[core].lane_slot]
