@@ -120,10 +120,11 @@ only.
 Results
 -------
 
-``make synth`` ran through every unit of both blocks in one go on a clean checkout of the
-present RTL, one unit at a time, and every unit met its target. The table gives its figures.
-Cells and area include the macros. Slacks are in picoseconds and areas in square
-micrometres.
+``make synth`` ran through every unit of both blocks in one go on a clean checkout, one unit
+at a time, and every unit met its target. The table gives its figures, except for
+``bt_disp``, whose done lookup changed once more after that run and which was synthesized
+again alone (``make synth-disp``). Cells and area include the macros. Slacks are in
+picoseconds and areas in square micrometres.
 
 ============ ======= ========= ======= ====== ====== ======== ========== ======== ======== ======= ======= ======
 Unit         Cells   Registers Area    Macros Macro  Estimate Unrepaired WC setup BC setup WC hold BC hold Target
@@ -131,7 +132,7 @@ Unit         Cells   Registers Area    Macros Macro  Estimate Unrepaired WC setu
 ============ ======= ========= ======= ====== ====== ======== ========== ======== ======== ======= ======= ======
 bt_csr       9,448   1,882     1,318   0      0      277      243        357      394      29      16      met
 bt_jobq      45,225  10,515    8,227   8      1,835  38       77         137      288      6       -4      met
-bt_disp      8,903   1,467     1,158   0      0      11       -119       61       254      34      17      met
+bt_disp      8,861   1,467     1,155   0      0      12       -141       61       256      34      17      met
 bt_ingest    15,839  4,340     6,838   16     4,403  203      122        435      1,140    6       12      met
 bt_rrec      66,835  16,814    36,279  96     26,418 332      85         543      1,106    36      19      met
 bt_harq      160,384 36,274    34,810  44     12,108 3        -140       276      352      -6      -15     met
@@ -160,7 +161,7 @@ flops (section Memories).
 ``bt_disp`` keeps, for every lane slot of each core's two buffers, its block's job and that
 job's bit of the abort mask, so that a core's done reads 16 entries of its own core and no
 longer looks up the 64-bit mask by job on its way to ``o_wb_cancel``. That path had fallen to
--2 ps by the estimate, and the unit now meets it by 11 ps. It costs 448 registers. Its
+-2 ps by the estimate, and the unit now meets it by 12 ps. It costs 448 registers. Its
 unrepaired figure is set by the overlap test of the head task's HARQ region
 (``regions.overlap_r``). ``bt_enc_out`` keeps its header records in a RAM-backed queue,
 because its 5,824 bits of flops had stopped synthesis at the memory limit of 4,096 bits. By
@@ -668,7 +669,7 @@ Unit         Cells   Macros Core area Overflow      Router DRC WC setup BC setup
 ============ ======= ====== ========= ============= ========== ======== ======== ======= ======= =========
 bt_csr       10,854  0      2,904     0 (0)         0          296      362      34      22      clean
 bt_jobq      52,336  8      18,320    0 (0)         0          87       263      24      19      clean
-bt_disp      11,620  0      11,559    0 (0)         0          52       240      38      17      clean
+bt_disp      11,518  0      11,507    0 (0)         0          51       238      38      18      clean
 bt_ingest    23,802  16     15,372    0 (0)         0          642      1,126    23      13      clean
 bt_rrec      101,025 96     91,985    0 (0)         0          648      1,084    36      13      clean
 bt_harq      228,172 44     77,836    0 (0)         0          158      293      43      4       clean

@@ -185,7 +185,7 @@ random tests, the mutant table, the layout's macro halos and the documents.
 | Accuracy gap at BLER 10%, QPSK, BG1 R=1/3, R=2/3 | 0.25 dB or less | -0.113, -0.014 dB | `make accuracy` |
 | Accuracy gap at BLER 10%, QPSK, BG2 R=1/5, R=1/2 | 0.25 dB or less | -0.115, +0.008 dB | `make accuracy` |
 | Line and branch coverage, every unit | 90% each | lines 99.4%, branches 98.8% over all units of both blocks; every unit 97.6% or more; all 252 cover bins and cover properties hit; 189 bench tests passed (commit `c89931c`, in CI) | `make coverage` on the data of `make test` |
-| Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | met in all 19 units of both blocks, on a clean checkout of the present RTL in one run (`bt_out` 1 ps, `bt_core_pack` 2 ps, `bt_harq` 3 ps, `bt_disp` 11 ps) | `make synth` |
+| Slack at 2,500 ps, slow corner, synthesis estimate, every unit | 0 ps or more | met in all 19 units of both blocks, on a clean checkout in one run, and `bt_disp` again alone after its last change (`bt_out` 1 ps, `bt_core_pack` 2 ps, `bt_harq` 3 ps, `bt_disp` 12 ps) | `make synth` |
 | Slack at 2,500 ps, slow corner, netlist (WC setup), every unit | 0 ps or more | met in all 19 units, 61 ps or more (`bt_disp`) | `make synth` |
 | Whole top at 2,500 ps, estimate and wire loads by fan-out (unrepaired) | 0 ps or more | estimate -4.8 ps, unrepaired -78.3 ps, every unit boundary registered; netlist timing at both corners not run; missed after two attempts (known issues) | `make synth-top` |
 | Unit layouts clean (routed, no DRC, no overflow, timing met at both corners), present RTL | every unit of both blocks | 17 of 18 units clean (implementation chapter, section Layout); `bt_dec` routes with no DRC violation and meets setup (+133 ps at WC) but overflows by 5,317 tracks and misses hold by 8 ps at BC, after four attempts (known issues) | `make pnr` (as `make pnr-run PNR_UNIT=<unit>` for each unit) |
@@ -347,7 +347,7 @@ Code-block packing:
   before the next pack starts. That reasoning is not proved. A pack whose blocks are all
   aborted before it starts counts as waiting until its buffer is free, so its core's work is
   overcounted until then.
-- Synthesis: `bt_disp` meets 2,500 ps on the estimate by 11 ps and misses by 119 ps with
+- Synthesis: `bt_disp` meets 2,500 ps on the estimate by 12 ps and misses by 141 ps with
   wire loads by fan-out (WC setup +61 ps), since each lane slot keeps its job's abort bit
   (`make synth-disp`, from -2 and -94 ps). Its estimate had fallen to -2 ps on the path from a
   core's done to `o_wb_cancel`, which failed `make synth`. By wire loads by fan-out `bt_chk`
