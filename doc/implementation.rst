@@ -1220,10 +1220,10 @@ Not run
   packing, and have not been checked under the normal rule.
 - ``make equiv-routed`` has not run through all its units in one go. The routed netlists of
   ``bt_csr``, ``bt_jobq``, ``bt_ingest`` and ``bt_harq`` were proved on layouts of the same
-  netlists (section Equivalence). Those of ``bt_chk``'s present layout and of the layouts
-  made with the present settings (``bt_rrec``, ``bt_out``, ``bt_load``, ``bt_disp``,
-  ``bt_core_pack``, ``bt_bg_rom``, ``bt_dec`` and the encoder's units) have not been
-  checked.
+  netlists (section Equivalence). Those of the layouts made with the present settings were
+  proved one unit at a time (``make equiv-routed EQUIV_ROUTED_UNITS=<unit>``) for
+  ``bt_disp``, ``bt_rrec``, ``bt_out``, ``bt_load``, ``bt_core_pack``, ``bt_bg_rom`` and the
+  encoder's six units. ``bt_chk``'s present layout and ``bt_dec``'s have no proof.
 - A hierarchical core flow was not tried.
 - The RTL top does not build in the team's Verilator test flow on this branch, because
   ``rtl/bt_top.f`` does not list the macro wrappers (``bt_ram_macro_1rw``,

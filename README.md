@@ -449,12 +449,13 @@ Code-block packing:
   lanes were not tried (implementation chapter, section Layout). The other 17 units are laid
   out clean. Whole `bt_core` layouts were not made again. The layout folders of `bt_dec` take
   about 18 GB.
-- The routed netlists of the units laid out in this form (`bt_rrec`, `bt_out`, `bt_load`,
-  `bt_disp`, `bt_core_pack`, `bt_bg_rom`, `bt_dec` and the encoder's six units) and of
-  `bt_chk`'s present layout have not been proved
-  equal to their RTL, and `make pnr` does not run the equivalence checker; `make
-  equiv-routed` does. Of their synthesized netlists `bt_disp` and `bt_enc_out` were proved
-  again (`make equiv-run`).
+- Equivalence of routed netlists: `make pnr` does not run the equivalence checker, and `make
+  equiv-routed` has not run through all units in one go. The routed netlists of the layouts
+  made with the present settings were proved equal to their RTL one unit at a time (`make
+  equiv-routed EQUIV_ROUTED_UNITS=<unit>`: `bt_disp`, `bt_rrec`, `bt_out`, `bt_load`,
+  `bt_core_pack`, `bt_bg_rom` and the encoder's six units), and those of `bt_csr`,
+  `bt_jobq`, `bt_ingest` and `bt_harq` on layouts of the same netlists. `bt_chk`'s present
+  layout and `bt_dec`'s have no proof.
 - Before the floorplans, layout (`make pnr`) was clean for `bt_csr`, `bt_disp`, `bt_jobq`,
   `bt_ingest` and `bt_out` on the RTL before packing. The other four units had two attempts each after the causes were found, and each meets
   timing at both corners. The port delays used to count from the ideal clock edge after the
