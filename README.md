@@ -305,17 +305,14 @@ Register ports:
 
 Compressed soft-buffer storage:
 
-- CI time. `.ci/run` passed on a clean clone of `97a4d94` with an empty HOME on two cores
-  (`taskset -c 0,1`) in 97.9 minutes and about 188 CPU-minutes, within the 100 minutes that
-  a two-core machine allows by only 2 minutes, while layouts ran on the other six cores for
-  its first 3 minutes: `make lint` 0.8 minutes, `make test` 598 tests in 36.3 minutes,
-  `make elab` and `make coverage` under 7 s each, `make test-sim2-checkers` 5.6, `make
-  formal` 14.5 (`haz_order` and `haz_bound` 7.7 and 7.4 minutes side by side) and `make
-  mutants` 40.5 minutes and 80.5 CPU-minutes. The same targets took 78.7 minutes on
-  `b3273cc`. Later commits change documents and test code only (the HARQ bench's slot-view
-  monitor and the encoder's expected ABORT outcome), and the affected tests passed again. The
-  eight-core time of this state was not measured, so the half-hour aim rests on the last
-  eight-core run (32.8 minutes on `ae0cb26`, under load), which missed it.
+- CI time. `.ci/run` passed on a clean clone of the last commit that changed RTL or tests
+  (the dispatch unit's grant fix), with an empty HOME, on five cores (`taskset -c 0-4`) in
+  about 63 minutes, while layouts and equivalence checks ran on the other three: `make lint`
+  1.2 minutes, `make test` 598 tests in 17.4 minutes, `make coverage` lines 99.5 % and
+  branches 99.2 %, `make test-sim2-checkers` 5.5, `make formal` 13.0 and `make mutants` 25.8
+  minutes (162 rows as their status says). It was not run on two cores. The last two-core
+  run (`97a4d94`, the same tests) took 97.9 minutes, within the 100 minutes by only 2, and
+  the added RTL adds no test. Later commits change documents only.
 - Synthesis misses the 125 ps of slack that the units changed for compressed storage must
   keep, after two attempts each and a third on the abort answer. On the present RTL
   `bt_jobq` has +38 ps on the estimate, on the abort answer from `i_hdr_issue_job` to
