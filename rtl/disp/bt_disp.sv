@@ -461,6 +461,7 @@ module bt_disp
       .i_buffer_harq_en(i_task.job.harq_en),
       .i_buffer_single(i_task.job.c == cb_t'(1)),
       .i_buffer_job(i_task.job.job),
+      .i_buffer_aborted(head_abort_next),
       .i_abort_mask(abort_r),
       .i_abort_valid,
       .i_abort_job,

@@ -13,6 +13,7 @@ module bt_disp_done
     input logic i_buffer_harq_en,
     input logic i_buffer_single,
     input job_id_t i_buffer_job,
+    input logic i_buffer_aborted,
 
     // aborted jobs, registered, with the abort broadcast and identifier return of this cycle
     input logic    [JOB_SLOTS-1:0] i_abort_mask,
@@ -55,10 +56,8 @@ module bt_disp_done
   logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] aborted_r;
   logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] aborted_nxt;
   logic [NUM_CORES-1:0][1:0][PACK_SLOTS-1:0] cancel_ok;
-  logic [NUM_CORES-1:0] harq_en_granted;
   logic [JOB_PAIRS-1:0][3:0] abort_pair;
   logic [JOB_PAIRS-1:0][3:0] free_pair;
-  logic buffer_aborted;
   job_id_t slot_job;
   logic slot_abort;
   logic slot_free;
@@ -80,13 +79,10 @@ module bt_disp_done
   // Every lane slot keeps its block's job and a copy of that job's bit of the abort mask, which
   // takes each abort and identifier return as the mask does. A done then reads 16 entries of
   // its own core, because the lookup of the 64-bit mask by the done's job is too deep for the
-  // paths from the port to o_wb_cancel and o_wb_aborted.
-  assign buffer_aborted = (i_abort_mask[i_buffer_job] || (i_abort_valid && i_abort_job == i_buffer_job))
-      && !(i_job_free_valid && i_job_free_id == i_buffer_job);
-
-  // The abort and the returned identifier are decoded two bits at a time, and each slot picks
-  // one term per pair. Compared bit by bit in all 64 slots, they load i_abort_job so heavily
-  // that its path to o_wb_aborted misses.
+  // paths from the port to o_wb_cancel and o_wb_aborted. The copy starts from the dispatch
+  // unit's own lookup of the head's job. The abort and the returned identifier are decoded two
+  // bits at a time, and each slot picks one term per pair. Compared bit by bit in all 64 slots,
+  // they load i_abort_job so heavily that its path to o_wb_aborted misses.
   always_comb begin
     for (int pair = 0; pair < JOB_PAIRS; pair++) begin
       for (int value = 0; value < 4; value++) begin
@@ -129,7 +125,7 @@ module bt_disp_done
         harq_en_r[i_buffer_core][i_buffer][i_buffer_slot] <= i_buffer_harq_en;
         single_r[i_buffer_core][i_buffer][i_buffer_slot]  <= i_buffer_single;
         job_r[i_buffer_core][i_buffer][i_buffer_slot]     <= i_buffer_job;
-        aborted_r[i_buffer_core][i_buffer][i_buffer_slot] <= buffer_aborted;
+        aborted_r[i_buffer_core][i_buffer][i_buffer_slot] <= i_buffer_aborted;
       end
     end
   end
@@ -141,7 +137,7 @@ module bt_disp_done
   // an idle core's done reaches no valid in a four-state simulation.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      harq_en_granted[core] = grant[core]
+      granted_harq[core] = grant[core]
           && harq_en_r[core][i_done[core].buffer][i_done[core].lane_slot];
     end
   end
@@ -151,7 +147,6 @@ module bt_disp_done
   // bt_out and bt_harq, which must stay combinational.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      granted_harq[core] = harq_en_granted[core];
       core_abort_now[core] = i_abort_valid && i_abort_job == i_done[core].job;
       core_aborted[core] = i_done[core].aborted
           || aborted_r[core][i_done[core].buffer][i_done[core].lane_slot]
